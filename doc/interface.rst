@@ -1,0 +1,606 @@
+Interface specification
+=======================
+
+Taveuni-LDPC is seen through six interfaces: a command stream from firmware, a
+flash command port and a flash data stream toward the channel sequencer, an
+output data stream toward host DMA, a completion stream, and an APB register
+slave with one interrupt line. Everything below is observable at these ports
+and is enough to build a reference model and a testbench. Decoding arithmetic
+is specified in the companion document, *Decoding specification*.
+
+All ports are synchronous to ``clk``. ``rst_n`` is a synchronous, active-low
+reset. The block has one clock domain.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Z``
+     - 512
+     - Circulant size. 512 for the product, 64 for layout and most tests.
+   * - ``EnableBitFlip``
+     - 0
+     - Builds the bit-flipping front decoder.
+   * - ``EnableTracker``
+     - 0
+     - Builds the read-level tracker and the valley-search tier.
+   * - ``EnableStats``
+     - 0
+     - Builds the statistics counters.
+
+The codeword has N = 72 Z bits and K = 64 Z information bits. A flash burst is
+N/128 beats (288 at Z = 512, 36 at Z = 64) and an output transfer is K/128
+beats (256 and 32).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 320 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``cmd_tvalid``, ``cmd_tready``
+     - in, out
+     - 1
+     - Command stream handshake.
+   * - ``cmd_tdata``
+     - in
+     - 128
+     - One command per beat.
+   * - ``fcmd_valid``, ``fcmd_ready``
+     - out, in
+     - 1
+     - Flash command handshake.
+   * - ``fcmd_read_id``
+     - out
+     - 5
+     - Read ID. The burst that answers carries it in ``fdata_tid``.
+   * - ``fcmd_die``
+     - out
+     - 5
+     - Die.
+   * - ``fcmd_page_addr``
+     - out
+     - 24
+     - Page address within the die.
+   * - ``fcmd_cw_index``
+     - out
+     - 2
+     - Codeword within the page.
+   * - ``fcmd_page_type``
+     - out
+     - 3
+     - Page type, coded as in the command.
+   * - ``fcmd_offsets``
+     - out
+     - 120
+     - Signed 8-bit offset of read level k (1 to 15) in bits 8k-1 to 8k-8.
+   * - ``fdata_tvalid``, ``fdata_tready``
+     - in, out
+     - 1
+     - Flash data handshake.
+   * - ``fdata_tdata``
+     - in
+     - 128
+     - Codeword bits, bit i of beat b is codeword bit 128 b + i.
+   * - ``fdata_tid``
+     - in
+     - 5
+     - Read ID of the burst. Held for the whole burst.
+   * - ``fdata_tlast``
+     - in
+     - 1
+     - Last beat of the burst.
+   * - ``fdata_tuser``
+     - in
+     - 1
+     - Read fault. Set on any beat, it marks the whole burst as faulted.
+   * - ``out_tvalid``, ``out_tready``
+     - out, in
+     - 1
+     - Output data handshake.
+   * - ``out_tdata``
+     - out
+     - 128
+     - Corrected information bits, bit i of beat b is information bit 128 b + i.
+   * - ``out_tid``
+     - out
+     - 5
+     - Tag of the request.
+   * - ``out_tlast``
+     - out
+     - 1
+     - Last beat of the request (beat K/128 - 1).
+   * - ``cpl_tvalid``, ``cpl_tready``
+     - out, in
+     - 1
+     - Completion handshake.
+   * - ``cpl_tdata``
+     - out
+     - 64
+     - One completion per beat.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB control.
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address. Bits 1 and 0 are ignored.
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - APB data.
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB response.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled event is pending.
+
+Every stream follows the AXI4-Stream rules. Once asserted, a valid stays high
+with stable payload until the transfer is taken. The flash command port obeys
+the same rule.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``cmd_tready``, ``fdata_tready``, ``pready``,
+``fcmd_valid``, ``out_tvalid``, ``cpl_tvalid`` and ``irq`` are low, so no
+transfer happens on any port. In the first cycle after ``rst_n`` returns high
+``cmd_tready`` and ``pready`` are high and every register holds its reset
+value. Reset ends every request without a completion, frees every read ID and
+clears every counter.
+
+The channel sequencer keeps its own state. It must be reset or flushed
+together with the block, so that no burst of a read issued before the reset
+is returned after it. The block does not rely on this alone. A burst whose
+read ID is not allocated is dropped as an unknown ID. A stale burst that lands
+on a reused read ID carries another page, so it fails the CRC through the
+scrambler seed and counts as a failed attempt.
+
+Command
+-------
+
+A command is one 128-bit beat. Reserved bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - ``opcode``
+     - 0x01 read, 0x02 cancel. Any other value is an unknown opcode.
+   * - 12:8
+     - ``tag``
+     - Request tag, 0 to 31.
+   * - 20:16
+     - ``die``
+     - Die, 0 to 31 (read only).
+   * - 26:24
+     - ``page_type``
+     - Page type (read only). Value 7 is treated as an unknown opcode.
+   * - 30:28
+     - ``wl_group``
+     - Wordline group, selects the LLR table (read only).
+   * - 55:32
+     - ``page_addr``
+     - Page address (read only).
+   * - 65:64
+     - ``cw_index``
+     - Codeword within the page (read only).
+   * - 77:72
+     - ``retry_budget``
+     - Reads allowed after the first (read only).
+   * - 95:80
+     - ``cycle_budget``
+     - Cycle budget code C (read only). The budget is B = 64 (C + 1) cycles.
+
+``cmd_tready`` is high whenever the block is out of reset. Commands are taken
+one per cycle and are never held for lack of a context.
+
+Page types and read levels
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A TLC cell stores one of 8 states and a QLC cell one of 16, numbered from the
+lowest threshold voltage. Read level k lies between states k - 1 and k. The
+erased state 0 reads as 1 on every page. A page bit is 1 in state 0 and
+toggles at each read level of its page, so adjacent states differ in one bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Page type
+     - Read levels
+   * - 0
+     - TLC lower
+     - 3, 7
+   * - 1
+     - TLC middle
+     - 2, 4, 6
+   * - 2
+     - TLC upper
+     - 1, 5
+   * - 3
+     - QLC lower
+     - 4, 6, 11, 13
+   * - 4
+     - QLC middle
+     - 3, 7, 9, 15
+   * - 5
+     - QLC upper
+     - 2, 8, 10, 14
+   * - 6
+     - QLC top
+     - 1, 5, 12
+
+The levels of a page type are numbered in increasing order as its page levels
+0 to 3. A read applies offset ``fcmd_offsets`` for level k to the nominal
+position of level k. The block drives zero for every level outside the page
+type. The offset unit is one step of the channel sequencer's read-level DAC, and
+a positive offset raises the read level.
+
+Flash command
+-------------
+
+The block sends one flash command per read. The read ID is allocated when the
+command is formed and names the burst that answers. A command whose read ID
+has been allocated is always sent, even when its request has been cancelled
+or has timed out, and its burst is then dropped on arrival. At most 32 reads
+are outstanding, one per read ID. A read ID is free again once the last beat
+of its burst has been taken.
+
+Offsets by tier:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - Offsets of the page levels
+   * - 0, hard read
+     - The die's offset history (zero without the read-level tracker).
+   * - 1, table retry, entry e
+     - Byte i of retry-table word (page type, e) for page level i.
+
+Flash data
+----------
+
+Each read is answered by one burst of N/128 beats with ``fdata_tid`` equal to
+the read ID and ``fdata_tlast`` on the last beat. The channel sequencer may
+return bursts in any order. A burst is wrong-length when ``fdata_tlast`` comes
+before beat N/128 - 1, or does not come on it. In the second case the block
+consumes beats up to and including the next ``fdata_tlast``.
+
+``fdata_tready`` may be low while a hard codeword buffer is needed and none is
+free. It never waits on the output stream directly.
+
+Output data
+-----------
+
+A successful request sends exactly K/128 beats with ``out_tid`` equal to its
+tag and ``out_tlast`` on the last, back to back apart from ``out_tready``. The
+beats of different requests never interleave. The data is the descrambled
+information word, including its CRC-32 in the last 32 bits. Only data whose
+CRC passes is ever sent, and its codeword has a zero syndrome.
+
+Completion
+----------
+
+Every accepted read command gets exactly one completion, in any order across
+tags. For a request with status OK the completion follows the last data beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 4:0
+     - ``tag``
+     - Request tag.
+   * - 10:8
+     - ``status``
+     - 0 OK, 1 uncorrectable, 2 erased, 3 timeout, 4 cancelled.
+   * - 14:12
+     - ``tier``
+     - Highest ladder tier entered. 5 for uncorrectable.
+   * - 21:16
+     - ``iterations``
+     - Decoder iterations of the decode that delivered the data. Zero for
+       the zero-syndrome bypass and for every status other than OK.
+   * - 30:24
+     - ``reads_used``
+     - Flash commands sent for the request.
+   * - 47:32
+     - ``corrected``
+     - Bits of the codeword that the decoder changed against the channel
+       hard decision. Zero unless the status is OK.
+   * - 63:48
+     - reserved
+     - Zero.
+
+For timeout and cancelled completions, ``tier`` and ``reads_used`` report the
+progress made so far. They never exceed what the same request would reach
+without the timeout or cancel.
+
+Requests
+--------
+
+A read command for an idle tag is accepted. Its context is loaded with the
+command fields and a new generation, and its cycle budget starts in the cycle
+the command is taken. The tag is busy from then until its completion beat is
+taken on the completion port. A read command taken in that same cycle still
+finds the tag busy.
+
+The request climbs the recovery ladder below until a tier delivers data that
+passes its CRC, the page is found erased, the ladder runs out, or the request
+is cancelled or times out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - Reads
+     - Action
+   * - 0 hard
+     - 1
+     - One read at the die's history offsets, hard decode.
+   * - 1 table retry
+     - 1 each
+     - Reads at retry-table entries 0, 1, ... of the page type, each decoded
+       hard, at most ``RETRY_ENTRIES`` of the page type.
+   * - 2 valley search
+     - levels x steps + 1
+     - Built with the read-level tracker only.
+   * - 3 soft 2-bit
+     - 3
+     - Not built in this release.
+   * - 4 soft 3-bit
+     - 7
+     - Not built in this release.
+   * - 5 uncorrectable
+     - 0
+     - Completion with status uncorrectable.
+
+A request may send at most 1 + ``retry_budget`` reads. Tier 0 always runs.
+Table retry uses as many entries as the remaining budget allows. A later tier
+that needs more reads than remain is skipped and the ladder tries the next.
+Tier 5 is reached when no remaining tier fits or all have failed.
+
+Each hard read is handled in order as follows.
+
+#. A faulted or wrong-length burst is a failed attempt.
+#. A page whose zero count is at most ``ERASED_THRESHOLD`` is erased. The
+   request completes as erased at once.
+#. A codeword with a zero syndrome skips decoding.
+#. Otherwise the codeword is decoded. A decode that stops at its iteration
+   limit without a codeword is a failed attempt.
+#. The information bits are descrambled and the CRC is checked. A CRC failure
+   is a failed attempt. A pass sends the data and completes the request as OK.
+
+A failed attempt moves the request to its next read, within its tier or in
+the next tier.
+
+Cycle budget
+------------
+
+The budget is B = 64 (C + 1) cycles, 64 to 4,194,304. The guard is
+G = K/128 + 64 cycles (320 at Z = 512, 96 at Z = 64). The watchdog of a
+request fires B - G cycles after acceptance, or at once when B is at most G.
+When it fires before the request has been committed for output, the request
+completes with status timeout and sends no data.
+
+Every completion beat is presented no later than B cycles after its command
+was taken, provided ``out_tready`` and ``cpl_tready`` are high throughout.
+Cycles in which either is low may add to that bound one for one.
+
+Meeting requests
+----------------
+
+The table gives the outcome wherever two events meet on one tag, read ID or
+resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Read command on a busy tag
+     - Dropped, ``BUSY_TAG_COUNT`` incremented, interrupt event 0, no
+       completion. The request in flight is not affected.
+   * - Unknown opcode, or page type 7
+     - Dropped, ``BAD_OPCODE_COUNT`` incremented, interrupt event 1.
+   * - Cancel on an idle tag
+     - Dropped, ``IDLE_CANCEL_COUNT`` incremented.
+   * - Cancel on a request not yet committed
+     - Completion with status cancelled, no data. Its flash reads still
+       outstanding are dropped on arrival.
+   * - Cancel on a committed or completing request
+     - No effect. The request completes normally.
+   * - Cancel against commit
+     - The order is free. The request completes either as OK with all its
+       data beats or as cancelled with none. If a data beat of the request
+       was taken before the cancel, it completes as OK.
+   * - Timeout against commit
+     - The order is free, with the same two outcomes as above. A committed
+       request is never timed out.
+   * - Cancel and timeout together
+     - The first to reach the context wins. The completion is cancelled or
+       timeout, never both.
+   * - Tag reused after its completion
+     - Accepted. Reads of the previous request still outstanding are dropped
+       on arrival. The new request issues its first read once every buffer
+       and job of the previous one has been released. Its budget runs from
+       acceptance all the same.
+   * - Burst with an unknown or free read ID
+     - Consumed and dropped, ``UNKNOWN_ID_COUNT`` incremented, interrupt
+       event 2.
+   * - Burst of a cancelled or timed-out request
+     - Consumed and dropped. Its read ID is freed at the last beat.
+   * - Burst of the wrong length
+     - Failed attempt, ``BAD_LENGTH_COUNT`` incremented, interrupt event 3.
+       The read ID is freed at the burst's last beat.
+   * - Burst with a read fault
+     - Failed attempt, ``READ_FAULT_COUNT`` incremented, interrupt event 4.
+   * - Zero syndrome or decoder success, then CRC failure
+     - Failed attempt, ``MISCORRECTION_COUNT`` incremented, interrupt event 5.
+   * - Configuration write while busy
+     - PSLVERR, the register keeps its value.
+   * - APB access to an unmapped address
+     - PSLVERR, read data zero.
+   * - Two events of one cycle on the interrupt status
+     - Both bits are set. A W1C write and a new event on the same bit in the
+       same cycle leave the bit set.
+
+Registers
+---------
+
+The registers are 32 bits wide. APB writes take effect in the access phase.
+``pready`` may be held low for wait states. Unlisted bits read as zero and
+ignore writes. Registers marked *idle* accept writes only while
+``STATUS.IDLE`` is 1. Configuration is therefore constant for the life of
+every request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54564E01
+     - Block identifier and version.
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - Bit 0 bit-flipping decoder built, bit 1 tracker built, bit 2
+       statistics built. Bits 31:16 hold Z.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0x1
+     - Bit 0 ``IDLE``: no tag busy and no read ID allocated. Bits 13:8 the
+       number of busy tags.
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - One bit per interrupt event, set by the event.
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+   * - 0x020
+     - ``ERASED_THRESHOLD``
+     - RW idle
+     - 0x100
+     - Bits 15:0. A page with at most this many zero bits is erased.
+   * - 0x024
+     - ``MS_CONFIG``
+     - RW idle
+     - 0x1
+     - Bits 1:0, min-sum offset.
+   * - 0x028
+     - ``ITER_LIMITS``
+     - RW idle
+     - 0x141410
+     - Iteration limits of hard (5:0), 2-bit soft (13:8) and 3-bit soft
+       (21:16) decodes. The limit used is the value clamped to 1 to 20.
+   * - 0x02C
+     - ``RETRY_ENTRIES``
+     - RW idle
+     - 0x4444444
+     - Retry-table entries of page type p in bits 4p+3:4p. Values above 8
+       are used as 8.
+   * - 0x040
+     - ``BUSY_TAG_COUNT``
+     - RO, write clears
+     - 0
+     - Read commands dropped on a busy tag.
+   * - 0x044
+     - ``BAD_OPCODE_COUNT``
+     - RO, write clears
+     - 0
+     - Commands dropped for opcode or page type.
+   * - 0x048
+     - ``IDLE_CANCEL_COUNT``
+     - RO, write clears
+     - 0
+     - Cancels dropped on an idle tag.
+   * - 0x04C
+     - ``UNKNOWN_ID_COUNT``
+     - RO, write clears
+     - 0
+     - Bursts with an unknown or free read ID.
+   * - 0x050
+     - ``BAD_LENGTH_COUNT``
+     - RO, write clears
+     - 0
+     - Bursts of the wrong length.
+   * - 0x054
+     - ``READ_FAULT_COUNT``
+     - RO, write clears
+     - 0
+     - Bursts with a read fault.
+   * - 0x058
+     - ``MISCORRECTION_COUNT``
+     - RO, write clears
+     - 0
+     - CRC failures after a zero syndrome or a decoder success.
+   * - 0x05C
+     - ``TIMEOUT_COUNT``
+     - RO, write clears
+     - 0
+     - Timeout completions.
+   * - 0x200 to 0x2DC
+     - ``RETRY_TABLE``
+     - RW idle
+     - see below
+     - Word 8 p + e holds entry e of page type p. Byte i is the signed
+       offset of page level i.
+   * - 0x400 to 0x69C
+     - ``LLR_TABLE``
+     - RW idle
+     - see below
+     - Word 24 p + 3 w + d holds the table of page type p, wordline group w
+       and depth d (0 hard, 1 2-bit soft, 2 3-bit soft). Nibble i is the
+       LLR for input value i.
+
+Counters are 32 bits and wrap. Interrupt events 0 to 5 are those of the
+table of meeting requests, and event 6 is a timeout completion.
+
+The reset value of retry-table entry e is the offset -4, 4, -8, 8, -12, 12,
+-16, 16 for e = 0 to 7 in every byte. The reset LLR tables are the same for
+every page type and wordline group: 0x000000C4 for hard input (bit 0 gives
++4, bit 1 gives -4), 0x0000AE26 for 2-bit counts and 0x9BDF1357 for 3-bit
+counts.
+
+The register header ``include/tvn_regs.h`` gives these offsets and fields
+for software.

@@ -1,0 +1,247 @@
+package tvn_pkg;
+
+  // contexts and reads
+  localparam int unsigned TagCount = 32;
+  localparam int unsigned TagWidth = $clog2(TagCount);
+  localparam int unsigned GenWidth = 4;
+  localparam int unsigned ReadIdCount = 32;
+  localparam int unsigned ReadIdWidth = $clog2(ReadIdCount);
+
+  // request fields
+  localparam int unsigned DieCount = 32;
+  localparam int unsigned DieWidth = $clog2(DieCount);
+  localparam int unsigned PageAddrWidth = 24;
+  localparam int unsigned CwIndexWidth = 2;
+  localparam int unsigned PageTypeWidth = 3;
+  localparam int unsigned WlGroupCount = 8;
+  localparam int unsigned WlGroupWidth = $clog2(WlGroupCount);
+  localparam int unsigned RetryBudgetWidth = 6;
+  localparam int unsigned CycleBudgetWidth = 16;
+  localparam int unsigned BudgetUnitLog2 = 6;
+
+  // read levels
+  localparam int unsigned ReadLevels = 15;
+  localparam int unsigned OffsetWidth = 8;
+  localparam int unsigned PageLevelsMax = 4;
+
+  // decoding
+  localparam int unsigned LlrWidth = 4;
+  localparam int unsigned AppWidth = 7;
+  localparam int unsigned MsgMagWidth = 3;
+  localparam int unsigned OffsetBetaWidth = 2;
+  localparam int unsigned IterCap = 20;
+  localparam int unsigned IterWidth = 6;
+  localparam int unsigned CorrCountWidth = 16;
+  localparam int unsigned ReadsUsedWidth = 7;
+  localparam int unsigned SoftCountWidth = 3;
+
+  // buffers and streams
+  localparam int unsigned HardBufCount = 4;
+  localparam int unsigned HardBufIdWidth = $clog2(HardBufCount);
+  localparam int unsigned OutBufCount = 2;
+  localparam int unsigned StreamWidth = 128;
+  localparam int unsigned CompletionWidth = 64;
+  localparam int unsigned CountWidth = 16;
+
+  // registers
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned RetryEntriesMax = 8;
+  localparam int unsigned RetryEntryWidth = $clog2(RetryEntriesMax + 1);
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [GenWidth-1:0] gen_t;
+  typedef logic [ReadIdWidth-1:0] read_id_t;
+  typedef logic [HardBufIdWidth-1:0] hard_buf_t;
+  typedef logic signed [OffsetWidth-1:0] offset_t;
+  typedef offset_t [ReadLevels-1:0] level_offsets_t;
+  typedef offset_t [PageLevelsMax-1:0] page_offsets_t;
+
+  typedef enum logic [7:0] {
+    OpRead   = 8'h01,
+    OpCancel = 8'h02
+  } opcode_e;
+
+  typedef enum logic [PageTypeWidth-1:0] {
+    PageTlcLower = 3'd0,
+    PageTlcMiddle = 3'd1,
+    PageTlcUpper = 3'd2,
+    PageQlcLower = 3'd3,
+    PageQlcMiddle = 3'd4,
+    PageQlcUpper = 3'd5,
+    PageQlcTop = 3'd6,
+    PageReserved = 3'd7
+  } page_type_e;
+
+  typedef enum logic [2:0] {
+    StatusOk = 3'd0,
+    StatusUncorrectable = 3'd1,
+    StatusErased = 3'd2,
+    StatusTimeout = 3'd3,
+    StatusCancelled = 3'd4
+  } status_e;
+
+  typedef enum logic [2:0] {
+    TierHard = 3'd0,
+    TierRetry = 3'd1,
+    TierValley = 3'd2,
+    TierSoft2 = 3'd3,
+    TierSoft3 = 3'd4,
+    TierFail = 3'd5
+  } tier_e;
+
+  typedef enum logic [1:0] {
+    DepthHard = 2'd0,
+    DepthSoft2 = 2'd1,
+    DepthSoft3 = 2'd2
+  } depth_e;
+
+  typedef enum logic [1:0] {
+    ReadKindHard = 2'd0,
+    ReadKindSweep = 2'd1,
+    ReadKindSoft = 2'd2
+  } read_kind_e;
+
+  // outcome of one flash read as seen by the syndrome unit
+  typedef enum logic [2:0] {
+    ReadClean = 3'd0,
+    ReadErrors = 3'd1,
+    ReadErased = 3'd2,
+    ReadFault = 3'd3,
+    ReadBadLength = 3'd4,
+    ReadMerged = 3'd5
+  } read_result_e;
+
+  // command beat, 128 bits
+  typedef struct packed {
+    logic [31:0] reserved3;
+    logic [CycleBudgetWidth-1:0] cycle_budget;
+    logic [1:0] reserved2;
+    logic [RetryBudgetWidth-1:0] retry_budget;
+    logic [5:0] reserved1;
+    logic [CwIndexWidth-1:0] cw_index;
+    logic [7:0] reserved0;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic pad_wl;
+    logic [WlGroupWidth-1:0] wl_group;
+    logic pad_pt;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [2:0] pad_die;
+    logic [DieWidth-1:0] die;
+    logic [2:0] pad_tag;
+    logic [TagWidth-1:0] tag;
+    logic [7:0] opcode;
+  } command_t;
+
+  // the request as held by a context
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+    logic [DieWidth-1:0] die;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [CwIndexWidth-1:0] cw_index;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [WlGroupWidth-1:0] wl_group;
+    logic [RetryBudgetWidth-1:0] retry_budget;
+  } request_t;
+
+  // flash command toward the channel sequencer
+  typedef struct packed {
+    level_offsets_t offsets;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [CwIndexWidth-1:0] cw_index;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [DieWidth-1:0] die;
+    read_id_t read_id;
+  } flash_cmd_t;
+
+  // completion beat, 64 bits
+  typedef struct packed {
+    logic [15:0] reserved2;
+    logic [CorrCountWidth-1:0] corrected;
+    logic reserved1;
+    logic [ReadsUsedWidth-1:0] reads_used;
+    logic [1:0] pad_iter;
+    logic [IterWidth-1:0] iterations;
+    logic pad_tier;
+    logic [2:0] tier;
+    logic pad_status;
+    logic [2:0] status;
+    logic [2:0] pad_tag;
+    tag_t tag;
+  } completion_t;
+
+  // read tracker entry
+  typedef struct packed {
+    logic valid;
+    logic discard;
+    tag_t tag;
+    gen_t gen;
+    read_kind_e kind;
+  } read_entry_t;
+
+  // scrambler seed, never zero because of the leading one
+  function automatic logic [31:0] scrambler_seed(input logic [DieWidth-1:0] die,
+                                                 input logic [PageAddrWidth-1:0] page_addr,
+                                                 input logic [CwIndexWidth-1:0] cw_index);
+    return {1'b1, page_addr, die, cw_index};
+  endfunction
+
+  // guard before the cycle budget ends
+  function automatic int unsigned watchdog_guard(input int unsigned z);
+    return (72 * z - 8 * z) / StreamWidth + 64;
+  endfunction
+
+  typedef enum logic [1:0] {
+    JobRelease = 2'd0,
+    JobBypass = 2'd1,
+    JobHard = 2'd2,
+    JobSoft = 2'd3
+  } job_op_e;
+
+  // decode or delivery job from the recovery sequencer to the scheduler
+  typedef struct packed {
+    job_op_e op;
+    tag_t tag;
+    gen_t gen;
+    hard_buf_t hard_buf;
+    logic soft_buf;
+    depth_e depth;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [WlGroupWidth-1:0] wl_group;
+    logic [31:0] seed;
+    logic [IterWidth-1:0] iter_limit;
+  } job_t;
+
+  // header of a codeword offered to the output unit
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+    logic soft_job;
+    logic [31:0] seed;
+    logic [IterWidth-1:0] iterations;
+  } source_header_t;
+
+  // configuration fanned out from the register block
+  typedef struct packed {
+    logic [CountWidth-1:0] erased_threshold;
+    logic [OffsetBetaWidth-1:0] ms_offset;
+    logic [IterWidth-1:0] iter_hard;
+    logic [IterWidth-1:0] iter_soft2;
+    logic [IterWidth-1:0] iter_soft3;
+    logic [6:0][RetryEntryWidth-1:0] retry_entries;
+  } config_t;
+
+  // error and statistics events, one cycle each
+  typedef struct packed {
+    logic busy_tag;
+    logic bad_opcode;
+    logic idle_cancel;
+    logic unknown_id;
+    logic bad_length;
+    logic read_fault;
+    logic miscorrection;
+    logic timeout;
+  } events_t;
+
+endpackage

@@ -1,0 +1,14 @@
+// register access to a table held inside a unit
+interface tvn_table_if #(
+    parameter int unsigned AddrWidth = 8
+);
+  import tvn_pkg::*;
+
+  logic write;
+  logic [AddrWidth-1:0] addr;
+  logic [ApbDataWidth-1:0] wdata;
+  logic [ApbDataWidth-1:0] rdata;
+
+  modport regs(output write, output addr, output wdata, input rdata);
+  modport unit(input write, input addr, input wdata, output rdata);
+endinterface
