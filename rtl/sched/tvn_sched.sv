@@ -1,0 +1,487 @@
+module tvn_sched #(
+    parameter int unsigned Z = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    tvn_hard_buf_if.sched hard_buf,
+    tvn_job_if.sched job,
+    tvn_decode_result_if.sched decode_result,
+    tvn_map_if.source map,
+    tvn_ms_ctrl_if.sched ms_ctrl,
+    tvn_source_if.source bypass,
+    tvn_kill_if.unit kill
+);
+  import tvn_pkg::*;
+
+  localparam int unsigned Buffers = HardBufCount;
+  localparam int unsigned Cols = tvn_code_pkg::BaseCols;
+  localparam int unsigned Rows = tvn_code_pkg::BaseRows;
+  localparam int unsigned InfoCols = tvn_code_pkg::InfoCols;
+  localparam int unsigned ColWidth = $clog2(Cols);
+  localparam int unsigned InfoColWidth = $clog2(InfoCols);
+
+  typedef enum logic [2:0] {
+    BufFree = 3'd0,
+    BufHeld = 3'd1,
+    BufHardQueued = 3'd2,
+    BufBypassQueued = 3'd3,
+    BufLoading = 3'd4,
+    BufBypassing = 3'd5
+  } buf_state_e;
+
+  typedef enum logic [1:0] {
+    LoadIdle   = 2'd0,
+    LoadStream = 2'd1,
+    LoadStart  = 2'd2
+  } load_state_e;
+
+  typedef enum logic [1:0] {
+    BypassIdle   = 2'd0,
+    BypassHeader = 2'd1,
+    BypassStream = 2'd2
+  } bypass_state_e;
+
+  // job fields kept per buffer
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [WlGroupWidth-1:0] wl_group;
+    logic [31:0] seed;
+    logic [IterWidth-1:0] iter_limit;
+  } record_t;
+
+  buf_state_e state[Buffers];
+  record_t record[Buffers];
+  logic [Buffers-1:0][Buffers-1:0] older;
+
+  logic [Buffers-1:0] is_free;
+  logic [Buffers-1:0] hard_queued;
+  logic [Buffers-1:0] bypass_queued;
+  logic [Buffers-1:0] kill_hit;
+  logic [Buffers-1:0] hard_oldest;
+  logic [Buffers-1:0] bypass_oldest;
+
+  logic alloc_fire;
+  logic job_fire;
+  logic job_killed;
+  logic load_pick;
+  logic bypass_pick;
+  hard_buf_t hard_pick_buf;
+  hard_buf_t bypass_pick_buf;
+
+  load_state_e load_state;
+  hard_buf_t load_buf;
+  record_t load_record;
+  logic load_killed;
+  logic load_read_en;
+  logic [ColWidth-1:0] load_read_col;
+  logic [Z-1:0] load_read_data;
+  logic [Z-1:0] load_data;
+  logic load_last_fire;
+  logic start_fire;
+
+  bypass_state_e bypass_state;
+  hard_buf_t bypass_buf;
+  tag_t bypass_tag;
+  gen_t bypass_gen;
+  logic [31:0] bypass_seed;
+  logic bypass_withdraw;
+  logic bypass_header_fire;
+  logic bypass_read_en;
+  logic [InfoColWidth-1:0] bypass_read_col;
+  logic [Z-1:0] bypass_read_data;
+  logic bypass_last_fire;
+
+  logic [Z-1:0] buffer_rdata[Buffers];
+
+  // observed only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Buffers-1:0] held;
+  logic [Buffers-1:0] free_event;
+  logic load_active;
+  logic [InfoColWidth-1:0] bypass_col;
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic result_valid;
+  logic result_drop;
+  tag_t result_tag;
+  gen_t result_gen;
+  logic result_soft;
+  logic result_success;
+  logic [IterWidth-1:0] result_iterations;
+
+  // buffer classes
+  always_comb begin
+    for (int b = 0; b < Buffers; b++) begin
+      is_free[b] = state[b] == BufFree;
+      held[b] = state[b] == BufHeld;
+      hard_queued[b] = state[b] == BufHardQueued;
+      bypass_queued[b] = state[b] == BufBypassQueued;
+      kill_hit[b] = kill.valid && record[b].tag == kill.tag && record[b].gen == kill.gen;
+    end
+  end
+
+  // allocation, lowest free buffer first
+  always_comb begin
+    hard_buf.alloc_buf = '0;
+    for (int b = Buffers - 1; b >= 0; b--) begin
+      if (is_free[b]) begin
+        hard_buf.alloc_buf = hard_buf_t'(b);
+      end
+    end
+  end
+
+  assign hard_buf.alloc_ready = rst_n && |is_free;
+  assign alloc_fire = hard_buf.alloc_valid && hard_buf.alloc_ready;
+
+  // job intake
+  assign job.ready = rst_n;
+  assign job_fire = job.valid && job.ready;
+  assign job_killed = kill.valid && job.job.tag == kill.tag && job.job.gen == kill.gen;
+
+  // oldest job of each queue
+  always_comb begin
+    for (int b = 0; b < Buffers; b++) begin
+      hard_oldest[b]   = hard_queued[b];
+      bypass_oldest[b] = bypass_queued[b];
+      for (int other = 0; other < Buffers; other++) begin
+        if (other != b && older[other][b]) begin
+          if (hard_queued[other]) hard_oldest[b] = 1'b0;
+          if (bypass_queued[other]) bypass_oldest[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    hard_pick_buf   = '0;
+    bypass_pick_buf = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (hard_oldest[b]) hard_pick_buf = hard_buf_t'(b);
+      if (bypass_oldest[b]) bypass_pick_buf = hard_buf_t'(b);
+    end
+  end
+
+  assign load_pick = load_state == LoadIdle && |hard_oldest && !kill_hit[hard_pick_buf] &&
+      ms_ctrl.slot_free[0];
+  assign bypass_pick = bypass_state == BypassIdle && |bypass_oldest && !kill_hit[bypass_pick_buf];
+
+  // buffer ownership
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < Buffers; b++) begin
+        state[b] <= BufFree;
+      end
+    end else begin
+      for (int b = 0; b < Buffers; b++) begin
+        case (state[b])
+          BufFree: begin
+            if (alloc_fire && hard_buf.alloc_buf == hard_buf_t'(b)) state[b] <= BufHeld;
+          end
+          BufHeld: begin
+            if (hard_buf.free_valid && hard_buf.free_buf == hard_buf_t'(b)) begin
+              state[b] <= BufFree;
+            end else if (job_fire && job.job.hard_buf == hard_buf_t'(b)) begin
+              case (job.job.op)
+                JobRelease: state[b] <= BufFree;
+                JobBypass: state[b] <= job_killed ? BufFree : BufBypassQueued;
+                JobHard: state[b] <= job_killed ? BufFree : BufHardQueued;
+                default: state[b] <= BufHeld;
+              endcase
+            end
+          end
+          BufHardQueued: begin
+            if (kill_hit[b]) state[b] <= BufFree;
+            else if (load_pick && hard_pick_buf == hard_buf_t'(b)) state[b] <= BufLoading;
+          end
+          BufBypassQueued: begin
+            if (kill_hit[b]) state[b] <= BufFree;
+            else if (bypass_pick && bypass_pick_buf == hard_buf_t'(b)) state[b] <= BufBypassing;
+          end
+          BufLoading: begin
+            if (load_last_fire) state[b] <= BufFree;
+          end
+          BufBypassing: begin
+            if (bypass_withdraw || bypass_last_fire) state[b] <= BufFree;
+          end
+          default: state[b] <= BufFree;
+        endcase
+      end
+    end
+  end
+
+  // queue age, a new job is younger than every other
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older <= '0;
+    end else if (job_fire) begin
+      for (int other = 0; other < Buffers; other++) begin
+        older[job.job.hard_buf][other] <= 1'b0;
+        older[other][job.job.hard_buf] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_fire) begin
+      record[job.job.hard_buf] <= '{
+          tag: job.job.tag,
+          gen: job.job.gen,
+          page_type: job.job.page_type,
+          wl_group: job.job.wl_group,
+          seed: job.job.seed,
+          iter_limit: job.job.iter_limit
+      };
+    end
+  end
+
+  // frees of this cycle, for the checker
+  always_comb begin
+    for (int b = 0; b < Buffers; b++) begin
+      free_event[b] = 1'b0;
+      case (state[b])
+        BufHeld: begin
+          free_event[b] = (hard_buf.free_valid && hard_buf.free_buf == hard_buf_t'(b)) ||
+              (job_fire && job.job.hard_buf == hard_buf_t'(b) &&
+               (job.job.op == JobRelease || ((job.job.op == JobBypass || job.job.op == JobHard) &&
+                job_killed)));
+        end
+        BufHardQueued, BufBypassQueued: free_event[b] = kill_hit[b];
+        BufLoading: free_event[b] = load_last_fire;
+        BufBypassing: free_event[b] = bypass_withdraw || bypass_last_fire;
+        default: free_event[b] = 1'b0;
+      endcase
+    end
+  end
+
+  // codeword and syndrome stores
+  for (genvar b = 0; b < Buffers; b++) begin : g_buffer
+    logic write_hit;
+    logic load_hit;
+    logic bypass_hit;
+    logic [ColWidth-1:0] addr;
+    logic syndrome_hit;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [Z-1:0] syndrome_rdata;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign write_hit = hard_buf.write_valid && hard_buf.write_buf == hard_buf_t'(b);
+    assign load_hit = load_read_en && load_buf == hard_buf_t'(b);
+    assign bypass_hit = bypass_read_en && bypass_buf == hard_buf_t'(b);
+    assign addr = write_hit ? hard_buf.write_col : load_hit ? load_read_col :
+        ColWidth'(bypass_read_col);
+
+    tvn_ram_sp #(
+        .Width(Z),
+        .Depth(Cols)
+    ) u_codeword (
+        .clk(clk),
+        .en(write_hit || load_hit || bypass_hit),
+        .we(write_hit),
+        .addr(addr),
+        .wdata(hard_buf.write_data),
+        .rdata(buffer_rdata[b])
+    );
+
+    // kept for the bit-flipping decoder, which no unit of this release reads
+    assign syndrome_hit = hard_buf.syndrome_valid && hard_buf.syndrome_buf == hard_buf_t'(b);
+
+    tvn_ram_sp #(
+        .Width(Z),
+        .Depth(Rows)
+    ) u_syndrome (
+        .clk(clk),
+        .en(syndrome_hit),
+        .we(1'b1),
+        .addr(hard_buf.syndrome_row),
+        .wdata(hard_buf.syndrome_data),
+        .rdata(syndrome_rdata)
+    );
+  end
+
+  assign load_read_data   = buffer_rdata[load_buf];
+  assign bypass_read_data = buffer_rdata[bypass_buf];
+
+  // hard load toward slot 0
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_state  <= LoadIdle;
+      load_killed <= 1'b0;
+    end else begin
+      case (load_state)
+        LoadIdle: begin
+          if (load_pick) begin
+            load_state  <= LoadStream;
+            load_killed <= 1'b0;
+          end
+        end
+        LoadStream: begin
+          if (load_last_fire) load_state <= LoadStart;
+        end
+        LoadStart: begin
+          if (start_fire) load_state <= LoadIdle;
+        end
+        default: load_state <= LoadIdle;
+      endcase
+      if (load_state != LoadIdle && kill.valid && kill.tag == load_record.tag &&
+          kill.gen == load_record.gen) begin
+        load_killed <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_pick) begin
+      load_buf <= hard_pick_buf;
+      load_record <= record[hard_pick_buf];
+    end
+  end
+
+  tvn_sched_reader #(
+      .Width  (Z),
+      .Columns(Cols)
+  ) u_load_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(load_pick),
+      .read_en(load_read_en),
+      .read_col(load_read_col),
+      .read_data(load_read_data),
+      .out_valid(map.valid),
+      .out_ready(map.ready),
+      .out_data(load_data),
+      .out_col(map.col),
+      .out_last(map.last)
+  );
+
+  assign load_active = load_state != LoadIdle;
+  assign load_last_fire = map.valid && map.ready && map.last;
+
+  assign map.slot = 1'b0;
+  assign map.depth = DepthHard;
+  assign map.page_type = load_record.page_type;
+  assign map.wl_group = load_record.wl_group;
+
+  always_comb begin
+    map.cells = '0;
+    for (int lane = 0; lane < Z; lane++) begin
+      map.cells[lane*SoftCountWidth] = load_data[lane];
+    end
+  end
+
+  // a load that was killed still starts, so the core sees a complete job
+  assign ms_ctrl.start_valid = load_state == LoadStart;
+  assign ms_ctrl.start_slot = 1'b0;
+  assign ms_ctrl.start_tag = load_record.tag;
+  assign ms_ctrl.start_gen = load_record.gen;
+  assign ms_ctrl.start_seed = load_record.seed;
+  assign ms_ctrl.start_limit = load_record.iter_limit;
+  assign start_fire = ms_ctrl.start_valid && ms_ctrl.start_ready;
+
+  // bypass source
+  assign bypass_withdraw = bypass_state == BypassHeader && kill.valid &&
+      kill.tag == bypass_tag && kill.gen == bypass_gen;
+  assign bypass.header_valid = bypass_state == BypassHeader && !bypass_withdraw;
+  assign bypass.header = '{
+          tag: bypass_tag,
+          gen: bypass_gen,
+          soft_job: 1'b0,
+          seed: bypass_seed,
+          iterations: '0
+      };
+  assign bypass_header_fire = bypass.header_valid && bypass.header_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass_state <= BypassIdle;
+    end else begin
+      case (bypass_state)
+        BypassIdle: begin
+          if (bypass_pick) bypass_state <= BypassHeader;
+        end
+        BypassHeader: begin
+          if (bypass_withdraw) bypass_state <= BypassIdle;
+          else if (bypass_header_fire) bypass_state <= BypassStream;
+        end
+        BypassStream: begin
+          if (bypass_last_fire) bypass_state <= BypassIdle;
+        end
+        default: bypass_state <= BypassIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bypass_pick) begin
+      bypass_buf  <= bypass_pick_buf;
+      bypass_tag  <= record[bypass_pick_buf].tag;
+      bypass_gen  <= record[bypass_pick_buf].gen;
+      bypass_seed <= record[bypass_pick_buf].seed;
+    end
+  end
+
+  tvn_sched_reader #(
+      .Width  (Z),
+      .Columns(InfoCols)
+  ) u_bypass_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(bypass_header_fire),
+      .read_en(bypass_read_en),
+      .read_col(bypass_read_col),
+      .read_data(bypass_read_data),
+      .out_valid(bypass.data_valid),
+      .out_ready(bypass.data_ready),
+      .out_data(bypass.data),
+      .out_col(bypass_col),
+      .out_last(bypass.data_last)
+  );
+
+  assign bypass.corrected = '0;
+  assign bypass_last_fire = bypass.data_valid && bypass.data_ready && bypass.data_last;
+
+  // decode results, registered toward the sequencer
+  // a kill that lands during a load is unseen by the core, and that job's result is dropped here
+  assign result_drop = !ms_ctrl.result_slot && load_killed && ms_ctrl.result_tag == load_record.tag && ms_ctrl.result_gen == load_record.gen;
+  assign ms_ctrl.result_ready = rst_n && !result_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+    end else if (ms_ctrl.result_valid && ms_ctrl.result_ready && !result_drop) begin
+      result_valid <= 1'b1;
+    end else if (decode_result.ready) begin
+      result_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ms_ctrl.result_valid && ms_ctrl.result_ready) begin
+      result_tag <= ms_ctrl.result_tag;
+      result_gen <= ms_ctrl.result_gen;
+      result_soft <= ms_ctrl.result_slot;
+      result_success <= ms_ctrl.result_success;
+      result_iterations <= ms_ctrl.result_iterations;
+    end
+  end
+
+  assign decode_result.valid = result_valid;
+  assign decode_result.tag = result_tag;
+  assign decode_result.gen = result_gen;
+  assign decode_result.soft_job = result_soft;
+  assign decode_result.success = result_success;
+  assign decode_result.iterations = result_iterations;
+
+  // tags with work here
+  always_comb begin
+    kill.busy = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (!is_free[b] && state[b] != BufHeld) kill.busy[record[b].tag] = 1'b1;
+    end
+    if (load_state != LoadIdle) kill.busy[load_record.tag] = 1'b1;
+    if (bypass_state != BypassIdle) kill.busy[bypass_tag] = 1'b1;
+    if (result_valid) kill.busy[result_tag] = 1'b1;
+  end
+
+endmodule
