@@ -8,9 +8,48 @@ LINT_BUILDS :=
 
 -include mk/*.mk
 
-.PHONY: test lint elab model ber synth pnr clean
+.PHONY: test lint elab model synth pnr clean
 test:
 	@bash scripts/run_tests.sh $(TESTS)
+
+# lint every shipped build: default options at both circulant sizes
+LINT_SIZES := 64 512
+VERILATOR_LINT = verilator --lint-only -Wall --top-module tvn_top lint/waivers.vlt
+
+lint:
+	@for z in $(LINT_SIZES); do \
+	  echo "verilator -Wall Z=$$z"; \
+	  $(VERILATOR_LINT) -GZ=$$z -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv) || exit 1; \
+	  echo "slang Z=$$z"; \
+	  slang -q -G Z=$$z --top tvn_top -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv) || exit 1; \
+	done
+	@echo "lint: clean"
+
+elab:
+	@for z in $(LINT_SIZES); do bash scripts/elab.sh $$z || exit 1; done
+
+# protocol models, outside CI
+MODELS := tvn_protocol tvn_seq_pipeline
+model: $(addprefix $(BUILD)/model-check/,$(addsuffix .ok,$(MODELS)))
+
+$(BUILD)/model-check/%.ok: model/%.m
+	@mkdir -p $(@D)
+	rumur $< -o $(@D)/$*.c
+	gcc -O2 -mcx16 -o $(@D)/$* $(@D)/$*.c -lpthread
+	timeout 300 $(@D)/$* | tee $(@D)/$*.log | tail -n 6
+	grep -q "No error found" $(@D)/$*.log
+	touch $@
+
+# layout flow, outside CI
+FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(BUILD)/flow_z$(1) FLOW_VARIANT=z$(1) Z=$(1) NUM_CORES=$(shell nproc)
+
+synth:
+	$(call FLOW_MAKE,512) synth
+	$(call FLOW_MAKE,512) floorplan
+
+pnr:
+	$(call FLOW_MAKE,64)
 
 clean:
 	rm -rf $(BUILD)

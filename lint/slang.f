@@ -1,0 +1,1 @@
+--allow-hierarchical-const

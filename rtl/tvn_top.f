@@ -1,0 +1,48 @@
+rtl/common/tvn_pkg.sv
+rtl/common/tvn_code_pkg.sv
+rtl/common/tvn_macro_pkg.sv
+rtl/seq/tvn_seq_pkg.sv
+rtl/ms/tvn_ms_pkg.sv
+rtl/ms/tvn_ms_schedule_pkg.sv
+rtl/common/tvn_kill_if.sv
+rtl/common/tvn_start_if.sv
+rtl/common/tvn_outcome_if.sv
+rtl/common/tvn_read_alloc_if.sv
+rtl/common/tvn_read_lookup_if.sv
+rtl/common/tvn_read_done_if.sv
+rtl/common/tvn_hard_buf_if.sv
+rtl/common/tvn_job_if.sv
+rtl/common/tvn_decode_result_if.sv
+rtl/common/tvn_map_if.sv
+rtl/common/tvn_llr_load_if.sv
+rtl/common/tvn_ms_ctrl_if.sv
+rtl/common/tvn_source_if.sv
+rtl/common/tvn_commit_if.sv
+rtl/common/tvn_crc_result_if.sv
+rtl/common/tvn_config_if.sv
+rtl/common/tvn_table_if.sv
+rtl/common/tvn_event_if.sv
+rtl/common/tvn_fifo.sv
+rtl/common/tvn_sram_macro.sv
+rtl/common/tvn_regfile_macro.sv
+rtl/common/tvn_ram_sp.sv
+rtl/common/tvn_ram_1r1w.sv
+rtl/ctx/tvn_ctx_arbiter.sv
+rtl/ctx/tvn_ctx_tracker.sv
+rtl/ctx/tvn_ctx.sv
+rtl/seq/tvn_seq_job_queue.sv
+rtl/seq/tvn_seq_retry_table.sv
+rtl/seq/tvn_seq.sv
+rtl/syn/tvn_syn.sv
+rtl/sched/tvn_sched_reader.sv
+rtl/sched/tvn_sched.sv
+rtl/llr/tvn_llr.sv
+rtl/ms/tvn_ms_rotator.sv
+rtl/ms/tvn_ms_slot_memory.sv
+rtl/ms/tvn_ms_datapath.sv
+rtl/ms/tvn_ms_readout.sv
+rtl/ms/tvn_ms_control.sv
+rtl/ms/tvn_ms.sv
+rtl/out/tvn_out.sv
+rtl/regs/tvn_regs.sv
+rtl/top/tvn_top.sv

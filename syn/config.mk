@@ -1,0 +1,30 @@
+# one config for both sizes: make synth uses Z = 512, make pnr uses Z = 64
+export Z ?= 64
+export PLATFORM = asap7
+export DESIGN_NAME = tvn_top
+export DESIGN_NICKNAME = tvn_top_z$(Z)
+
+export PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^-' $(PROJECT_ROOT)/rtl/tvn_top.f))
+export VERILOG_TOP_PARAMS = Z $(Z)
+export SDC_FILE = $(PROJECT_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+	fakeram7_2048x39 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
