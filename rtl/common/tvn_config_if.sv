@@ -4,8 +4,9 @@ interface tvn_config_if;
 
   config_t cfg;
   logic idle;
+  logic [TagWidth:0] busy_count;
 
-  modport regs(output cfg, input idle);
-  modport ctx(input cfg, output idle);
+  modport regs(output cfg, input idle, input busy_count);
+  modport ctx(input cfg, output idle, output busy_count);
   modport unit(input cfg);
 endinterface

@@ -1,0 +1,108 @@
+#ifndef TVN_REGS_H
+#define TVN_REGS_H
+
+#include <stdint.h>
+
+/* identification and status */
+#define TVN_ID_OFFSET                  0x000u
+#define TVN_ID_VALUE                   0x54564E01u
+
+#define TVN_BUILD_OFFSET               0x004u
+#define TVN_BUILD_BITFLIP              (1u << 0)
+#define TVN_BUILD_TRACKER              (1u << 1)
+#define TVN_BUILD_STATS                (1u << 2)
+#define TVN_BUILD_Z_SHIFT              16
+#define TVN_BUILD_Z_MASK               0xFFFF0000u
+
+#define TVN_STATUS_OFFSET              0x008u
+#define TVN_STATUS_RESET               0x00000001u
+#define TVN_STATUS_IDLE                (1u << 0)
+#define TVN_STATUS_BUSY_TAGS_SHIFT     8
+#define TVN_STATUS_BUSY_TAGS_MASK      0x00003F00u
+
+/* interrupt */
+#define TVN_IRQ_STATUS_OFFSET          0x010u
+#define TVN_IRQ_ENABLE_OFFSET          0x014u
+#define TVN_IRQ_BUSY_TAG               (1u << 0)
+#define TVN_IRQ_BAD_OPCODE             (1u << 1)
+#define TVN_IRQ_UNKNOWN_ID             (1u << 2)
+#define TVN_IRQ_BAD_LENGTH             (1u << 3)
+#define TVN_IRQ_READ_FAULT             (1u << 4)
+#define TVN_IRQ_MISCORRECTION          (1u << 5)
+#define TVN_IRQ_TIMEOUT                (1u << 6)
+#define TVN_IRQ_ALL                    0x0000007Fu
+
+/*
+ * Configuration registers and tables accept writes only while
+ * TVN_STATUS_IDLE is set. A write at any other time ends in PSLVERR and the
+ * register keeps its value.
+ */
+#define TVN_ERASED_THRESHOLD_OFFSET    0x020u
+#define TVN_ERASED_THRESHOLD_RESET     0x00000100u
+#define TVN_ERASED_THRESHOLD_MASK      0x0000FFFFu
+
+#define TVN_MS_CONFIG_OFFSET           0x024u
+#define TVN_MS_CONFIG_RESET            0x00000001u
+#define TVN_MS_CONFIG_OFFSET_MASK      0x00000003u
+
+#define TVN_ITER_LIMITS_OFFSET         0x028u
+#define TVN_ITER_LIMITS_RESET          0x00141410u
+#define TVN_ITER_LIMITS_HARD_SHIFT     0
+#define TVN_ITER_LIMITS_SOFT2_SHIFT    8
+#define TVN_ITER_LIMITS_SOFT3_SHIFT    16
+#define TVN_ITER_LIMITS_FIELD_MASK     0x3Fu
+#define TVN_ITER_LIMIT_MIN             1u
+#define TVN_ITER_LIMIT_MAX             20u
+
+#define TVN_RETRY_ENTRIES_OFFSET       0x02Cu
+#define TVN_RETRY_ENTRIES_RESET        0x04444444u
+#define TVN_RETRY_ENTRIES_SHIFT(p)     (4u * (p))
+#define TVN_RETRY_ENTRIES_FIELD_MASK   0xFu
+#define TVN_RETRY_ENTRIES_MAX          8u
+
+/* counters, 32 bits, wrapping, cleared by any write */
+#define TVN_BUSY_TAG_COUNT_OFFSET      0x040u
+#define TVN_BAD_OPCODE_COUNT_OFFSET    0x044u
+#define TVN_IDLE_CANCEL_COUNT_OFFSET   0x048u
+#define TVN_UNKNOWN_ID_COUNT_OFFSET    0x04Cu
+#define TVN_BAD_LENGTH_COUNT_OFFSET    0x050u
+#define TVN_READ_FAULT_COUNT_OFFSET    0x054u
+#define TVN_MISCORRECTION_COUNT_OFFSET 0x058u
+#define TVN_TIMEOUT_COUNT_OFFSET       0x05Cu
+
+/* page types */
+#define TVN_PAGE_TLC_LOWER             0u
+#define TVN_PAGE_TLC_MIDDLE            1u
+#define TVN_PAGE_TLC_UPPER             2u
+#define TVN_PAGE_QLC_LOWER             3u
+#define TVN_PAGE_QLC_MIDDLE            4u
+#define TVN_PAGE_QLC_UPPER             5u
+#define TVN_PAGE_QLC_TOP               6u
+#define TVN_PAGE_TYPES                 7u
+
+/* read-retry table, byte i of a word is the signed offset of page level i */
+#define TVN_RETRY_TABLE_OFFSET         0x200u
+#define TVN_RETRY_TABLE_ENTRIES        8u
+#define TVN_RETRY_TABLE_WORDS          56u
+#define TVN_RETRY_TABLE_ADDR(p, e)     (TVN_RETRY_TABLE_OFFSET + 4u * (8u * (p) + (e)))
+
+static inline uint32_t tvn_retry_table_reset(unsigned entry)
+{
+    static const int8_t offset[TVN_RETRY_TABLE_ENTRIES] = {-4, 4, -8, 8, -12, 12, -16, 16};
+    uint32_t byte = (uint8_t)offset[entry];
+
+    return byte * 0x01010101u;
+}
+
+/* llr tables, nibble i of a word is the LLR for input value i */
+#define TVN_LLR_TABLE_OFFSET           0x400u
+#define TVN_LLR_TABLE_WORDS            168u
+#define TVN_LLR_DEPTH_HARD             0u
+#define TVN_LLR_DEPTH_SOFT2            1u
+#define TVN_LLR_DEPTH_SOFT3            2u
+#define TVN_LLR_TABLE_ADDR(p, w, d)    (TVN_LLR_TABLE_OFFSET + 4u * (24u * (p) + 3u * (w) + (d)))
+#define TVN_LLR_HARD_RESET             0x000000C4u
+#define TVN_LLR_SOFT2_RESET            0x0000AE26u
+#define TVN_LLR_SOFT3_RESET            0x9BDF1357u
+
+#endif

@@ -1,0 +1,736 @@
+module tvn_out
+  import tvn_pkg::*;
+#(
+    parameter int unsigned Z = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    tvn_source_if.sink bypass,
+    tvn_source_if.sink ms_hard,
+    tvn_source_if.sink ms_soft,
+
+    tvn_commit_if.out commit,
+    tvn_crc_result_if.out crc_result,
+    tvn_kill_if.unit kill,
+    tvn_event_if.source events,
+
+    output logic                   out_tvalid,
+    input  logic                   out_tready,
+    output logic [StreamWidth-1:0] out_tdata,
+    output logic [   TagWidth-1:0] out_tid,
+    output logic                   out_tlast
+);
+
+  // buffer geometry
+  localparam int unsigned InfoColumns = tvn_code_pkg::InfoCols;
+  localparam int unsigned ColumnWidth = $clog2(InfoColumns);
+  localparam int unsigned RowBits = Z > StreamWidth ? Z : StreamWidth;
+  localparam int unsigned ColumnsPerRow = RowBits / Z;
+  localparam int unsigned PackShift = $clog2(ColumnsPerRow);
+  localparam int unsigned Rows = InfoColumns / ColumnsPerRow;
+  localparam int unsigned RowAddrWidth = $clog2(Rows);
+  localparam int unsigned BeatsPerRow = RowBits / StreamWidth;
+  localparam int unsigned BeatShift = $clog2(BeatsPerRow);
+  localparam int unsigned BeatSelectWidth = BeatShift > 0 ? BeatShift : 1;
+  localparam int unsigned Beats = InfoColumns * Z / StreamWidth;
+  localparam int unsigned BeatCountWidth = $clog2(Beats + 1);
+
+  // sources
+  localparam int unsigned SourceCount = 3;
+  localparam int unsigned SourceBypass = 0;
+  localparam int unsigned SourceHard = 1;
+  localparam int unsigned SourceSoft = 2;
+
+  // crc and scrambler
+  localparam int unsigned LfsrWidth = 32;
+  localparam int unsigned CrcWidth = 32;
+  localparam logic [CrcWidth-1:0] CrcPoly = 32'h04C11DB7;
+  localparam logic [CrcWidth-1:0] CrcInit = 32'hFFFFFFFF;
+
+  // Running the register on past the stored CRC leaves this residue exactly
+  // when the CRC matches, so the last column needs no special matrix.
+  localparam logic [CrcWidth-1:0] CrcResidue = 32'hC704DD7B;
+
+  typedef logic [Z-1:0][LfsrWidth-1:0] key_masks_t;
+  typedef logic [LfsrWidth-1:0][LfsrWidth-1:0] square_matrix_t;
+  typedef logic [CrcWidth-1:0][Z-1:0] data_matrix_t;
+
+  typedef enum logic [2:0] {
+    BufFree,
+    BufFill,
+    BufReady,
+    BufRequest,
+    BufStream
+  } buffer_state_e;
+
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+    logic pass;
+  } verdict_t;
+
+  typedef struct packed {
+    logic [StreamWidth-1:0] data;
+    logic last;
+  } beat_t;
+
+  // scrambler output of each lane as a mask over the column's starting state
+  function automatic key_masks_t scrambler_key_masks();
+    square_matrix_t state;
+    key_masks_t masks;
+    logic [LfsrWidth-1:0] feedback;
+    for (int k = 0; k < LfsrWidth; k++) begin
+      state[k] = LfsrWidth'(1) << k;
+    end
+    for (int j = 0; j < Z; j++) begin
+      masks[j] = state[31];
+      feedback = state[31] ^ state[21] ^ state[1] ^ state[0];
+      for (int k = LfsrWidth - 1; k > 0; k--) begin
+        state[k] = state[k-1];
+      end
+      state[0] = feedback;
+    end
+    return masks;
+  endfunction
+
+  // scrambler state after Z steps
+  function automatic square_matrix_t scrambler_advance();
+    square_matrix_t state;
+    logic [LfsrWidth-1:0] feedback;
+    for (int k = 0; k < LfsrWidth; k++) begin
+      state[k] = LfsrWidth'(1) << k;
+    end
+    for (int j = 0; j < Z; j++) begin
+      feedback = state[31] ^ state[21] ^ state[1] ^ state[0];
+      for (int k = LfsrWidth - 1; k > 0; k--) begin
+        state[k] = state[k-1];
+      end
+      state[0] = feedback;
+    end
+    return state;
+  endfunction
+
+  // crc register after Z bits, old-state part
+  function automatic square_matrix_t crc_state_matrix();
+    square_matrix_t state;
+    logic [CrcWidth-1:0] feedback;
+    for (int k = 0; k < CrcWidth; k++) begin
+      state[k] = CrcWidth'(1) << k;
+    end
+    for (int j = 0; j < Z; j++) begin
+      feedback = state[31];
+      for (int k = CrcWidth - 1; k > 0; k--) begin
+        state[k] = state[k-1] ^ (CrcPoly[k] ? feedback : '0);
+      end
+      state[0] = CrcPoly[0] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  // crc register after Z bits, data part
+  function automatic data_matrix_t crc_data_matrix();
+    data_matrix_t state;
+    logic [Z-1:0] feedback;
+    for (int k = 0; k < CrcWidth; k++) begin
+      state[k] = '0;
+    end
+    for (int j = 0; j < Z; j++) begin
+      feedback = state[31] ^ (Z'(1) << j);
+      for (int k = CrcWidth - 1; k > 0; k--) begin
+        state[k] = state[k-1] ^ (CrcPoly[k] ? feedback : '0);
+      end
+      state[0] = CrcPoly[0] ? feedback : '0;
+    end
+    return state;
+  endfunction
+
+  localparam key_masks_t KeyMasks = scrambler_key_masks();
+  localparam square_matrix_t LfsrAdvance = scrambler_advance();
+  localparam square_matrix_t CrcStateMatrix = crc_state_matrix();
+  localparam data_matrix_t CrcDataMatrix = crc_data_matrix();
+
+  // source views
+  logic [SourceCount-1:0] header_valid;
+  logic [SourceCount-1:0] header_ready;
+  source_header_t source_header[SourceCount];
+  logic [SourceCount-1:0] data_valid;
+  logic [SourceCount-1:0] data_ready;
+  logic [Z-1:0] source_data[SourceCount];
+  logic [CorrCountWidth-1:0] source_corrected[SourceCount];
+
+  assign header_valid[SourceBypass] = bypass.header_valid;
+  assign header_valid[SourceHard] = ms_hard.header_valid;
+  assign header_valid[SourceSoft] = ms_soft.header_valid;
+  assign source_header[SourceBypass] = bypass.header;
+  assign source_header[SourceHard] = ms_hard.header;
+  assign source_header[SourceSoft] = ms_soft.header;
+  assign data_valid[SourceBypass] = bypass.data_valid;
+  assign data_valid[SourceHard] = ms_hard.data_valid;
+  assign data_valid[SourceSoft] = ms_soft.data_valid;
+  assign source_data[SourceBypass] = bypass.data;
+  assign source_data[SourceHard] = ms_hard.data;
+  assign source_data[SourceSoft] = ms_soft.data;
+  assign source_corrected[SourceBypass] = bypass.corrected;
+  assign source_corrected[SourceHard] = ms_hard.corrected;
+  assign source_corrected[SourceSoft] = ms_soft.corrected;
+
+  assign bypass.header_ready = header_ready[SourceBypass];
+  assign ms_hard.header_ready = header_ready[SourceHard];
+  assign ms_soft.header_ready = header_ready[SourceSoft];
+  assign bypass.data_ready = data_ready[SourceBypass];
+  assign ms_hard.data_ready = data_ready[SourceHard];
+  assign ms_soft.data_ready = data_ready[SourceSoft];
+
+  // buffer table
+  buffer_state_e buffer_state[OutBufCount];
+  tag_t buffer_tag[OutBufCount];
+  gen_t buffer_gen[OutBufCount];
+  logic [IterWidth-1:0] buffer_iterations[OutBufCount];
+  logic [CorrCountWidth-1:0] buffer_corrected[OutBufCount];
+  logic [OutBufCount-1:0] buffer_killed;
+  logic older_buffer;
+
+  logic [OutBufCount-1:0] buffer_free;
+  logic [OutBufCount-1:0] buffer_ready;
+  logic [OutBufCount-1:0] kill_hit;
+
+  for (genvar b = 0; b < OutBufCount; b++) begin : g_buffer_flags
+    assign buffer_free[b] = buffer_state[b] == BufFree;
+    assign buffer_ready[b] = buffer_state[b] == BufReady;
+    assign kill_hit[b] = kill.valid && kill.tag == buffer_tag[b] && kill.gen == buffer_gen[b];
+  end
+
+  // write engine
+  logic writing;
+  logic [1:0] write_source;
+  logic write_buffer;
+  logic [ColumnWidth-1:0] write_column;
+  logic column_take;
+  logic column_last;
+
+  // admission
+  logic hard_waiting;
+  logic soft_waiting;
+  logic soft_priority;
+  logic hard_turn;
+  logic verdict_room;
+  logic admit;
+  logic admit_soft;
+  logic [1:0] admit_source;
+  logic admit_buffer;
+
+  assign hard_waiting = header_valid[SourceBypass] || header_valid[SourceHard];
+  assign soft_waiting = header_valid[SourceSoft];
+  assign admit_buffer = !buffer_free[0];
+
+  // Admission pauses in a kill cycle, so a header that is being withdrawn
+  // is never taken.
+  always_comb begin
+    admit = 1'b0;
+    admit_soft = 1'b0;
+    admit_source = 2'(SourceBypass);
+    if (!writing && |buffer_free && verdict_room && !kill.valid) begin
+      if (soft_waiting && soft_priority) begin
+        admit = 1'b1;
+        admit_soft = 1'b1;
+      end else if (hard_waiting) begin
+        admit = 1'b1;
+      end else if (soft_waiting && &buffer_free) begin
+        admit = 1'b1;
+        admit_soft = 1'b1;
+      end
+    end
+
+    if (admit_soft) begin
+      admit_source = 2'(SourceSoft);
+    end else if (header_valid[SourceHard] && (hard_turn || !header_valid[SourceBypass])) begin
+      admit_source = 2'(SourceHard);
+    end
+  end
+
+  always_comb begin
+    header_ready = '0;
+    header_ready[admit_source] = admit;
+  end
+
+  always_comb begin
+    data_ready = '0;
+    data_ready[write_source] = writing;
+  end
+
+  assign column_take = writing && data_valid[write_source];
+  assign column_last = column_take && write_column == ColumnWidth'(InfoColumns - 1);
+
+  // Note that a hard codeword admitted while the soft one waits hands its turn
+  // to the soft source, so steady hard traffic cannot starve it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_priority <= 1'b0;
+      hard_turn <= 1'b0;
+    end else begin
+      if (admit && admit_soft) begin
+        soft_priority <= 1'b0;
+      end else if (admit && soft_waiting) begin
+        soft_priority <= 1'b1;
+      end else if (!soft_waiting) begin
+        soft_priority <= 1'b0;
+      end
+
+      if (admit && !admit_soft) begin
+        hard_turn <= admit_source == 2'(SourceBypass);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writing <= 1'b0;
+      write_source <= '0;
+      write_buffer <= 1'b0;
+      write_column <= '0;
+    end else if (admit) begin
+      writing <= 1'b1;
+      write_source <= admit_source;
+      write_buffer <= admit_buffer;
+      write_column <= '0;
+    end else if (column_take) begin
+      write_column <= write_column + 1'b1;
+      if (column_last) begin
+        writing <= 1'b0;
+      end
+    end
+  end
+
+  // descrambler
+  logic [LfsrWidth-1:0] lfsr;
+  logic [LfsrWidth-1:0] lfsr_next;
+  logic [Z-1:0] keystream;
+
+  for (genvar j = 0; j < Z; j++) begin : g_keystream
+    assign keystream[j] = ^(lfsr & KeyMasks[j]);
+  end
+
+  for (genvar k = 0; k < LfsrWidth; k++) begin : g_lfsr_next
+    assign lfsr_next[k] = ^(lfsr & LfsrAdvance[k]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      lfsr <= source_header[admit_source].seed;
+    end else if (column_take) begin
+      lfsr <= lfsr_next;
+    end
+  end
+
+  // stage 1, descrambled column
+  logic column_valid;
+  logic column_first;
+  logic column_final;
+  logic column_buffer;
+  logic [ColumnWidth-1:0] column_index;
+  logic [Z-1:0] column_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column_valid <= 1'b0;
+    end else begin
+      column_valid <= column_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (column_take) begin
+      column_first  <= write_column == '0;
+      column_final  <= column_last;
+      column_buffer <= write_buffer;
+      column_index  <= write_column;
+      column_data   <= source_data[write_source] ^ keystream;
+    end
+  end
+
+  // buffer row packing
+  logic row_write;
+  logic [RowAddrWidth-1:0] row_addr;
+  logic [RowBits-1:0] row_data;
+
+  if (ColumnsPerRow == 1) begin : g_row_wide
+    assign row_write = column_valid;
+    assign row_addr  = RowAddrWidth'(column_index);
+    assign row_data  = column_data;
+  end else begin : g_row_packed
+    logic [RowBits-Z-1:0] pack_data;
+    logic [PackShift-1:0] position;
+
+    assign position  = column_index[PackShift-1:0];
+    assign row_write = column_valid && position == PackShift'(ColumnsPerRow - 1);
+    assign row_addr  = RowAddrWidth'(column_index >> PackShift);
+    assign row_data  = {column_data, pack_data};
+
+    always_ff @(posedge clk) begin
+      if (column_valid && position != PackShift'(ColumnsPerRow - 1)) begin
+        pack_data[position*Z+:Z] <= column_data;
+      end
+    end
+  end
+
+  // stage 2, data part of the crc update
+  logic partial_valid;
+  logic partial_first;
+  logic partial_final;
+  logic partial_buffer;
+  logic [CrcWidth-1:0] partial;
+  logic [CrcWidth-1:0] partial_next;
+
+  for (genvar k = 0; k < CrcWidth; k++) begin : g_crc_partial
+    assign partial_next[k] = ^(column_data & CrcDataMatrix[k]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      partial_valid <= 1'b0;
+    end else begin
+      partial_valid <= column_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (column_valid) begin
+      partial_first <= column_first;
+      partial_final <= column_final;
+      partial_buffer <= column_buffer;
+      partial <= partial_next;
+    end
+  end
+
+  // stage 3, crc register
+  logic [CrcWidth-1:0] crc;
+  logic [CrcWidth-1:0] crc_base;
+  logic [CrcWidth-1:0] crc_next;
+  logic crc_done;
+  logic crc_buffer;
+
+  assign crc_base = partial_first ? CrcInit : crc;
+
+  for (genvar k = 0; k < CrcWidth; k++) begin : g_crc_next
+    assign crc_next[k] = ^(crc_base & CrcStateMatrix[k]) ^ partial[k];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crc_done <= 1'b0;
+    end else begin
+      crc_done <= partial_valid && partial_final;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (partial_valid) begin
+      crc <= crc_next;
+      crc_buffer <= partial_buffer;
+    end
+  end
+
+  // verdict
+  logic verdict_pass;
+  logic verdict_killed;
+  logic verdict_report;
+  logic verdict_fail;
+
+  assign verdict_pass   = crc == CrcResidue;
+  assign verdict_killed = buffer_killed[crc_buffer] || kill_hit[crc_buffer];
+  assign verdict_report = crc_done && !verdict_killed;
+  assign verdict_fail   = verdict_report && !verdict_pass;
+
+  // Each admitted codeword reserves a verdict slot, so the queue never
+  // overflows while the sequencer holds off a result.
+  localparam int unsigned VerdictSlots = 2;
+  localparam int unsigned VerdictCountWidth = $clog2(VerdictSlots + 1);
+
+  verdict_t verdict_queue[VerdictSlots];
+  logic verdict_head;
+  logic [VerdictCountWidth-1:0] verdict_count;
+  logic [VerdictCountWidth-1:0] verdict_reserved;
+  logic verdict_push;
+  logic verdict_pop;
+  logic verdict_tail;
+
+  assign verdict_room = verdict_count + verdict_reserved < VerdictCountWidth'(VerdictSlots);
+  assign verdict_push = verdict_report;
+  assign verdict_pop = crc_result.valid && crc_result.ready;
+  assign verdict_tail = verdict_head ^ (verdict_count == VerdictCountWidth'(1));
+
+  assign crc_result.valid = verdict_count != '0;
+  assign crc_result.tag = verdict_queue[verdict_head].tag;
+  assign crc_result.gen = verdict_queue[verdict_head].gen;
+  assign crc_result.pass = verdict_queue[verdict_head].pass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_head <= 1'b0;
+      verdict_count <= '0;
+      verdict_reserved <= '0;
+    end else begin
+      if (verdict_pop) begin
+        verdict_head <= !verdict_head;
+      end
+      verdict_count <= verdict_count + VerdictCountWidth'(verdict_push) - VerdictCountWidth'(verdict_pop);
+      verdict_reserved <= verdict_reserved + VerdictCountWidth'(admit) - VerdictCountWidth'(crc_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (verdict_push) begin
+      verdict_queue[verdict_tail] <= '{
+          tag: buffer_tag[crc_buffer],
+          gen: buffer_gen[crc_buffer],
+          pass: verdict_pass
+      };
+    end
+  end
+
+  // miscorrection event
+  logic miscorrection;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miscorrection <= 1'b0;
+    end else begin
+      miscorrection <= verdict_fail;
+    end
+  end
+
+  always_comb begin
+    events.events = '0;
+    events.events.miscorrection = miscorrection;
+  end
+
+  // stream state
+  logic streaming;
+  logic stream_buffer;
+  tag_t stream_tag;
+  logic [BeatCountWidth-1:0] issue_count;
+  logic read_issue;
+  logic read_valid;
+  logic read_last;
+  logic [BeatSelectWidth-1:0] read_select;
+  logic stream_start;
+  logic stream_end;
+  logic done_pulse;
+  tag_t done_tag;
+
+  beat_t skid[2];
+  logic skid_head;
+  logic [1:0] skid_count;
+  logic skid_push;
+  logic skid_pop;
+  logic [RowBits-1:0] buffer_rdata[OutBufCount];
+
+  // commit request
+  logic request_pending;
+  logic request_waiting;
+  logic request_buffer;
+  logic request_start;
+  logic request_candidate;
+  logic response_seen;
+  logic port_free;
+
+  assign port_free = !request_pending && !request_waiting && !streaming;
+  assign request_candidate = &buffer_ready ? older_buffer : buffer_ready[1];
+  assign request_start = port_free && |buffer_ready && !kill_hit[request_candidate];
+  assign response_seen = commit.rsp_valid && (request_waiting || (request_pending && commit.req_ready));
+
+  assign commit.req_valid = request_pending;
+  assign commit.req_tag = buffer_tag[request_buffer];
+  assign commit.req_gen = buffer_gen[request_buffer];
+  assign commit.req_corrected = buffer_corrected[request_buffer];
+  assign commit.req_iterations = buffer_iterations[request_buffer];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_pending <= 1'b0;
+      request_waiting <= 1'b0;
+      request_buffer  <= 1'b0;
+    end else begin
+      if (request_start) begin
+        request_pending <= 1'b1;
+        request_buffer  <= request_candidate;
+      end else if (request_pending && commit.req_ready) begin
+        request_pending <= 1'b0;
+        request_waiting <= !commit.rsp_valid;
+      end else if (commit.rsp_valid) begin
+        request_waiting <= 1'b0;
+      end
+    end
+  end
+
+  assign stream_start = response_seen && commit.rsp_grant;
+  assign skid_pop = out_tvalid && out_tready;
+  assign stream_end = skid_pop && out_tlast;
+  assign read_issue = streaming && issue_count != BeatCountWidth'(Beats) &&
+      (2'(skid_count) + 2'(read_valid) - 2'(skid_pop)) < 2'd2;
+  assign skid_push = read_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      streaming <= 1'b0;
+      stream_buffer <= 1'b0;
+      stream_tag <= '0;
+      issue_count <= '0;
+      read_valid <= 1'b0;
+      skid_head <= 1'b0;
+      skid_count <= '0;
+      done_pulse <= 1'b0;
+      done_tag <= '0;
+    end else begin
+      if (stream_start) begin
+        streaming <= 1'b1;
+        stream_buffer <= request_buffer;
+        stream_tag <= buffer_tag[request_buffer];
+        issue_count <= '0;
+      end else if (stream_end) begin
+        streaming <= 1'b0;
+      end else if (read_issue) begin
+        issue_count <= issue_count + 1'b1;
+      end
+
+      read_valid <= read_issue;
+
+      if (skid_pop) begin
+        skid_head <= !skid_head;
+      end
+      skid_count <= skid_count + 2'(skid_push) - 2'(skid_pop);
+
+      done_pulse <= stream_end;
+      if (stream_end) begin
+        done_tag <= stream_tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      read_last   <= issue_count == BeatCountWidth'(Beats - 1);
+      read_select <= BeatSelectWidth'(issue_count & BeatCountWidth'(BeatsPerRow - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_push) begin
+      skid[skid_head^(skid_count==2'd1)] <= '{
+          data: buffer_rdata[stream_buffer][read_select*StreamWidth+:StreamWidth],
+          last: read_last
+      };
+    end
+  end
+
+  assign out_tvalid = rst_n && skid_count != '0;
+  assign out_tdata = skid[skid_head].data;
+  assign out_tlast = skid[skid_head].last;
+  assign out_tid = stream_tag;
+
+  assign commit.done_valid = done_pulse;
+  assign commit.done_tag = done_tag;
+
+  // buffer memories
+  for (genvar b = 0; b < OutBufCount; b++) begin : g_memory
+    logic write_enable;
+    logic read_enable;
+
+    assign write_enable = row_write && column_buffer == 1'(b);
+    assign read_enable  = read_issue && stream_buffer == 1'(b);
+
+    tvn_ram_sp #(
+        .Width(RowBits),
+        .Depth(Rows)
+    ) u_buffer (
+        .clk(clk),
+        .en(write_enable || read_enable),
+        .we(write_enable),
+        .addr(write_enable ? row_addr : RowAddrWidth'(issue_count >> BeatShift)),
+        .wdata(row_data),
+        .rdata(buffer_rdata[b])
+    );
+  end
+
+  // buffer states
+  for (genvar b = 0; b < OutBufCount; b++) begin : g_buffer_state
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        buffer_state[b]  <= BufFree;
+        buffer_killed[b] <= 1'b0;
+      end else begin
+        case (buffer_state[b])
+          BufFree: begin
+            if (admit && admit_buffer == 1'(b)) begin
+              buffer_state[b]  <= BufFill;
+              buffer_killed[b] <= 1'b0;
+            end
+          end
+          BufFill: begin
+            if (crc_done && crc_buffer == 1'(b)) begin
+              buffer_state[b] <= verdict_report && verdict_pass ? BufReady : BufFree;
+            end else if (kill_hit[b]) begin
+              buffer_killed[b] <= 1'b1;
+            end
+          end
+          BufReady: begin
+            if (kill_hit[b]) begin
+              buffer_state[b] <= BufFree;
+            end else if (request_start && request_candidate == 1'(b)) begin
+              buffer_state[b] <= BufRequest;
+            end
+          end
+          BufRequest: begin
+            if (response_seen) begin
+              buffer_state[b] <= commit.rsp_grant ? BufStream : BufFree;
+            end
+          end
+          BufStream: begin
+            if (stream_end) begin
+              buffer_state[b] <= BufFree;
+            end
+          end
+          default: buffer_state[b] <= BufFree;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (admit && admit_buffer == 1'(b)) begin
+        buffer_tag[b] <= source_header[admit_source].tag;
+        buffer_gen[b] <= source_header[admit_source].gen;
+        buffer_iterations[b] <= source_header[admit_source].iterations;
+      end
+      if (column_last && write_buffer == 1'(b)) begin
+        buffer_corrected[b] <= source_corrected[write_source];
+      end
+    end
+  end
+
+  // The older of two ready buffers streams first, which keeps output in
+  // verdict order.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_buffer <= 1'b0;
+    end else if (crc_done && verdict_report && verdict_pass) begin
+      older_buffer <= buffer_ready[!crc_buffer] ? !crc_buffer : crc_buffer;
+    end
+  end
+
+  // busy tags
+  always_comb begin
+    kill.busy = '0;
+    for (int b = 0; b < OutBufCount; b++) begin
+      if (buffer_state[b] != BufFree) begin
+        kill.busy[buffer_tag[b]] = 1'b1;
+      end
+    end
+    for (int v = 0; v < VerdictSlots; v++) begin
+      if (VerdictCountWidth'(v) < verdict_count) begin
+        kill.busy[verdict_queue[1'(v)^verdict_head].tag] = 1'b1;
+      end
+    end
+  end
+
+endmodule

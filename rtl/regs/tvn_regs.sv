@@ -1,0 +1,307 @@
+module tvn_regs
+  import tvn_pkg::*;
+#(
+    parameter int unsigned Z = 512,
+    parameter bit EnableBitFlip = 1'b0,
+    parameter bit EnableTracker = 1'b0,
+    parameter bit EnableStats = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    // the byte offset within a word is ignored
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [ApbAddrWidth-1:0] paddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [ApbDataWidth-1:0] pwdata,
+    output logic                    pready,
+    output logic [ApbDataWidth-1:0] prdata,
+    output logic                    pslverr,
+
+    output logic irq,
+
+    tvn_config_if.regs config_bus,
+    tvn_table_if.regs  retry_table,
+    tvn_table_if.regs  llr_table,
+    tvn_event_if.regs  events
+);
+
+  localparam int unsigned WordWidth = ApbAddrWidth - 2;
+
+  // register offsets, in words
+  localparam logic [WordWidth-1:0] AddrId = WordWidth'('h000 >> 2);
+  localparam logic [WordWidth-1:0] AddrBuild = WordWidth'('h004 >> 2);
+  localparam logic [WordWidth-1:0] AddrStatus = WordWidth'('h008 >> 2);
+  localparam logic [WordWidth-1:0] AddrIrqStatus = WordWidth'('h010 >> 2);
+  localparam logic [WordWidth-1:0] AddrIrqEnable = WordWidth'('h014 >> 2);
+  localparam logic [WordWidth-1:0] AddrErasedThreshold = WordWidth'('h020 >> 2);
+  localparam logic [WordWidth-1:0] AddrMsConfig = WordWidth'('h024 >> 2);
+  localparam logic [WordWidth-1:0] AddrIterLimits = WordWidth'('h028 >> 2);
+  localparam logic [WordWidth-1:0] AddrRetryEntries = WordWidth'('h02C >> 2);
+  localparam logic [WordWidth-1:0] AddrCounterBase = WordWidth'('h040 >> 2);
+  localparam logic [WordWidth-1:0] AddrRetryTable = WordWidth'('h200 >> 2);
+  localparam logic [WordWidth-1:0] AddrLlrTable = WordWidth'('h400 >> 2);
+
+  localparam int unsigned RetryTableWords = 56;
+  localparam int unsigned LlrTableWords = 168;
+  localparam int unsigned RetryTableAddrWidth = $clog2(RetryTableWords);
+  localparam int unsigned LlrTableAddrWidth = $clog2(LlrTableWords);
+
+  // reset values
+  localparam logic [ApbDataWidth-1:0] IdValue = 32'h54564E01;
+  localparam logic [CountWidth-1:0] ErasedThresholdReset = 16'h0100;
+  localparam logic [OffsetBetaWidth-1:0] MsOffsetReset = 2'd1;
+  localparam logic [IterWidth-1:0] IterHardReset = 6'd16;
+  localparam logic [IterWidth-1:0] IterSoftReset = 6'd20;
+  localparam logic [RetryEntryWidth-1:0] RetryEntriesReset = 4'd4;
+
+  // counters and interrupt events
+  localparam int unsigned CounterCount = 8;
+  localparam int unsigned CounterIndexWidth = $clog2(CounterCount);
+  localparam int unsigned IrqEventCount = 7;
+
+  localparam logic [ApbDataWidth-1:0] BuildValue = {
+    16'(Z), 13'd0, EnableStats, EnableTracker, EnableBitFlip
+  };
+
+  // access decode
+  logic access;
+  logic [WordWidth-1:0] word;
+  logic hit_id;
+  logic hit_build;
+  logic hit_status;
+  logic hit_irq_status;
+  logic hit_irq_enable;
+  logic hit_erased_threshold;
+  logic hit_ms_config;
+  logic hit_iter_limits;
+  logic hit_retry_entries;
+  logic hit_counter;
+  logic hit_retry_table;
+  logic hit_llr_table;
+  logic hit_table;
+  logic hit_idle_only;
+  logic mapped;
+  logic table_wait;
+  logic write_done;
+  logic write_allowed;
+  logic [CounterIndexWidth-1:0] counter_index;
+
+  assign access = psel && penable;
+  assign word = paddr[ApbAddrWidth-1:2];
+  assign counter_index = word[CounterIndexWidth-1:0];
+
+  assign hit_id = word == AddrId;
+  assign hit_build = word == AddrBuild;
+  assign hit_status = word == AddrStatus;
+  assign hit_irq_status = word == AddrIrqStatus;
+  assign hit_irq_enable = word == AddrIrqEnable;
+  assign hit_erased_threshold = word == AddrErasedThreshold;
+  assign hit_ms_config = word == AddrMsConfig;
+  assign hit_iter_limits = word == AddrIterLimits;
+  assign hit_retry_entries = word == AddrRetryEntries;
+  assign hit_counter = word >= AddrCounterBase && word < AddrCounterBase + WordWidth'(CounterCount);
+  assign hit_retry_table = word >= AddrRetryTable &&
+      word < AddrRetryTable + WordWidth'(RetryTableWords);
+  assign hit_llr_table = word >= AddrLlrTable && word < AddrLlrTable + WordWidth'(LlrTableWords);
+  assign hit_table = hit_retry_table || hit_llr_table;
+  assign hit_idle_only = hit_erased_threshold || hit_ms_config || hit_iter_limits ||
+      hit_retry_entries || hit_table;
+  assign mapped = hit_id || hit_build || hit_status || hit_irq_status || hit_irq_enable ||
+      hit_idle_only || hit_counter;
+
+  // Table reads hold pready low for one cycle because the tables return
+  // registered data the cycle after the address.
+  logic table_waited;
+
+  assign table_wait = access && !pwrite && hit_table && !table_waited;
+  assign pready = rst_n && !table_wait;
+  assign write_done = access && pwrite && pready;
+  assign write_allowed = write_done && mapped && !(hit_idle_only && !config_bus.idle);
+  assign pslverr = access && pready && (!mapped || (pwrite && hit_idle_only && !config_bus.idle));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_waited <= 1'b0;
+    end else begin
+      table_waited <= table_wait;
+    end
+  end
+
+  // tables
+  assign retry_table.write = write_allowed && hit_retry_table;
+  assign retry_table.addr = RetryTableAddrWidth'(word - AddrRetryTable);
+  assign retry_table.wdata = pwdata;
+  assign llr_table.write = write_allowed && hit_llr_table;
+  assign llr_table.addr = LlrTableAddrWidth'(word - AddrLlrTable);
+  assign llr_table.wdata = pwdata;
+
+  // configuration registers
+  logic [CountWidth-1:0] erased_threshold;
+  logic [OffsetBetaWidth-1:0] ms_offset;
+  logic [IterWidth-1:0] iter_hard;
+  logic [IterWidth-1:0] iter_soft2;
+  logic [IterWidth-1:0] iter_soft3;
+  logic [6:0][RetryEntryWidth-1:0] retry_entries;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      erased_threshold <= ErasedThresholdReset;
+      ms_offset <= MsOffsetReset;
+      iter_hard <= IterHardReset;
+      iter_soft2 <= IterSoftReset;
+      iter_soft3 <= IterSoftReset;
+      retry_entries <= {7{RetryEntriesReset}};
+    end else if (write_allowed) begin
+      if (hit_erased_threshold) begin
+        erased_threshold <= pwdata[CountWidth-1:0];
+      end
+      if (hit_ms_config) begin
+        ms_offset <= pwdata[OffsetBetaWidth-1:0];
+      end
+      if (hit_iter_limits) begin
+        iter_hard  <= pwdata[IterWidth-1:0];
+        iter_soft2 <= pwdata[8+:IterWidth];
+        iter_soft3 <= pwdata[16+:IterWidth];
+      end
+      if (hit_retry_entries) begin
+        retry_entries <= pwdata[7*RetryEntryWidth-1:0];
+      end
+    end
+  end
+
+  assign config_bus.cfg = '{
+          erased_threshold: erased_threshold,
+          ms_offset: ms_offset,
+          iter_hard: iter_hard,
+          iter_soft2: iter_soft2,
+          iter_soft3: iter_soft3,
+          retry_entries: retry_entries
+      };
+
+  // event counters
+  logic [CounterCount-1:0] event_bits;
+  logic [ApbDataWidth-1:0] counter[CounterCount];
+
+  assign event_bits = {
+    events.events.timeout,
+    events.events.miscorrection,
+    events.events.read_fault,
+    events.events.bad_length,
+    events.events.unknown_id,
+    events.events.idle_cancel,
+    events.events.bad_opcode,
+    events.events.busy_tag
+  };
+
+  // A write clears a counter, and an event in the same cycle still counts.
+  for (genvar i = 0; i < CounterCount; i++) begin : g_counter
+    logic clear;
+
+    assign clear = write_allowed && hit_counter && counter_index == CounterIndexWidth'(i);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        counter[i] <= '0;
+      end else if (clear) begin
+        counter[i] <= ApbDataWidth'(event_bits[i]);
+      end else if (event_bits[i]) begin
+        counter[i] <= counter[i] + 1'b1;
+      end
+    end
+  end
+
+  // interrupt
+  logic [IrqEventCount-1:0] irq_events;
+  logic [IrqEventCount-1:0] irq_status;
+  logic [IrqEventCount-1:0] irq_status_next;
+  logic [IrqEventCount-1:0] irq_enable;
+  logic [IrqEventCount-1:0] irq_enable_next;
+  logic irq_pending;
+
+  assign irq_events = {
+    events.events.timeout,
+    events.events.miscorrection,
+    events.events.read_fault,
+    events.events.bad_length,
+    events.events.unknown_id,
+    events.events.bad_opcode,
+    events.events.busy_tag
+  };
+
+  always_comb begin
+    irq_status_next = irq_status;
+    irq_enable_next = irq_enable;
+    if (write_allowed && hit_irq_status) begin
+      irq_status_next = irq_status & ~pwdata[IrqEventCount-1:0];
+    end
+    if (write_allowed && hit_irq_enable) begin
+      irq_enable_next = pwdata[IrqEventCount-1:0];
+    end
+    irq_status_next = irq_status_next | irq_events;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status  <= '0;
+      irq_enable  <= '0;
+      irq_pending <= 1'b0;
+    end else begin
+      irq_status  <= irq_status_next;
+      irq_enable  <= irq_enable_next;
+      irq_pending <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  assign irq = rst_n && irq_pending;
+
+  // read data
+  always_comb begin
+    prdata = '0;
+    if (access && !pwrite) begin
+      if (hit_id) begin
+        prdata = IdValue;
+      end
+      if (hit_build) begin
+        prdata = BuildValue;
+      end
+      if (hit_status) begin
+        prdata[0] = config_bus.idle;
+        prdata[8+:TagWidth+1] = config_bus.busy_count;
+      end
+      if (hit_irq_status) begin
+        prdata[IrqEventCount-1:0] = irq_status;
+      end
+      if (hit_irq_enable) begin
+        prdata[IrqEventCount-1:0] = irq_enable;
+      end
+      if (hit_erased_threshold) begin
+        prdata[CountWidth-1:0] = erased_threshold;
+      end
+      if (hit_ms_config) begin
+        prdata[OffsetBetaWidth-1:0] = ms_offset;
+      end
+      if (hit_iter_limits) begin
+        prdata[IterWidth-1:0] = iter_hard;
+        prdata[8+:IterWidth]  = iter_soft2;
+        prdata[16+:IterWidth] = iter_soft3;
+      end
+      if (hit_retry_entries) begin
+        prdata[7*RetryEntryWidth-1:0] = retry_entries;
+      end
+      if (hit_counter) begin
+        prdata = counter[counter_index];
+      end
+      if (hit_retry_table) begin
+        prdata = retry_table.rdata;
+      end
+      if (hit_llr_table) begin
+        prdata = llr_table.rdata;
+      end
+    end
+  end
+
+endmodule
