@@ -593,7 +593,8 @@ every request.
        and depth d (0 hard, 1 2-bit soft, 2 3-bit soft). Nibble i is the
        LLR for input value i.
 
-Counters are 32 bits and wrap. Interrupt events 0 to 5 are those of the
+Counters are 32 bits and wrap. A write that clears a counter in the cycle of
+a new event leaves the counter at 1. Interrupt events 0 to 5 are those of the
 table of meeting requests, and event 6 is a timeout completion.
 
 The reset value of retry-table entry e is the offset -4, 4, -8, 8, -12, 12,

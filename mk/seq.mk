@@ -1,0 +1,45 @@
+LINT_FILES_SEQ := \
+	rtl/seq/tvn_seq_pkg.sv \
+	rtl/seq/tvn_seq_retry_table.sv \
+	rtl/seq/tvn_seq_job_queue.sv \
+	rtl/seq/tvn_seq.sv
+
+CHECK_FILES_SEQ := rtl/seq/tvn_seq_checker.sv
+
+SEQ_SIM_FILES := \
+	rtl/common/tvn_pkg.sv \
+	rtl/common/tvn_start_if.sv \
+	rtl/common/tvn_outcome_if.sv \
+	rtl/common/tvn_read_alloc_if.sv \
+	rtl/common/tvn_read_done_if.sv \
+	rtl/common/tvn_job_if.sv \
+	rtl/common/tvn_decode_result_if.sv \
+	rtl/common/tvn_crc_result_if.sv \
+	rtl/common/tvn_kill_if.sv \
+	rtl/common/tvn_config_if.sv \
+	rtl/common/tvn_table_if.sv \
+	rtl/common/tvn_fifo.sv \
+	$(LINT_FILES_SEQ) \
+	$(CHECK_FILES_SEQ) \
+	dv/seq/tvn_seq_bind.sv \
+	dv/seq/tb_seq.sv
+
+SEQ_SEEDS := 1 2 3
+
+TESTS += seq_unit
+
+$(BUILD)/seq/Vtb_seq: $(SEQ_SIM_FILES)
+	@mkdir -p $(BUILD)/seq
+	verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
+		--x-assign unique --x-initial unique \
+		--top-module tb_seq --Mdir $(BUILD)/seq/obj -o ../Vtb_seq $(SEQ_SIM_FILES) \
+		> $(BUILD)/seq/build.log 2>&1 || { tail -n 40 $(BUILD)/seq/build.log; exit 1; }
+
+.PHONY: test-seq_unit
+test-seq_unit: $(BUILD)/seq/Vtb_seq
+	@for seed in $(SEQ_SEEDS); do \
+		$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+			> $(BUILD)/seq/seed$$seed.log 2>&1; \
+		cat $(BUILD)/seq/seed$$seed.log; \
+		grep -q "^PASS tb_seq" $(BUILD)/seq/seed$$seed.log || exit 1; \
+	done
