@@ -1,0 +1,686 @@
+module tvn_ms_tb;
+  import tvn_pkg::*;
+  import tvn_model_dpi_pkg::*;
+
+  parameter int unsigned Z = 64;
+  parameter int unsigned ScheduleLength = tvn_ms_schedule_pkg::ScheduleLength;
+
+  localparam int unsigned N = 72 * Z;
+  localparam int unsigned InfoColumns = 64;
+
+  typedef enum int {
+    KindClean,
+    KindHard,
+    KindSoft,
+    KindSaturated,
+    KindGarbage
+  } kind_e;
+
+  class ms_job;
+    int id;
+    kind_e kind;
+    bit slot;
+    tag_t tag;
+    gen_t gen;
+    logic [31:0] seed;
+    int limit;
+    int beta;
+    byte llr[];
+    byte decision[];
+    bit success;
+    int iterations;
+    int corrected;
+    longint kill_after;
+    bit killed;
+    longint kill_cycle;
+    bit result_presented;
+    longint result_presented_cycle;
+    bit result_taken;
+    bit header_taken;
+    int beats;
+    bit data_done;
+    bit finished;
+    longint start_cycle;
+    longint result_cycle;
+    bit solo;
+  endclass
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int results_checked;
+  int decisions_checked;
+  int beats_checked;
+  int kills_sent;
+  int kills_dropped;
+  int kills_after_result;
+  int offers_withdrawn;
+  int preemptions;
+  int failures_checked;
+  int successes_checked;
+  int max_iterations_seen;
+  int success_iterations;
+  ms_job active[2];
+  ms_job all_jobs[$];
+  int job_count;
+  logic [31:0] rng_state;
+  semaphore load_lock;
+
+  tvn_llr_load_if #(.Z(Z)) load ();
+  tvn_ms_ctrl_if ctrl ();
+  tvn_source_if #(.Z(Z)) hard_out ();
+  tvn_source_if #(.Z(Z)) soft_out ();
+  tvn_kill_if kill ();
+  tvn_config_if config_bus ();
+
+  tvn_ms #(
+      .Z(Z)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(load),
+      .ctrl(ctrl),
+      .hard_out(hard_out),
+      .soft_out(soft_out),
+      .kill(kill),
+      .config_bus(config_bus)
+  );
+
+  bind tvn_ms tvn_ms_checker #(
+      .Z(Z)
+  ) u_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .result_valid(ctrl.result_valid),
+      .result_ready(ctrl.result_ready),
+      .result_slot(ctrl.result_slot),
+      .result_tag(ctrl.result_tag),
+      .result_gen(ctrl.result_gen),
+      .result_success(ctrl.result_success),
+      .result_iterations(ctrl.result_iterations),
+      .kill_valid(kill.valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .header_valid({soft_out.header_valid, hard_out.header_valid}),
+      .header_ready({soft_out.header_ready, hard_out.header_ready}),
+      .header({soft_out.header, hard_out.header}),
+      .data_valid({soft_out.data_valid, hard_out.data_valid}),
+      .data_ready({soft_out.data_ready, hard_out.data_ready}),
+      .data({soft_out.data, hard_out.data}),
+      .data_last({soft_out.data_last, hard_out.data_last}),
+      .issue(issue),
+      .q_write_block(read_stage[3]),
+      .q_read_block(q_read_block),
+      .write_block(write_stage[4]),
+      .halt_write(halt_write),
+      .load_fire(load_fire),
+      .load_slot(load.slot),
+      .out_en(out_en),
+      .limit(u_control.limit_q),
+      .iter_issued(u_control.iter_issued),
+      .iter_done(u_control.iter_done)
+  );
+
+  // clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // random numbers from a fixed seed, independent of the simulator
+  function automatic int unsigned random_word();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'(random_word() % (high - low + 1));
+  endfunction
+
+  function automatic real random_gauss();
+    real sum = 0.0;
+    for (int i = 0; i < 12; i++) begin
+      sum += real'(random_word() % 65536) / 65536.0;
+    end
+    return sum - 6.0;
+  endfunction
+
+  function automatic void error(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // the model takes fixed-size arrays, dynamic ones are not passed over DPI by Verilator
+  byte model_info[64*Z];
+  byte model_codeword[N];
+  byte model_llr[N];
+  byte model_decision[N];
+
+  // codeword and channel values
+  function automatic void make_llr(ms_job job, int level);
+    tvn_model_make_codeword(job.id % 32, job.id * 7 + 3, job.id % 4, 32'h1234_0000 + job.id,
+                            model_info, model_codeword);
+    job.llr = new[N];
+    for (int n = 0; n < N; n++) begin
+      int sign = model_codeword[n] != 0 ? -1 : 1;
+      int value;
+      case (job.kind)
+        KindClean: value = 4 * sign;
+        KindHard:  value = (random_word() % 100000) < level ? -4 * sign : 4 * sign;
+        KindSoft: begin
+          real x = real'(sign) * 3.0 + real'(level) / 100.0 * random_gauss();
+          value = int'(x);
+          if (value > 7) value = 7;
+          if (value < -8) value = -8;
+        end
+        KindSaturated: begin
+          if ((random_word() % 100000) < level) begin
+            value = sign > 0 ? -8 + int'(random_word() % 2) : 7;
+          end else begin
+            value = 2 * sign;
+          end
+        end
+        default:   value = random_range(-8, 7);
+      endcase
+      job.llr[n] = byte'(value);
+    end
+  endfunction
+
+  function automatic ms_job new_job(kind_e kind, int level, bit slot, int limit, int beta);
+    ms_job job = new();
+    int ok;
+    job.id = job_count++;
+    job.kind = kind;
+    job.slot = slot;
+    job.tag = tag_t'(random_word());
+    job.gen = gen_t'(random_word());
+    job.seed = random_word();
+    job.limit = limit;
+    job.beta = beta;
+    job.kill_after = -1;
+    make_llr(job, level);
+    foreach (model_llr[n]) model_llr[n] = job.llr[n];
+    ok = tvn_model_ms_decode(model_llr, beta, limit, model_decision, job.iterations, job.corrected);
+    job.decision = new[N];
+    foreach (model_decision[n]) job.decision[n] = model_decision[n];
+    job.success = ok != 0;
+    all_jobs.push_back(job);
+    return job;
+  endfunction
+
+  // drivers
+  task automatic load_job(ms_job job);
+    load_lock.get(1);
+    while (!ctrl.slot_free[job.slot]) @(posedge clk);
+    for (int c = 0; c < 72; c++) begin
+      logic [Z*LlrWidth-1:0] beat;
+      for (int i = 0; i < Z; i++) begin
+        beat[i*LlrWidth+:LlrWidth] = LlrWidth'(job.llr[c*Z+i]);
+      end
+      load.valid <= 1'b1;
+      load.slot  <= job.slot;
+      load.col   <= 7'(c);
+      load.last  <= c == 71;
+      load.llr   <= beat;
+      do @(posedge clk); while (!load.ready);
+    end
+    load.valid <= 1'b0;
+    load_lock.put(1);
+  endtask
+
+  task automatic start_job(ms_job job);
+    ctrl.start_valid <= 1'b1;
+    ctrl.start_slot  <= job.slot;
+    ctrl.start_tag   <= job.tag;
+    ctrl.start_gen   <= job.gen;
+    ctrl.start_seed  <= job.seed;
+    ctrl.start_limit <= IterWidth'(job.limit);
+    do @(posedge clk); while (!ctrl.start_ready);
+    ctrl.start_valid <= 1'b0;
+    job.start_cycle = cycle;
+    job.solo = active[!job.slot] == null;
+    active[job.slot] = job;
+    if (active[!job.slot] != null) begin
+      active[!job.slot].solo = 1'b0;
+    end
+  endtask
+
+  task automatic kill_job(ms_job job);
+    if (job.finished || job.killed) return;
+    kill.valid <= 1'b1;
+    kill.tag   <= job.tag;
+    kill.gen   <= job.gen;
+    @(posedge clk);
+    job.killed = 1'b1;
+    job.kill_cycle = cycle;
+    kill.valid <= 1'b0;
+    kills_sent++;
+  endtask
+
+  task automatic run_job(ms_job job);
+    load_job(job);
+    start_job(job);
+    if (job.kill_after >= 0) begin
+      repeat (job.kill_after) @(posedge clk);
+      kill_job(job);
+    end
+  endtask
+
+  task automatic wait_slot(bit slot);
+    while (active[slot] != null) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    wait_slot(0);
+    wait_slot(1);
+    while (!(ctrl.slot_free == 2'b11)) @(posedge clk);
+  endtask
+
+  // result side
+  always @(posedge clk) begin
+    if (rst_n) begin
+      ctrl.result_ready <= (random_word() % 100) < 70;
+      if (ctrl.result_valid && active[ctrl.result_slot] != null &&
+          !active[ctrl.result_slot].result_presented) begin
+        active[ctrl.result_slot].result_presented = 1'b1;
+        active[ctrl.result_slot].result_presented_cycle = cycle;
+      end
+      if (ctrl.result_valid && ctrl.result_ready) begin
+        check_result();
+      end
+    end
+  end
+
+  function automatic void check_result();
+    ms_job job = active[ctrl.result_slot];
+    if (job == null) begin
+      error($sformatf("result for slot %0d with no job", ctrl.result_slot));
+      return;
+    end
+    if (job.result_taken) error($sformatf("job %0d: second result", job.id));
+    if (job.killed && job.result_presented_cycle > job.kill_cycle) begin
+      error($sformatf("job %0d: result presented after its kill", job.id));
+    end
+    if (ctrl.result_tag != job.tag || ctrl.result_gen != job.gen) begin
+      error($sformatf(
+            "job %0d: result tag %0d gen %0d, expected %0d %0d",
+            job.id,
+            ctrl.result_tag,
+            ctrl.result_gen,
+            job.tag,
+            job.gen
+            ));
+    end
+    if (ctrl.result_success != job.success || int'(ctrl.result_iterations) != job.iterations) begin
+      error($sformatf(
+            "job %0d (kind %0d, slot %0d, beta %0d, limit %0d): success %0d after %0d iterations, model %0d after %0d",
+            job.id,
+            job.kind,
+            job.slot,
+            job.beta,
+            job.limit,
+            ctrl.result_success,
+            ctrl.result_iterations,
+            job.success,
+            job.iterations
+            ));
+    end
+    job.result_taken = 1'b1;
+    job.result_cycle = cycle;
+    results_checked++;
+    if (job.success) begin
+      successes_checked++;
+      success_iterations += job.iterations;
+    end else failures_checked++;
+    if (job.iterations > max_iterations_seen) max_iterations_seen = job.iterations;
+  endfunction
+
+  // source side, slot H on hard_out and slot S on soft_out
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hard_out.header_ready <= (random_word() % 100) < 60;
+      hard_out.data_ready   <= (random_word() % 100) < 75;
+      if (hard_out.header_valid && hard_out.header_ready) check_header(0, hard_out.header);
+      if (hard_out.data_valid && hard_out.data_ready) begin
+        check_beat(0, hard_out.data, hard_out.data_last, hard_out.corrected);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      soft_out.header_ready <= (random_word() % 100) < 60;
+      soft_out.data_ready   <= (random_word() % 100) < 75;
+      if (soft_out.header_valid && soft_out.header_ready) check_header(1, soft_out.header);
+      if (soft_out.data_valid && soft_out.data_ready) begin
+        check_beat(1, soft_out.data, soft_out.data_last, soft_out.corrected);
+      end
+    end
+  end
+
+  function automatic void check_header(bit slot, source_header_t header);
+    ms_job job = active[slot];
+    if (job == null || !job.success || job.header_taken || (job.killed && cycle > job.kill_cycle)) begin
+      error($sformatf("slot %0d: header with no successful job waiting for one", slot));
+      return;
+    end
+    if (header.tag != job.tag || header.gen != job.gen || header.soft_job != slot ||
+        header.seed != job.seed || int'(header.iterations) != job.iterations) begin
+      error($sformatf("job %0d: header %p differs", job.id, header));
+    end
+    job.header_taken = 1'b1;
+  endfunction
+
+  function automatic void check_beat(bit slot, logic [Z-1:0] data, logic last,
+                                     logic [CorrCountWidth-1:0] corrected);
+    ms_job job = active[slot];
+    logic [Z-1:0] expected;
+    if (job == null || !job.header_taken || job.data_done || (job.killed && cycle > job.kill_cycle)) begin
+      error($sformatf("slot %0d: data beat outside a job", slot));
+      return;
+    end
+    for (int i = 0; i < Z; i++) begin
+      expected[i] = job.decision[job.beats*Z+i] != 0;
+    end
+    if (data !== expected) begin
+      error($sformatf("job %0d: column %0d of the decision differs", job.id, job.beats));
+    end
+    if (last != (job.beats == InfoColumns - 1)) begin
+      error($sformatf("job %0d: data_last on column %0d", job.id, job.beats));
+    end
+    if (last && int'(corrected) != job.corrected) begin
+      error($sformatf("job %0d: corrected %0d, model %0d", job.id, corrected, job.corrected));
+    end
+    beats_checked++;
+    job.beats++;
+    if (last) begin
+      job.data_done = 1'b1;
+      decisions_checked++;
+    end
+  endfunction
+
+  // job completion
+  always @(posedge clk) begin
+    ms_job job;
+    bit done;
+    for (int s = 0; s < 2; s++) begin
+      job = active[s];
+      if (job != null) begin
+        if (job.killed) begin
+          done = ctrl.slot_free[s] && !(ctrl.result_valid && ctrl.result_slot == s[0]) &&
+              cycle > job.kill_cycle + 2;
+          if (done && !job.result_taken) kills_dropped++;
+          if (done && job.result_taken) kills_after_result++;
+          if (done && job.header_taken && !job.data_done) offers_withdrawn++;
+        end else begin
+          done = job.result_taken && (!job.success || job.data_done);
+        end
+        if (done) begin
+          job.finished = 1'b1;
+          active[s] = null;
+        end
+      end
+    end
+  end
+
+  // slot and handshake trace on +trace
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  int traced_state[2];
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        if (int'(dut.u_control.state[s]) != traced_state[s]) begin
+          $display("trace %0d: slot %0d state %0d", cycle, s, dut.u_control.state[s]);
+          traced_state[s] = int'(dut.u_control.state[s]);
+        end
+      end
+      if (ctrl.start_valid && ctrl.start_ready)
+        $display("trace %0d: start slot %0d", cycle, ctrl.start_slot);
+      if (ctrl.result_valid && ctrl.result_ready)
+        $display("trace %0d: result slot %0d", cycle, ctrl.result_slot);
+      if (kill.valid) $display("trace %0d: kill %0d %0d", cycle, kill.tag, kill.gen);
+    end
+  end
+
+  // scenarios
+  task automatic run_preemption(int level, int beta, int delay);
+    ms_job soft_job = new_job(KindSoft, level, 1'b1, 20, beta);
+    ms_job hard_job = new_job(KindHard, 600, 1'b0, 20, beta);
+    wait_idle();
+    run_job(soft_job);
+    repeat (delay) @(posedge clk);
+    if (active[1] == soft_job && dut.u_control.state[1] == tvn_ms_pkg::SlotDecoding) begin
+      preemptions++;
+    end
+    run_job(hard_job);
+  endtask
+
+  task automatic run_mixed(kind_e kind, int level, int count, int beta, int kill_percent);
+    for (int j = 0; j < count; j++) begin
+      bit slot = random_word() % 2;
+      int limit = (random_word() % 4) == 0 ? random_range(1, 20) : 20;
+      ms_job job = new_job(kind, level, slot, limit, beta);
+      if (int'(random_word() % 100) < kill_percent) begin
+        job.kill_after = random_range(0, 12 * ScheduleLength);
+      end
+      wait_slot(slot);
+      fork
+        run_job(job);
+      join_none
+      @(posedge clk);
+      while (active[slot] != job && !job.finished) @(posedge clk);
+    end
+  endtask
+
+  task automatic set_beta(int beta);
+    wait_idle();
+    config_bus.cfg.ms_offset <= OffsetBetaWidth'(beta);
+    @(posedge clk);
+  endtask
+
+  // cycles per iteration from decodes that ran alone
+  task automatic report_rate(ms_job jobs[$]);
+    real sx = 0, sy = 0, sxx = 0, sxy = 0;
+    int count = 0;
+    foreach (jobs[j]) begin
+      if (jobs[j].solo && jobs[j].result_taken && !jobs[j].killed) begin
+        real x = jobs[j].iterations;
+        real y = jobs[j].result_cycle - jobs[j].start_cycle;
+        sx += x;
+        sy += y;
+        sxx += x * x;
+        sxy += x * y;
+        count++;
+      end
+    end
+    if (count > 2 && (count * sxx - sx * sx) > 0.0) begin
+      real slope = (count * sxy - sx * sy) / (count * sxx - sx * sx);
+      $display(
+          "ms_z%0d: measured %.1f cycles per iteration over %0d decodes that ran alone (ROM %0d)",
+          Z, slope, count, ScheduleLength);
+    end
+  endtask
+
+  longint iteration_start[2];
+  longint period_sum;
+  int period_count;
+  int period_min;
+  int period_max;
+
+  // iteration period seen at the ROM index
+  always @(posedge clk) begin
+    int s;
+    int period;
+    if (rst_n && dut.u_control.issuing && dut.u_control.index == '0) begin
+      s = int'(dut.u_control.current);
+      if (iteration_start[s] > 0 && cycle - iteration_start[s] < 2 * ScheduleLength &&
+          dut.u_control.iter_issued[s] != '0) begin
+        period = int'(cycle - iteration_start[s]);
+        period_sum += period;
+        period_count++;
+        if (period < period_min) period_min = period;
+        if (period > period_max) period_max = period;
+      end
+      iteration_start[s] <= cycle;
+    end
+  end
+
+  task automatic run_scenarios();
+    ms_job job;
+    ms_job soft_job;
+    ms_job hard_job;
+    // a longer codeword needs a lower error rate for the same share of successes
+    int hard_base = Z > 64 ? 100 : 200;
+    int hard_step = Z > 64 ? 100 : 200;
+    int soft_base = Z > 64 ? 90 : 100;
+    int soft_step = Z > 64 ? 12 : 20;
+    set_beta(1);
+
+    // clean codewords stop in the first iteration
+    for (int j = 0; j < 6; j++) begin
+      job = new_job(KindClean, 0, j % 2, 20, 1);
+      wait_slot(job.slot);
+      run_job(job);
+      wait_slot(job.slot);
+    end
+
+    // hard reads at several raw error rates
+    for (int step = 0; step < 4; step++) begin
+      run_mixed(KindHard, hard_base + step * hard_step, 10, 1, 0);
+    end
+
+    // soft reads at several noise levels
+    for (int step = 0; step < 4; step++) begin
+      run_mixed(KindSoft, soft_base + step * soft_step, 8, 1, 0);
+    end
+
+    // strong wrong values, then values that never converge
+    run_mixed(KindSaturated, 300, 6, 1, 0);
+    run_mixed(KindSaturated, 800, 4, 1, 0);
+    run_mixed(KindGarbage, 0, 3, 1, 0);
+
+    // preemption of a soft decode by a hard one
+    for (int j = 0; j < 8; j++) begin
+      run_preemption(140 + 5 * j, 1, random_range(50, 6 * ScheduleLength));
+    end
+
+    // kills at random points, some during preemption
+    run_mixed(KindSoft, 150, 16, 1, 70);
+    for (int j = 0; j < 4; j++) begin
+      soft_job = new_job(KindSoft, 170, 1'b1, 20, 1);
+      hard_job = new_job(KindSoft, 150, 1'b0, 20, 1);
+      soft_job.kill_after = random_range(ScheduleLength, 5 * ScheduleLength);
+      hard_job.kill_after = random_range(0, 3 * ScheduleLength);
+      wait_idle();
+      fork
+        run_job(soft_job);
+      join_none
+      repeat (random_range(100, 2 * ScheduleLength)) @(posedge clk);
+      fork
+        run_job(hard_job);
+      join_none
+      @(posedge clk);
+    end
+
+    // kills near the end of short decodes reach presented results and offers
+    for (int j = 0; j < 16; j++) begin
+      job = new_job(j % 4 == 0 ? KindHard : KindClean, 200, j % 2, 20, 1);
+      job.kill_after = random_range(ScheduleLength - 20, ScheduleLength + 140);
+      wait_slot(job.slot);
+      fork
+        run_job(job);
+      join_none
+      @(posedge clk);
+      while (active[job.slot] != job && !job.finished) @(posedge clk);
+    end
+
+    // other offsets
+    for (int beta = 0; beta < 4; beta++) begin
+      if (beta == 1) continue;
+      set_beta(beta);
+      run_mixed(KindSoft, 130, 5, beta, 0);
+      run_mixed(KindHard, 500, 4, beta, 0);
+    end
+    wait_idle();
+  endtask
+
+  initial begin
+    int seed;
+    int rounds;
+    longint deadline;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+    rng_state = 32'h9E37_79B9 ^ seed;
+    load_lock = new(1);
+    tvn_model_init(Z);
+    period_min = 1 << 30;
+    period_max = 0;
+
+    rst_n = 1'b0;
+    load.valid = 1'b0;
+    ctrl.start_valid = 1'b0;
+    kill.valid = 1'b0;
+    config_bus.cfg = '0;
+    config_bus.cfg.ms_offset = 2'd1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    fork
+      for (int round = 0; round < rounds; round++) begin
+        run_scenarios();
+      end
+      begin
+        deadline = 8_000_000 * rounds;
+        while (cycle < deadline) @(posedge clk);
+        error("run did not finish");
+      end
+    join_any
+    disable fork;
+
+    repeat (20) @(posedge clk);
+    if (ctrl.slot_free != 2'b11) error("slots not free at the end");
+    if (ctrl.result_valid) error("result left over at the end");
+    if (kill.busy != '0) error("busy tags left at the end");
+
+    $display(
+        "ms_z%0d: %0d results checked (%0d success, %0d failure), %0d decisions and %0d columns checked against the C model",
+        Z, results_checked, successes_checked, failures_checked, decisions_checked, beats_checked);
+    if (successes_checked > 0) begin
+      $display("ms_z%0d: successful decodes took %.2f iterations on average, at most %0d seen", Z,
+               real'(success_iterations) / successes_checked, max_iterations_seen);
+    end
+    $display(
+        "ms_z%0d: %0d kills sent, %0d jobs dropped with no result, %0d after their result, %0d offers withdrawn in mid-stream",
+        Z, kills_sent, kills_dropped, kills_after_result, offers_withdrawn);
+    $display("ms_z%0d: %0d preemptions in mid-decode", Z, preemptions);
+    if (period_count > 0) begin
+      $display(
+          "ms_z%0d: iteration period %0d to %0d cycles, mean %.1f over %0d back-to-back iterations",
+          Z, period_min, period_max, real'(period_sum) / period_count, period_count);
+    end
+    report_rate(all_jobs);
+    $display("ms_z%0d: schedule ROM iteration length %0d cycles, %0d cycles simulated", Z,
+             ScheduleLength, cycle);
+    if (results_checked == 0 || decisions_checked == 0 || kills_dropped == 0 ||
+        kills_after_result == 0 || offers_withdrawn == 0 || preemptions == 0) begin
+      error("a scenario did not run");
+    end
+    if (errors == 0) $display("ms_z%0d: PASS", Z);
+    else $display("ms_z%0d: FAIL (%0d errors)", Z, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,147 @@
+module tvn_ms_checker
+  import tvn_pkg::*;
+  import tvn_ms_pkg::*;
+#(
+    parameter int unsigned Z = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // result
+    input logic result_valid,
+    input logic result_ready,
+    input logic result_slot,
+    input tag_t result_tag,
+    input gen_t result_gen,
+    input logic result_success,
+    input logic [IterWidth-1:0] result_iterations,
+
+    // kill
+    input logic kill_valid,
+    input tag_t kill_tag,
+    input gen_t kill_gen,
+
+    // sources, slot H then slot S
+    input logic [1:0] header_valid,
+    input logic [1:0] header_ready,
+    input source_header_t [1:0] header,
+    input logic [1:0] data_valid,
+    input logic [1:0] data_ready,
+    input logic [1:0][Z-1:0] data,
+    input logic [1:0] data_last,
+
+    // memory traffic
+    input block_t issue,
+    input block_t q_write_block,
+    input block_t q_read_block,
+    input block_t write_block,
+    input logic [1:0] halt_write,
+    input logic load_fire,
+    input logic load_slot,
+    input logic [1:0] out_en,
+
+    // iteration counters
+    input logic [IterWidth-1:0] limit[2],
+    input logic [IterWidth-1:0] iter_issued[2],
+    input logic [IterWidth-1:0] iter_done[2]
+);
+
+  logic [1:0] kill_names_header;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      kill_names_header[s] = kill_valid && kill_tag == header[s].tag && kill_gen == header[s].gen;
+    end
+  end
+
+  // result handshake
+  result_held :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid && !result_ready |=>
+      result_valid && $stable(
+      {result_slot, result_tag, result_gen, result_success, result_iterations}
+  ));
+
+  result_iterations_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |->
+      result_iterations >= IterWidth'(1) && result_iterations <= IterWidth'(IterCap));
+
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    // iteration limits
+    limit_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        limit[s] >= IterWidth'(1) && limit[s] <= IterWidth'(IterCap) ||
+        iter_issued[s] == '0);
+
+    issued_within_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) iter_issued[s] <= limit[s] ||
+        iter_issued[s] == '0);
+
+    done_within_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) iter_done[s] <= limit[s] ||
+        iter_done[s] == '0);
+
+    // source handshakes, withdrawn only by a kill of the same job
+    header_held :
+    assert property (@(posedge clk) disable iff (!rst_n) header_valid[s] && !header_ready[s] |=>
+        (header_valid[s] && $stable(
+        header[s]
+    )) || $past(
+        kill_names_header[s]
+    ));
+
+    data_held :
+    assert property (@(posedge clk) disable iff (!rst_n) data_valid[s] && !data_ready[s] |=>
+        (data_valid[s] && $stable(
+        {data[s], data_last[s]}
+    )) || $past(
+        kill_names_header[s]
+    ));
+
+    header_before_data :
+    assert property (@(posedge clk) disable iff (!rst_n) !(header_valid[s] && data_valid[s]));
+
+    // one access a cycle on every APP bank
+    decode_banks_differ :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue.valid && issue.slot == s && write_block.valid && write_block.slot == s &&
+        !halt_write[s] |-> issue.col[0] != write_block.col[0]);
+
+    load_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) load_fire && load_slot == s |->
+        !(issue.valid && issue.slot == s) && !out_en[s] &&
+        !(write_block.valid && write_block.slot == s && !halt_write[s]));
+
+    readout_alone :
+    assert property (@(posedge clk) disable iff (!rst_n) out_en[s] |->
+        !(issue.valid && issue.slot == s) &&
+        !(write_block.valid && write_block.slot == s && !halt_write[s]));
+  end
+
+  // a column is read only after every write of it has landed
+  logic [2:0] pending[2][Columns];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= '{default: '0};
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        for (int c = 0; c < Columns; c++) begin
+          pending[s][c] <= pending[s][c] +
+              3'(issue.valid && issue.slot == s[0] && issue.col == ColumnWidth'(c)) -
+              3'(write_block.valid && write_block.slot == s[0] &&
+                 write_block.col == ColumnWidth'(c));
+        end
+      end
+    end
+  end
+
+  read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) issue.valid |->
+      pending[issue.slot][issue.col] == '0);
+
+  // q buffer banks are single port
+  q_banks_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) q_write_block.valid && q_read_block.valid |->
+      q_write_block.q_bank != q_read_block.q_bank);
+
+endmodule

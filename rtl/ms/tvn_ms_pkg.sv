@@ -1,0 +1,89 @@
+package tvn_ms_pkg;
+  import tvn_pkg::*;
+  import tvn_ms_schedule_pkg::*;
+
+  localparam int unsigned Columns = tvn_code_pkg::BaseCols;
+  localparam int unsigned InfoColumns = tvn_code_pkg::InfoCols;
+  localparam int unsigned Rows = tvn_code_pkg::BaseRows;
+  localparam int unsigned ColumnWidth = $clog2(Columns);
+  localparam int unsigned RowWidth = $clog2(Rows);
+  localparam int unsigned AppBankDepth = Columns / 2;
+  localparam int unsigned AppBankAddrWidth = $clog2(AppBankDepth);
+  localparam int unsigned MagWidth = AppWidth - 1;
+  localparam int unsigned AppMaxValue = 63;
+  localparam int unsigned QWidth = AppWidth + 1;
+  localparam int unsigned QBanks = 3;
+  localparam int unsigned RunWidth = $clog2(Rows + 1);
+
+  // cycles from the APP read of a block to its APP and edge-sign write
+  localparam int unsigned QReadToAppWrite = 4;
+  localparam int unsigned WriteLag = PhaseTwoDelay + QReadToAppWrite;
+
+  typedef struct packed {
+    logic [PositionWidth-1:0] position;
+    logic [MsgMagWidth-1:0]   mag2;
+    logic [MsgMagWidth-1:0]   mag1;
+  } min_word_t;
+
+  localparam int unsigned MinWordWidth = $bits(min_word_t);
+
+  typedef struct packed {
+    logic old_sign;
+    logic signed [AppWidth-1:0] value;
+  } q_word_t;
+
+  // block in flight through the core
+  typedef struct packed {
+    logic valid;
+    logic slot;
+    logic fresh;
+    logic first;
+    logic last;
+    logic [1:0] q_bank;
+    logic parity;
+    logic [RowWidth-1:0] row;
+    logic [ColumnWidth-1:0] col;
+    logic [PositionWidth-1:0] position;
+    logic [ShiftWidth-1:0] shift;
+    logic [EdgeAddrWidth-1:0] edge_addr;
+  } block_t;
+
+  typedef enum logic [2:0] {
+    SlotFree = 3'd0,
+    SlotLoading = 3'd1,
+    SlotLoaded = 3'd2,
+    SlotDecoding = 3'd3,
+    SlotFinishing = 3'd4
+  } slot_state_e;
+
+  function automatic logic signed [AppWidth-1:0] saturate(input logic signed [AppWidth:0] value);
+    logic signed [AppWidth:0] limit;
+    limit = $signed((AppWidth + 1)'(AppMaxValue));
+    if (value > limit) begin
+      return limit[AppWidth-1:0];
+    end else if (value < -limit) begin
+      return -limit[AppWidth-1:0];
+    end
+    return value[AppWidth-1:0];
+  endfunction
+
+  function automatic logic [MagWidth-1:0] magnitude_of(input logic signed [AppWidth-1:0] value);
+    return value[AppWidth-1] ? MagWidth'(-value) : MagWidth'(value);
+  endfunction
+
+  function automatic logic [MsgMagWidth-1:0] offset_magnitude(
+      input logic [MagWidth-1:0] magnitude, input logic [OffsetBetaWidth-1:0] beta);
+    logic [MagWidth-1:0] reduced;
+    if (magnitude <= MagWidth'(beta)) begin
+      return '0;
+    end
+    reduced = magnitude - MagWidth'(beta);
+    return reduced > MagWidth'((1 << MsgMagWidth) - 1) ? '1 : reduced[MsgMagWidth-1:0];
+  endfunction
+
+  function automatic logic signed [MsgMagWidth:0] signed_message(
+      input logic negative, input logic [MsgMagWidth-1:0] magnitude);
+    return negative ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
+  endfunction
+
+endpackage
