@@ -164,3 +164,186 @@ differs from the channel hard decision.
 
 Preemption of a soft decode by a hard one at an iteration boundary changes no
 state of either decode and no result.
+
+Failure rate against the floating-point model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fixed-point decode is compared with a floating-point layered offset
+min-sum on the same matrix, with the same cap of 20 iterations, over the same
+cells (``make ber``, ``BER_Z`` selects Z). The threshold voltage of a cell is
+Gaussian around one of two adjacent states, at -1 for bit 1 and +1 for bit 0,
+with its spread set by the raw BER of a single read at 0. Seven reads at -0.45
+to +0.45 in steps of 0.15 give the 3-bit count. The fixed-point decode maps each
+count to its LLR, scaled by 1.5 and rounded (+7 +5 +3 +1 -1 -3 -5 -7 for
+counts 0 to 7, and +7 +4 +3 +1 -1 -3 -4 -7 at 2.4e-2), and runs with offset 1.
+The floating-point decode uses the unquantized LLR of each cell with the
+matching offset of 1/1.5. A codeword fails unless its decode ends in the written
+codeword. Each point has 2,000 codewords.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Raw BER
+     - Fixed point, Z = 64
+     - Floating point, Z = 64
+     - Fixed point, Z = 512
+     - Floating point, Z = 512
+   * - 1.6e-2
+     - 0.0345
+     - 0.0020
+     - 0.0040
+     - 0
+   * - 1.8e-2
+     - 0.2360
+     - 0.0145
+     - 0.0190
+     - 0
+   * - 2.0e-2
+     - 0.5965
+     - 0.1300
+     - 0.7380
+     - 0.0005
+   * - 2.2e-2
+     - 0.8855
+     - 0.4465
+     - 0.9995
+     - 0.3080
+   * - 2.4e-2
+     - 0.9620
+     - 0.7970
+     - 1.0000
+     - 0.9895
+
+At Z = 64 the fixed-point failure rate is within a factor of two of the
+floating-point rate only at the top of the waterfall (2.2e-2 and 2.4e-2), and
+the factor reaches 17 below it. At Z = 512 the fixed-point decode fails 74 percent of
+the codewords at 2.0e-2, where the floating-point decode fails one in 2,000. The accuracy target is
+therefore not met with 4-bit channel values from a 3-bit soft read.
+
+Weighted bit flipping
+---------------------
+
+The bit-flipping decoder works on the hard read alone. Let y(n) be bit n as
+read and x(n) its current decision, which starts equal to y(n). The decoder
+holds the syndrome of x in a register of 8 Z bits, loaded with the syndrome of
+the read.
+
+Passes and the flip rule
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass decides columns 0 to 71 in order, one column per cycle, so column j of
+pass p is decided in cycle 72 (p - 1) + j, counting from the first cycle of
+pass 1. For each bit n of the column, u(n) is the number of unsatisfied checks
+among its w(n) checks as held in the syndrome register in that cycle, and its
+score is
+
+* E(n) = 2 u(n) - w(n) + 1 when x(n) differs from y(n),
+* E(n) = 2 u(n) - w(n) - 1 when x(n) equals y(n).
+
+The bit is flipped when E(n) is at least the threshold of the pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Columns 0 to 63
+     - Columns 64 to 71
+   * - 1
+     - 3
+     - 3
+   * - 2 and later
+     - 1
+     - 1
+   * - Escape pass
+     - -1
+     - 1
+
+A flip decided in cycle t changes x(n) at once and reaches the syndrome
+register in cycle t + D, with D = 4. The decisions of cycles t + 1 to t + 3
+still see the syndrome without it, and the model copies this delay exactly.
+
+Stop rule and pass count
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the start of every cycle the flips due in that cycle are applied first.
+When the syndrome register is then zero and no flip is in flight, the decoder
+stops with success. The pass count is the pass of the last column decided, and
+zero when the syndrome of the read is already zero.
+
+W(p) is the weight of the syndrome register as seen by the decision of column
+71 of pass p. A pass p of 2 or more is stalled when it flipped no bit, or when
+W(p) is at most 8 and not below W(p - 1). The first stalled pass makes the
+next pass the escape pass. A later stalled pass, other than the escape pass
+itself, ends the decode, and so does the end of pass 8, the pass cap.
+
+When the decode ends without success, no further column is decided and the
+flips in flight are applied. A zero syndrome is then a success, a weight of at
+most 8 is handed to the parity solve, and a larger weight is a failure. The
+pass count is the number of passes run.
+
+A successful decode delivers x. Its corrected-bit count is the number of bits
+in which x differs from y.
+
+Parity solve
+~~~~~~~~~~~~
+
+Two errors in the same lane of parity columns 65 + i and 66 + i leave each bit
+one unsatisfied check of two, a score of -1, so flipping never removes them.
+The parity solve therefore treats the remaining syndrome s as the effect of
+parity errors alone. The error pattern e of columns 64 to 71 is found by the
+substitution of the encoder (see Encoding), with lambda_r replaced by row r of
+s, and is added to the parity bits, which leaves a zero syndrome. The
+information bits are unchanged, so the CRC check of the output unit decides
+whether the decode is good. A solve over a residue that came from information
+errors fails that check and counts as a miscorrection.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below are from the C model at Z = 512 on 20,000 codewords with
+independent bit errors at a raw BER of 1e-3 (``make bf_figures``). A codeword
+leaves the decoder when the decode fails or its CRC fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Passes
+     - Codewords
+   * - 1
+     - 50
+   * - 2
+     - 3,905
+   * - 3
+     - 15,583
+   * - 4
+     - 242
+   * - 5
+     - 134
+   * - 6
+     - 56
+   * - 7
+     - 12
+   * - 8
+     - 2
+   * - Left the decoder
+     - 16
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Codewords left unconverged
+     - 0
+   * - CRC failures after success
+     - 16
+   * - Fraction leaving the decoder
+     - 8.0e-4
+   * - Parity solves (with a passing CRC)
+     - 157 (141)
+   * - Pass count at the 99.9th percentile
+     - 7
+
+The fraction leaving is under the one in a thousand that the hard-path latency
+target allows, with little margin. Every CRC failure followed a parity solve
+over information errors.

@@ -1,0 +1,57 @@
+#ifndef TVN_MODEL_H
+#define TVN_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+enum {
+  TVN_ROWS = 8,
+  TVN_COLS = 72,
+  TVN_INFO_COLS = 64,
+  TVN_MAX_Z = 512,
+  TVN_CRC_BITS = 32,
+  TVN_LLR_MAX = 7,
+  TVN_APP_MAX = 63,
+  TVN_MSG_MAX = 7,
+  TVN_ITER_CAP = 20,
+  TVN_BF_PASS_CAP = 8,
+  TVN_BF_DELAY = 4,
+  TVN_BF_SOLVE_WEIGHT = 8
+};
+
+/* code geometry */
+int tvn_init(int z);
+int tvn_z(void);
+int tvn_n(void);
+int tvn_k(void);
+
+/* information layout */
+uint32_t tvn_seed(uint32_t die, uint32_t page_addr, uint32_t cw_index);
+uint32_t tvn_crc32(const uint8_t *bits, int count);
+void tvn_scramble(uint32_t seed, uint8_t *bits, int count);
+void tvn_user_bits(uint32_t data_seed, uint8_t *bits, int count);
+void tvn_encode(const uint8_t *info, uint8_t *codeword);
+void tvn_make_codeword(uint32_t die, uint32_t page_addr, uint32_t cw_index, uint32_t data_seed,
+                       uint8_t *info, uint8_t *codeword);
+
+/* hard-read figures */
+int tvn_syndrome(const uint8_t *codeword, uint8_t *syndrome);
+int tvn_zero_count(const uint8_t *codeword);
+
+/* channel values */
+int tvn_llr_map(uint32_t table, int value);
+
+/* decoders */
+int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int *iterations,
+                  int *corrected);
+int tvn_bf_decode(const uint8_t *hard, int limit, uint8_t *decision, int *passes);
+int tvn_bf_last_solved(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

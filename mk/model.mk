@@ -1,0 +1,51 @@
+# fixed-point model, its DPI package and the code checks
+MODEL_DIR := dv/model
+MODEL_BUILD := $(BUILD)/model
+MODEL_HEADER := $(MODEL_BUILD)/tvn_code.h
+MODEL_CFLAGS := -O2 -Wall -Wextra -std=c99 -I$(MODEL_DIR) -I$(MODEL_BUILD)
+MODEL_C := $(MODEL_DIR)/tvn_model.c
+MODEL_LIB := $(MODEL_BUILD)/libtvn_model.so
+
+MODEL_VERILATOR := verilator --binary --assert -j 0 -O2 \
+	--x-assign unique --x-initial unique -Wall -Wno-DECLFILENAME
+
+TESTS += model_unit code_galois
+
+.PHONY: test-model_unit test-code_galois ber bf_figures
+
+$(MODEL_HEADER): rtl/common/tvn_code_pkg.sv $(MODEL_DIR)/tvn_code.py
+	@mkdir -p $(@D)
+	$(PYTHON) $(MODEL_DIR)/tvn_code.py $< $@
+
+$(MODEL_BUILD)/tvn_model_test: $(MODEL_DIR)/tvn_model_test.c $(MODEL_C) $(MODEL_DIR)/tvn_model.h $(MODEL_HEADER)
+	gcc $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/tvn_model_test.c $(MODEL_C)
+
+$(MODEL_BUILD)/bf_figures: $(MODEL_DIR)/bf_figures.c $(MODEL_C) $(MODEL_DIR)/tvn_model.h $(MODEL_HEADER)
+	gcc $(MODEL_CFLAGS) -o $@ $(MODEL_DIR)/bf_figures.c $(MODEL_C) -lm
+
+$(MODEL_LIB): $(MODEL_C) $(MODEL_DIR)/tvn_model.h $(MODEL_HEADER)
+	gcc $(MODEL_CFLAGS) -shared -fPIC -o $@ $(MODEL_C)
+
+$(MODEL_BUILD)/dpi/tvn_model_dpi_tb: $(MODEL_DIR)/tvn_model_dpi_pkg.sv $(MODEL_DIR)/tvn_model_dpi_tb.sv \
+		$(MODEL_C) $(MODEL_DIR)/tvn_model_dpi.c $(MODEL_HEADER)
+	$(MODEL_VERILATOR) --top-module tvn_model_dpi_tb --Mdir $(@D) -o tvn_model_dpi_tb \
+		-CFLAGS "-O2 -I$(abspath $(MODEL_DIR)) -I$(abspath $(MODEL_BUILD))" \
+		$(MODEL_DIR)/tvn_model_dpi_pkg.sv $(MODEL_DIR)/tvn_model_dpi_tb.sv \
+		$(abspath $(MODEL_C) $(MODEL_DIR)/tvn_model_dpi.c) >$(MODEL_BUILD)/dpi_build.log 2>&1 || { tail -n 30 $(MODEL_BUILD)/dpi_build.log; exit 1; }
+
+test-model_unit: $(MODEL_BUILD)/tvn_model_test $(MODEL_LIB) $(MODEL_BUILD)/dpi/tvn_model_dpi_tb
+	$(MODEL_BUILD)/tvn_model_test
+	$(PYTHON) $(MODEL_DIR)/reference_check.py $(MODEL_LIB) rtl/common/tvn_code_pkg.sv
+	$(MODEL_BUILD)/dpi/tvn_model_dpi_tb +verilator+rand+reset+2 | tee $(MODEL_BUILD)/dpi.log
+	@grep -q "PASS tvn_model_dpi_tb" $(MODEL_BUILD)/dpi.log
+
+test-code_galois: $(MODEL_LIB)
+	$(PYTHON) $(MODEL_DIR)/code_galois.py rtl/common/tvn_code_pkg.sv $(MODEL_LIB)
+
+# outside CI
+BER_Z ?= 512
+ber: $(MODEL_LIB)
+	$(PYTHON) $(MODEL_DIR)/tvn_float.py rtl/common/tvn_code_pkg.sv $(MODEL_LIB) --z $(BER_Z)
+
+bf_figures: $(MODEL_BUILD)/bf_figures
+	$(MODEL_BUILD)/bf_figures 512 20000 0.001
