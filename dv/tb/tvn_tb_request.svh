@@ -1,0 +1,105 @@
+typedef enum int {
+  AttemptFault,
+  AttemptBadLength,
+  AttemptErased,
+  AttemptBypass,
+  AttemptDecoded,
+  AttemptDecodeFail,
+  AttemptCrcFail
+} attempt_e;
+
+class tvn_tb_attempt;
+  attempt_e kind;
+  int iterations;
+  int corrected;
+  int zero_count;
+  int syndrome_weight;
+  int raw_errors;
+  bits_t data;
+
+  function bit success();
+    return kind == AttemptBypass || kind == AttemptDecoded;
+  endfunction
+
+  function bit terminal();
+    return success() || kind == AttemptErased;
+  endfunction
+endclass
+
+typedef class tvn_tb_request;
+
+class tvn_tb_read;
+  int read_id;
+  int die;
+  int page_addr;
+  int cw_index;
+  int page_type;
+  int offsets[ReadLevelCount];
+  tvn_tb_request request;
+  int index;
+  longint issue_cycle;
+  longint ready_cycle;
+  longint last_cycle = -1;
+  bit fault;
+  int length_delta;
+  bit hold;
+  bit sent;
+  tvn_tb_attempt attempt;
+endclass
+
+class tvn_tb_request;
+  int serial;
+  int tag;
+  int die;
+  int page_addr;
+  int cw_index;
+  int page_type;
+  int wl_group;
+  int retry_budget;
+  int budget_code;
+  tvn_tb_page page;
+  longint accept_cycle = -1;
+  longint stall_at_accept;
+  longint cancel_cycle = -1;
+  int beats_at_cancel;
+  tvn_tb_read reads[$];
+  bits_t data;
+  int beats;
+  longint first_beat_cycle = -1;
+  bit loose;
+  bit done;
+  int status;
+  int tier;
+  int iterations;
+  int reads_used;
+  int corrected;
+  longint complete_cycle;
+
+  function bit [127:0] command();
+    bit [127:0] beat;
+    beat = '0;
+    beat[7:0] = 8'h01;
+    beat[12:8] = 5'(tag);
+    beat[20:16] = 5'(die);
+    beat[26:24] = 3'(page_type);
+    beat[30:28] = 3'(wl_group);
+    beat[55:32] = 24'(page_addr);
+    beat[65:64] = 2'(cw_index);
+    beat[77:72] = 6'(retry_budget);
+    beat[95:80] = 16'(budget_code);
+    return beat;
+  endfunction
+
+  function string name();
+    return $sformatf("request %0d (tag %0d die %0d page 0x%0h cw %0d)", serial, tag, die, page_addr,
+                     cw_index);
+  endfunction
+endclass
+
+function automatic bit [127:0] cancel_command(int tag);
+  bit [127:0] beat;
+  beat = '0;
+  beat[7:0] = 8'h02;
+  beat[12:8] = 5'(tag);
+  return beat;
+endfunction

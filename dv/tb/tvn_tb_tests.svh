@@ -1,0 +1,1057 @@
+// traffic mix
+int mix_clean;
+int mix_erased;
+real ber_choices[$];
+real retention;
+int retention_rate;
+int retry_low;
+int retry_high;
+int budget_low;
+int budget_high;
+int small_budget_rate;
+int cancel_permille;
+int next_page;
+longint max_cycles;
+
+function automatic void default_knobs();
+  cmd_rate = 100;
+  fcmd_ready_rate = 100;
+  out_ready_rate = 100;
+  cpl_ready_rate = 100;
+  fdata_gap_rate = 0;
+  read_time = 100;
+  read_jitter = 0;
+  fault_rate = 0;
+  short_rate = 0;
+  long_rate = 0;
+  wrong_page_rate = 0;
+  hold_bursts = 0;
+  pause_at_beat = -1;
+  mix_clean = 0;
+  mix_erased = 0;
+  ber_choices = '{1.0e-3};
+  retention = 0.0;
+  retention_rate = 0;
+  retry_low = 8;
+  retry_high = 8;
+  budget_low = 16'hFFFF;
+  budget_high = 16'hFFFF;
+  small_budget_rate = 0;
+  cancel_permille = 0;
+  next_page = 'h1000;
+endfunction
+
+function automatic void expect_that(bit condition, string text);
+  if (!condition) sb.error({"expected: ", text});
+endfunction
+
+function automatic int budget_for_fire(longint delay);
+  longint code;
+  code = (delay + cfg.guard + 63) / 64 - 1;
+  return code < 0 ? 0 : int'(code);
+endfunction
+
+function automatic tvn_tb_request make_request(int tag, cells_e cells, real raw_ber = 1.0e-3,
+                                               real shift = 0.0, int retry_budget = 8,
+                                               int budget_code = 16'hFFFF, int page_type = -1);
+  tvn_tb_request request;
+  request = new();
+  request.tag = tag;
+  request.die = int'(rng.below(32));
+  request.page_addr = next_page;
+  next_page += 1 + int'(rng.below(5));
+  request.cw_index = int'(rng.below(4));
+  request.page_type = page_type >= 0 ? page_type : int'(rng.below(PageTypeCount));
+  request.wl_group = int'(rng.below(8));
+  request.retry_budget = retry_budget;
+  request.budget_code = budget_code;
+  request.page = flash.write_page(
+      request.die,
+      request.page_addr,
+      request.cw_index,
+      request.page_type,
+      cells,
+      raw_ber,
+      shift,
+      0.0,
+      int'(rng.next())
+  );
+  return request;
+endfunction
+
+function automatic tvn_tb_request random_request(int tag);
+  cells_e cells;
+  real shift;
+  int budget;
+  cells = CellsNormal;
+  if (percent(mix_clean)) cells = CellsClean;
+  else if (percent(mix_erased)) cells = CellsErased;
+  shift  = percent(retention_rate) ? retention : 0.0;
+  budget = percent(small_budget_rate) ? rng.range(0, 40) : rng.range(budget_low, budget_high);
+  return make_request(
+      tag,
+      cells,
+      ber_choices[rng.below(
+          ber_choices.size()
+      )],
+      shift,
+      rng.range(
+          retry_low, retry_high
+      ),
+      budget
+  );
+endfunction
+
+task automatic send(tvn_tb_request request);
+  cmd_beats.push_back(request.command());
+  cmd_requests.push_back(request);
+endtask
+
+task automatic send_beat(bit [127:0] beat);
+  cmd_beats.push_back(beat);
+  cmd_requests.push_back(null);
+endtask
+
+function automatic bit tag_free(int tag);
+  if (sb.busy.exists(tag)) return 0;
+  foreach (cmd_requests[i]) if (cmd_requests[i] != null && cmd_requests[i].tag == tag) return 0;
+  return 1;
+endfunction
+
+function automatic int free_tag();
+  int tags[$];
+  for (int t = 0; t < 32; t++) if (tag_free(t)) tags.push_back(t);
+  return tags.size() == 0 ? -1 : tags[rng.below(tags.size())];
+endfunction
+
+task automatic wait_cycles(int count);
+  repeat (count) @(posedge clk);
+endtask
+
+task automatic wait_done(tvn_tb_request request, int limit = 200000);
+  int waited;
+  waited = 0;
+  while (!request.done && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!request.done)
+    sb.error($sformatf("%s did not complete in %0d cycles", request.name(), limit));
+endtask
+
+task automatic wait_read_returned(tvn_tb_request request, int index = 0, int limit = 100000);
+  int waited;
+  waited = 0;
+  while (!(request.reads.size() > index && request.reads[index].last_cycle >= 0) &&
+           waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= limit) sb.error($sformatf("%s read %0d never returned", request.name(), index));
+endtask
+
+task automatic wait_accepted(tvn_tb_request request);
+  while (request.accept_cycle < 0) @(posedge clk);
+endtask
+
+task automatic run_traffic(int count, int concurrency);
+  int issued;
+  int tag;
+  int tags[$];
+  issued = 0;
+  while (issued < count) begin
+    @(posedge clk);
+    if (sb.busy.size() + cmd_beats.size() < concurrency) begin
+      tag = free_tag();
+      if (tag >= 0) begin
+        send(random_request(tag));
+        issued++;
+      end
+    end
+    if (cancel_permille > 0 && rng.below(1000) < cancel_permille && sb.busy.size() > 0) begin
+      tags.delete();
+      foreach (sb.busy[t]) tags.push_back(t);
+      send_beat(cancel_command(tags[rng.below(tags.size())]));
+    end
+  end
+endtask
+
+task automatic drain(int limit = 400000);
+  int waited;
+  out_ready_rate = 100;
+  cpl_ready_rate = 100;
+  fcmd_ready_rate = 100;
+  hold_bursts = 0;
+  pause_at_beat = -1;
+  waited = 0;
+  while ((sb.busy.size() > 0 || cmd_beats.size() > 0 || outstanding.size() > 0 ||
+          fcmd_valid || presented_read != null ||
+            burst_active || unknown_bursts.size() > 0) && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= limit)
+    sb.error($sformatf(
+             {
+               "traffic did not drain: %0d busy tags, %0d reads at the channel, burst %0d at beat ",
+               "%0d of ID %0d, fdata_tready %0d, fcmd_valid %0d, out_tvalid %0d, cpl_tvalid %0d"
+             },
+             sb.busy.size(),
+             outstanding.size(),
+             burst_active,
+             burst_beat,
+             burst_id,
+             fdata_tready,
+             fcmd_valid,
+             out_tvalid,
+             cpl_tvalid
+             ));
+  wait_cycles(20);
+endtask
+
+task automatic apb_access(bit write, int addr, int unsigned data, output int unsigned read_data,
+                          output bit slave_error);
+  int waited;
+  @(posedge clk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= write;
+  paddr <= 12'(addr);
+  pwdata <= data;
+  @(posedge clk);
+  penable <= 1'b1;
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!pready && waited < 1000);
+  if (!pready) sb.error($sformatf("APB access to 0x%03h never completed", addr));
+  read_data   = prdata;
+  slave_error = pslverr;
+  psel <= 1'b0;
+  penable <= 1'b0;
+endtask
+
+task automatic apb_write(int addr, int unsigned data, bit expect_error = 0);
+  int unsigned unused;
+  bit slave_error;
+  apb_access(1, addr, data, unused, slave_error);
+  if (slave_error != expect_error)
+    sb.error($sformatf(
+             "APB write 0x%08h to 0x%03h PSLVERR %0d, expected %0d",
+             data,
+             addr,
+             slave_error,
+             expect_error
+             ));
+endtask
+
+task automatic apb_read(int addr, output int unsigned data, input bit expect_error = 0);
+  bit slave_error;
+  apb_access(0, addr, 0, data, slave_error);
+  if (slave_error != expect_error)
+    sb.error($sformatf(
+             "APB read of 0x%03h PSLVERR %0d, expected %0d", addr, slave_error, expect_error));
+endtask
+
+task automatic check_register(int addr, int unsigned expected, int unsigned mask = '1);
+  int unsigned value;
+  apb_read(addr, value);
+  if ((value & mask) != (expected & mask))
+    sb.error($sformatf("register 0x%03h reads 0x%08h, expected 0x%08h", addr, value, expected));
+endtask
+
+// configuration writes go to the block and its shadow together
+task automatic configure(int addr, int unsigned value);
+  apb_write(addr, value);
+  case (addr)
+    RegErasedThreshold: cfg.erased_threshold = value & 32'hFFFF;
+    RegMsConfig: cfg.ms_config = value & 32'h3;
+    RegIterLimits: cfg.iter_limits = value & 32'h3F3F3F;
+    RegRetryEntries: cfg.retry_entries = value & 32'hFFF_FFFF;
+    RegIrqEnable: cfg.irq_enable = value & 32'h7F;
+    default: begin
+      if (addr >= RegRetryTable && addr < RegRetryTable + 4 * 56)
+        cfg.retry_table[(addr-RegRetryTable)/32][((addr-RegRetryTable)/4)%8] = value;
+      if (addr >= RegLlrTable && addr < RegLlrTable + 4 * 168)
+        cfg.llr_table[(addr-RegLlrTable)/96][((addr-RegLlrTable)/12)%8][((addr-RegLlrTable)/4)%3]
+              = value;
+    end
+  endcase
+endtask
+
+task automatic check_counters();
+  int unsigned value;
+  for (int i = 0; i < CountKinds; i++) begin
+    apb_read(RegCounters + 4 * i, value);
+    sb.check_count(count_e'(i), int'(value));
+  end
+endtask
+
+task automatic reset_dut(int cycles = 8);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  wait_cycles(cycles);
+  clear_channel();
+  cmd_beats.delete();
+  cmd_requests.delete();
+  sb.on_reset();
+  cfg.reset();
+  @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+endtask
+
+task automatic finish();
+  int unsigned status;
+  count_e kind;
+  drain();
+  sb.final_check();
+  apb_read(RegStatus, status);
+  if (status[0] != 1'b1 || status[13:8] != 0)
+    sb.error($sformatf("STATUS 0x%08h after drain, expected idle with no busy tag", status));
+  check_counters();
+  $display("tb %s: Z=%0d seed=%0d cycles=%0d", test_name, Z, seed, cycle);
+  for (int i = 0; i < CountKinds; i++) begin
+    kind = count_e'(i);
+    if (sb.count_high[i] > 0)
+      $display(
+          "tb %s: %s expected %0d to %0d", test_name, kind.name(), sb.count_low[i], sb.count_high[i]
+      );
+  end
+  $display("tb %s: %s", test_name, sb.summary());
+  $display("tb %s: checked completions, output data, ladder reads, offsets, budgets, counters",
+           test_name);
+  if (sb.errors == 0) begin
+    $display("tb %s: PASS", test_name);
+    $finish;
+  end else begin
+    $display("tb %s: FAIL (%0d errors)", test_name, sb.errors);
+    $fatal(1, "tb %s failed", test_name);
+  end
+endtask
+
+task automatic test_clean();
+  mix_clean = 100;
+  out_ready_rate = 70;
+  cpl_ready_rate = 80;
+  fdata_gap_rate = 10;
+  read_jitter = 200;
+  run_traffic(48, 16);
+  drain();
+  expect_that(sb.completions[StatusOk] == 48 && sb.tier_ok[0] == 48,
+              "every clean page completes OK at tier 0");
+  expect_that(sb.max_iterations == 0, "clean pages bypass decoding");
+endtask
+
+task automatic test_erased();
+  mix_erased  = 100;
+  read_jitter = 100;
+  run_traffic(24, 12);
+  drain();
+  expect_that(sb.completions[StatusErased] == 24, "every erased page completes as erased");
+endtask
+
+task automatic test_hard();
+  real choices[3] = '{3.0e-4, 1.0e-3, 3.0e-3};
+  out_ready_rate = 80;
+  cpl_ready_rate = 90;
+  fdata_gap_rate = 5;
+  read_jitter = 300;
+  retry_low = 0;
+  retry_high = 2;
+  foreach (choices[i]) begin
+    ber_choices = '{choices[i]};
+    run_traffic(16, 8);
+    drain();
+    $display("tb hard: raw BER %0.1e requested, %s", choices[i], sb.summary());
+  end
+  expect_that(sb.completions[StatusOk] > 24, "most hard reads decode");
+endtask
+
+task automatic test_retry();
+  retention = 12.0;
+  retention_rate = 100;
+  read_jitter = 100;
+  run_traffic(16, 8);
+  drain();
+  expect_that(sb.tier_ok[1] > 0, "some shifted pages recover in table retry");
+endtask
+
+task automatic test_uncorrectable();
+  ber_choices = '{3.0e-2};
+  retry_low   = 0;
+  retry_high  = 8;
+  read_jitter = 100;
+  run_traffic(12, 6);
+  drain();
+  expect_that(sb.completions[StatusUncorrectable] > 0, "noisy pages are reported uncorrectable");
+endtask
+
+task automatic test_budget_zero();
+  retention = 12.0;
+  retention_rate = 100;
+  retry_low = 0;
+  retry_high = 0;
+  run_traffic(12, 6);
+  drain();
+  expect_that(sb.completions[StatusUncorrectable] > 0, "shifted pages fail with no retries");
+  foreach (sb.all[i])
+    expect_that(sb.all[i].reads_used == 1, $sformatf("%s used one read", sb.all[i].name()));
+endtask
+
+// after a directed stage the block must drain back to idle
+task automatic expect_idle(string stage, tvn_tb_request request = null);
+  int unsigned status;
+  drain();
+  apb_read(RegStatus, status);
+  expect_that(status[0] == 1'b1 && status[13:8] == 0, $sformatf(
+              "idle after %s (STATUS 0x%08h%s)",
+              stage,
+              status,
+              request == null ? "" : {", ", sb.history(
+                  request
+              )}
+              ));
+endtask
+
+task automatic sweep_report(string what, int offset, tvn_tb_request request);
+  $display("tb %s: offset %0d status %0d beats %0d, completion %0d cycles after acceptance", what,
+           offset, request.status, request.beats, request.complete_cycle - request.accept_cycle);
+endtask
+
+task automatic test_cancel();
+  tvn_tb_request first;
+  tvn_tb_request second;
+  longint latency;
+  longint target;
+  int ok;
+  int cancelled;
+
+  // before its read issues
+  fcmd_ready_rate = 0;
+  first = make_request(1, CellsClean);
+  send(first);
+  wait_cycles(40);
+  send_beat(cancel_command(1));
+  wait_done(first);
+  expect_that(first.status == StatusCancelled, "cancel before the read completes as cancelled");
+  fcmd_ready_rate = 100;
+  expect_idle("a cancel before the read", first);
+
+  // mid-burst
+  pause_at_beat = BurstBeats / 2;
+  first = make_request(2, CellsClean);
+  send(first);
+  for (
+      int waited = 0;
+      waited < 20000 && !(burst_paused && burst_read != null && burst_read.request == first);
+      waited++
+  )
+    @(posedge clk);
+  expect_that(burst_paused, "the read of the mid-burst case is paused at its middle beat");
+  send_beat(cancel_command(2));
+  wait_done(first);
+  pause_at_beat = -1;
+  expect_that(first.status == StatusCancelled, "cancel mid-burst completes as cancelled");
+  expect_idle("a cancel mid-burst", first);
+
+  // in the decoder
+  first = make_request(3, CellsNormal, 3.0e-3);
+  send(first);
+  wait_read_returned(first);
+  wait_cycles(4);
+  send_beat(cancel_command(3));
+  wait_done(first);
+  expect_that(first.status == StatusCancelled, "cancel during decode completes as cancelled");
+  expect_idle("a cancel during decode", first);
+
+  // waiting for the output port
+  out_ready_rate = 0;
+  first = make_request(4, CellsClean);
+  second = make_request(5, CellsClean);
+  send(first);
+  while (!out_tvalid) @(posedge clk);
+  send(second);
+  wait_read_returned(second);
+  wait_cycles(300);
+  send_beat(cancel_command(5));
+  wait_done(second);
+  out_ready_rate = 100;
+  wait_done(first);
+  expect_that(first.status == StatusOk && second.status == StatusCancelled,
+              "a request waiting for the port is cancelled, the streaming one is not");
+  expect_idle("a cancel waiting for the port");
+
+  // commit cycle, found from an undisturbed clean read
+  first = make_request(6, CellsClean);
+  send(first);
+  wait_done(first);
+  latency = first.first_beat_cycle - first.reads[0].last_cycle;
+  $display("tb cancel: last flash beat to first output beat %0d cycles", latency);
+  ok = 0;
+  cancelled = 0;
+  for (int offset = -8; offset <= 4; offset++) begin
+    first = make_request(7, CellsClean);
+    send(first);
+    wait_read_returned(first);
+    target = first.reads[0].last_cycle + latency + offset - 1;
+    while (cycle < target) @(posedge clk);
+    send_beat(cancel_command(7));
+    wait_done(first);
+    sweep_report("cancel", offset, first);
+    if (first.status == StatusOk) ok++;
+    if (first.status == StatusCancelled) cancelled++;
+    wait_cycles(50);
+  end
+  expect_that(ok > 0 && cancelled > 0, "the cancel sweep straddles the commit");
+endtask
+
+task automatic test_timeout();
+  tvn_tb_request first;
+  tvn_tb_request second;
+  longint to_last;
+  longint to_beat;
+  int code;
+  int ok;
+  int timed_out;
+  int slide;
+  int cancelled;
+
+  // calibrate on clean reads
+  repeat (2) begin
+    first = make_request(0, CellsClean);
+    send(first);
+    wait_done(first);
+  end
+  to_last = first.reads[0].last_cycle - first.accept_cycle;
+  to_beat = first.first_beat_cycle - first.accept_cycle;
+  $display("tb timeout: acceptance to last flash beat %0d, to first output beat %0d", to_last,
+           to_beat);
+
+  // before its read issues
+  fcmd_ready_rate = 0;
+  first = make_request(1, CellsClean, 1.0e-3, 0.0, 8, budget_for_fire(60));
+  send(first);
+  wait_done(first);
+  expect_that(first.status == StatusTimeout, "timeout before the read");
+  fcmd_ready_rate = 100;
+  expect_idle("a timeout before the read", first);
+
+  // mid-burst
+  pause_at_beat = BurstBeats / 2;
+  first = make_request(2, CellsClean, 1.0e-3, 0.0, 8, budget_for_fire(to_last + 100));
+  send(first);
+  wait_done(first);
+  pause_at_beat = -1;
+  expect_that(first.status == StatusTimeout, "timeout mid-burst");
+  expect_idle("a timeout mid-burst", first);
+
+  // in the decoder
+  first = make_request(3, CellsNormal, 3.0e-3, 0.0, 0, budget_for_fire(to_last + 40));
+  send(first);
+  wait_done(first);
+  expect_that(first.status == StatusTimeout, "timeout during decode");
+  expect_idle("a timeout during decode", first);
+
+  // waiting for the output port
+  out_ready_rate = 0;
+  first = make_request(4, CellsClean);
+  send(first);
+  while (!out_tvalid) @(posedge clk);
+  second = make_request(5, CellsClean, 1.0e-3, 0.0, 8, budget_for_fire(to_beat + 200));
+  send(second);
+  wait_done(second);
+  out_ready_rate = 100;
+  wait_done(first);
+  expect_that(first.status == StatusOk && second.status == StatusTimeout,
+              "a request waiting for the port times out, the streaming one does not");
+  expect_idle("a timeout waiting for the port");
+
+  // watchdog against commit, sliding the read time under a fixed budget until the first beat
+  // lands on the fire cycle
+  code  = budget_for_fire(to_beat + 64);
+  slide = 100 + int'(cfg.fire_delay(code) - to_beat);
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    read_time = slide;
+    first = make_request(6, CellsClean, 1.0e-3, 0.0, 8, code);
+    send(first);
+    wait_done(first);
+    if (first.status == StatusOk) begin
+      slide -= int'(first.first_beat_cycle - first.accept_cycle - cfg.fire_delay(code));
+      break;
+    end
+    slide -= 100;
+    wait_cycles(50);
+  end
+  ok = 0;
+  timed_out = 0;
+  for (int offset = -4; offset <= 28; offset += 2) begin
+    read_time = slide + offset;
+    first = make_request(6, CellsClean, 1.0e-3, 0.0, 8, code);
+    send(first);
+    wait_done(first);
+    sweep_report("timeout", offset, first);
+    if (first.status == StatusOk) ok++;
+    if (first.status == StatusTimeout) timed_out++;
+    wait_cycles(50);
+  end
+  read_time = 100;
+  expect_that(ok > 0 && timed_out > 0, "the timeout sweep straddles the commit");
+  expect_idle("the timeout sweep");
+
+  // watchdog against cancel
+  fcmd_ready_rate = 0;
+  timed_out = 0;
+  cancelled = 0;
+  for (int offset = -3; offset <= 3; offset++) begin
+    first = make_request(7, CellsClean, 1.0e-3, 0.0, 8, budget_for_fire(100));
+    send(first);
+    wait_accepted(first);
+    while (cycle < first.accept_cycle + cfg.fire_delay(
+        first.budget_code
+    ) + offset - 1)
+    @(posedge clk);
+    send_beat(cancel_command(7));
+    wait_done(first);
+    sweep_report("timeout against cancel", offset, first);
+    if (first.status == StatusTimeout) timed_out++;
+    if (first.status == StatusCancelled) cancelled++;
+    wait_cycles(20);
+  end
+  fcmd_ready_rate = 100;
+  expect_that(timed_out > 0 && cancelled > 0, "the cancel sweep straddles the watchdog");
+endtask
+
+task automatic test_tag_reuse();
+  tvn_tb_request old_requests[$];
+  tvn_tb_request new_requests[$];
+  tvn_tb_request request;
+
+  read_time   = 3000;
+  read_jitter = 500;
+  for (int tag = 0; tag < 8; tag++) begin
+    request = make_request(tag, CellsClean);
+    old_requests.push_back(request);
+    send(request);
+  end
+  for (int tag = 8; tag < 16; tag++) begin
+    request = make_request(tag, CellsClean, 1.0e-3, 0.0, 8, budget_for_fire(200));
+    old_requests.push_back(request);
+    send(request);
+  end
+  foreach (old_requests[i]) while (old_requests[i].reads.size() == 0) @(posedge clk);
+  for (int tag = 0; tag < 8; tag++) send_beat(cancel_command(tag));
+  foreach (old_requests[i]) begin
+    wait_done(old_requests[i]);
+    request = make_request(old_requests[i].tag, CellsNormal, 1.0e-3);
+    new_requests.push_back(request);
+    send(request);
+  end
+  read_time = 100;
+  foreach (new_requests[i]) wait_done(new_requests[i], 400000);
+  for (int i = 0; i < 8; i++)
+    expect_that(old_requests[i].status == StatusCancelled, "first requests are cancelled");
+  for (int i = 8; i < 16; i++)
+    expect_that(old_requests[i].status == StatusTimeout, "second requests time out");
+  foreach (new_requests[i])
+    expect_that(new_requests[i].status == StatusOk, $sformatf(
+                "%s on a reused tag completes OK", new_requests[i].name()));
+endtask
+
+task automatic test_flash_errors();
+  int unsigned status;
+  mix_clean = 40;
+  fault_rate = 10;
+  short_rate = 8;
+  long_rate = 8;
+  wrong_page_rate = 8;
+  read_jitter = 400;
+  fdata_gap_rate = 10;
+  configure(RegIrqEnable, 32'h7F);
+  run_traffic(48, 12);
+  drain();
+  fault_rate = 0;
+  short_rate = 0;
+  long_rate = 0;
+  wrong_page_rate = 0;
+  unknown_bursts = '{3, 17, 30};
+  drain();
+
+  // one of each error on consecutive reads of single requests
+  mix_clean = 100;
+  forced_errors = '{1, 2, 3, 4, 1, 2, 3, 4};
+  run_traffic(8, 1);
+  drain();
+  apb_read(RegIrqStatus, status);
+  for (int i = 2; i <= 5; i++)
+    if (sb.count_low[i+1] > 0) expect_that(status[i], $sformatf("IRQ_STATUS bit %0d set", i));
+  expect_that(irq == (status[6:0] != 0), "irq follows the enabled status");
+  expect_that(
+      sb.count_low[CountBadLength] > 0 && sb.count_low[CountReadFault] > 0 &&
+                sb.count_low[CountMiscorrection] > 0,
+      "every flash error case was injected");
+endtask
+
+task automatic test_bad_commands();
+  tvn_tb_request request;
+  tvn_tb_request duplicate;
+  tvn_tb_request bad_type;
+  bit [127:0] beat;
+  int unsigned status;
+  bit [7:0] unknown[4] = '{8'h00, 8'h03, 8'h80, 8'hFF};
+
+  configure(RegIrqEnable, 32'h7F);
+  read_time = 1500;
+  request   = make_request(3, CellsClean);
+  send(request);
+  wait_accepted(request);
+  duplicate = make_request(3, CellsClean);
+  send(duplicate);
+  foreach (unknown[i]) begin
+    beat = cancel_command(4);
+    beat[7:0] = unknown[i];
+    send_beat(beat);
+  end
+  bad_type = make_request(6, CellsClean, 1.0e-3, 0.0, 8, 16'hFFFF, 0);
+  beat = bad_type.command();
+  beat[26:24] = 3'd7;
+  send_beat(beat);
+  send_beat(cancel_command(9));
+  wait_cycles(40);
+  expect_that(irq, "irq is high after a busy-tag and an unknown opcode");
+  apb_read(RegIrqStatus, status);
+  expect_that(status[1:0] == 2'b11, "IRQ_STATUS events 0 and 1 set");
+  apb_write(RegIrqStatus, 32'h3);
+  apb_read(RegIrqStatus, status);
+  expect_that(status[1:0] == 2'b00, "IRQ_STATUS bits clear on write one");
+  wait_done(request);
+  expect_that(request.status == StatusOk, "the request in flight is not affected");
+  expect_that(!duplicate.done && duplicate.accept_cycle < 0, "the busy-tag read is dropped");
+endtask
+
+task automatic test_budget_edges();
+  tvn_tb_request request;
+  int codes[4];
+  int at_guard;
+  at_guard = cfg.guard / 64 - 1;
+  codes = '{0, at_guard, at_guard + 1, 16'hFFFF};
+  foreach (codes[i]) begin
+    request = make_request(i, CellsClean, 1.0e-3, 0.0, 8, codes[i]);
+    send(request);
+    wait_done(request);
+    $display("tb budget: code %0d budget %0d guard %0d status %0d after %0d cycles", codes[i],
+             cfg.budget_cycles(codes[i]), cfg.guard, request.status,
+             request.complete_cycle - request.accept_cycle);
+    if (i < 3) expect_that(request.status == StatusTimeout, "short budgets time out");
+    else expect_that(request.status == StatusOk, "the largest budget completes OK");
+    wait_cycles(300);
+  end
+endtask
+
+task automatic test_reset();
+  tvn_tb_request requests[$];
+  tvn_tb_read stale[$];
+  tvn_tb_request fresh;
+  int unsigned value;
+
+  configure(RegErasedThreshold, 32'h40);
+  sb.counts_exact = 0;
+  read_time = 4000;
+  for (int tag = 0; tag < 32; tag++) begin
+    requests.push_back(make_request(tag, CellsNormal, 1.0e-3));
+    send(requests[$]);
+  end
+  for (int waited = 0; waited < 20000 && outstanding.size() < 32; waited++) @(posedge clk);
+  expect_that(outstanding.size() == 32, $sformatf(
+              "32 reads outstanding before reset (%0d reached)", outstanding.size()));
+  foreach (outstanding[i]) outstanding[i].ready_cycle = cycle;
+  wait_cycles(BurstBeats / 2 + 2);
+  expect_that(burst_active, "a burst is in flight when reset asserts");
+  stale = outstanding;
+  $display("tb reset: %0d reads outstanding and a burst in flight at reset", stale.size() + 1);
+
+  @(posedge clk);
+  rst_n <= 1'b0;
+  wait_cycles(10);
+  clear_channel();
+  cmd_beats.delete();
+  cmd_requests.delete();
+  sb.on_reset();
+  cfg.reset();
+
+  // a read and an APB access wait on the ports as reset ends
+  fresh = make_request(5, CellsClean);
+  send(fresh);
+  @(posedge clk);
+  rst_n <= 1'b1;
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b0;
+  paddr <= 12'(RegId);
+  @(posedge clk);
+  expect_that(pready, "PREADY is high in the first cycle after reset");
+  penable <= 1'b1;
+  @(posedge clk);
+  expect_that(fresh.accept_cycle == release_cycle, $sformatf(
+              "a command waiting at reset is taken in the first cycle (taken in cycle %0d)",
+              fresh.accept_cycle - release_cycle + 1
+              ));
+  while (!pready) @(posedge clk);
+  expect_that(prdata == 32'h54564E01, "ID reads back in the first access after reset");
+  psel <= 1'b0;
+  penable <= 1'b0;
+
+  // stale bursts come back although the sequencer should have been flushed
+  read_time = 100;
+  for (int i = 0; i < 4; i++) begin
+    stale[i].ready_cycle = cycle + 300 + 40 * i;
+    outstanding.push_back(stale[i]);
+  end
+  check_register(RegErasedThreshold, 32'h100);
+  check_register(RegIrqStatus, 0);
+  wait_done(fresh);
+  expect_that(fresh.status == StatusOk, "the first request after reset completes OK");
+  for (int i = 0; i < 4; i++) begin
+    fresh = make_request(i + 8, CellsClean);
+    send(fresh);
+  end
+  drain();
+  apb_read(RegStatus, value);
+  expect_that(value[0], "STATUS.IDLE after traffic following reset");
+endtask
+
+task automatic test_registers();
+  int unsigned value;
+  int unsigned build;
+  tvn_tb_request request;
+  int unmapped[8] = '{'h00C, 'h018, 'h030, 'h060, 'h100, 'h2E0, 'h6A0, 'hFFC};
+
+  build = {16'(Z), 13'd0, EnableStats, EnableTracker, EnableBitFlip};
+  check_register(RegId, 32'h54564E01);
+  check_register(RegBuild, build);
+  check_register(RegStatus, 32'h1);
+  check_register(RegIrqStatus, 0);
+  check_register(RegIrqEnable, 0);
+  check_register(RegErasedThreshold, 32'h100);
+  check_register(RegMsConfig, 32'h1);
+  check_register(RegIterLimits, 32'h141410);
+  check_register(RegRetryEntries, 32'h4444444);
+  for (int i = 0; i < CountKinds; i++) check_register(RegCounters + 4 * i, 0);
+  for (int p = 0; p < PageTypeCount; p++)
+    for (int e = 0; e < 8; e++)
+      check_register(RegRetryTable + 4 * (8 * p + e), cfg.retry_table[p][e]);
+  for (int p = 0; p < PageTypeCount; p++)
+    for (int w = 0; w < 8; w += 7)
+      for (int d = 0; d < 3; d++)
+        check_register(RegLlrTable + 4 * (24 * p + 3 * w + d), cfg.llr_table[p][w][d]);
+
+  // writable fields and unlisted bits
+  apb_write(RegErasedThreshold, '1);
+  check_register(RegErasedThreshold, 32'hFFFF);
+  apb_write(RegMsConfig, '1);
+  check_register(RegMsConfig, 32'h3);
+  apb_write(RegIterLimits, '1);
+  check_register(RegIterLimits, 32'h3F3F3F);
+  apb_write(RegRetryEntries, '1);
+  check_register(RegRetryEntries, 32'hFFFFFFF);
+  apb_write(RegIrqEnable, '1);
+  check_register(RegIrqEnable, 32'h7F);
+  apb_write(RegRetryTable + 4 * 13, 32'hA5C3_0F81);
+  check_register(RegRetryTable + 4 * 13, 32'hA5C3_0F81);
+  apb_write(RegLlrTable + 4 * 100, 32'h1234_5678);
+  check_register(RegLlrTable + 4 * 100, 32'h1234_5678);
+  apb_write(RegId, 0);
+  check_register(RegId, 32'h54564E01);
+  apb_write(RegIrqEnable, 0);
+
+  // unmapped addresses
+  foreach (unmapped[i]) begin
+    apb_read(unmapped[i], value, 1);
+    expect_that(value == 0, $sformatf("unmapped 0x%03h reads zero", unmapped[i]));
+    apb_write(unmapped[i], '1, 1);
+  end
+
+  // idle-only registers refuse writes while a request is busy
+  reset_dut();
+  read_time = 2000;
+  request   = make_request(2, CellsClean);
+  send(request);
+  wait_accepted(request);
+  apb_read(RegStatus, value);
+  expect_that(value[0] == 0 && value[13:8] == 1, "STATUS shows one busy tag");
+  apb_write(RegErasedThreshold, 32'h55, 1);
+  apb_write(RegMsConfig, 32'h2, 1);
+  apb_write(RegIterLimits, 32'h1, 1);
+  apb_write(RegRetryEntries, 32'h1, 1);
+  apb_write(RegRetryTable, 32'h1, 1);
+  apb_write(RegLlrTable, 32'h1, 1);
+  check_register(RegErasedThreshold, 32'h100);
+  check_register(RegMsConfig, 32'h1);
+  check_register(RegIterLimits, 32'h141410);
+  check_register(RegRetryEntries, 32'h4444444);
+  check_register(RegRetryTable, cfg.retry_table[0][0]);
+  check_register(RegLlrTable, cfg.llr_table[0][0][0]);
+  wait_done(request);
+  read_time = 100;
+
+  // counters clear on write
+  send_beat(cancel_command(12));
+  wait_cycles(20);
+  check_register(RegCounters + 4 * CountIdleCancel, 1);
+  apb_write(RegCounters + 4 * CountIdleCancel, 0);
+  check_register(RegCounters + 4 * CountIdleCancel, 0);
+  sb.clear_counts();
+endtask
+
+task automatic test_interrupt();
+  tvn_tb_request request;
+  int unsigned   status;
+
+  configure(RegIrqEnable, 32'h7F);
+  expect_that(!irq, "irq low after reset");
+  send_beat(128'hFF);
+  wait_cycles(20);
+  expect_that(irq, "irq rises on an unknown opcode");
+  apb_read(RegIrqStatus, status);
+  expect_that(status == 32'h2, $sformatf("IRQ_STATUS 0x%0h, expected 0x2", status));
+  apb_write(RegIrqStatus, 32'h2);
+  wait_cycles(2);
+  expect_that(!irq, "irq falls when the status is cleared");
+
+  // a masked event sets the status and leaves irq low
+  configure(RegIrqEnable, 32'h0);
+  send_beat(128'h00);
+  wait_cycles(20);
+  expect_that(!irq, "masked event leaves irq low");
+  apb_read(RegIrqStatus, status);
+  expect_that(status == 32'h2, "masked event still sets its status bit");
+  configure(RegIrqEnable, 32'h2);
+  wait_cycles(2);
+  expect_that(irq, "enabling a pending event raises irq");
+  apb_write(RegIrqStatus, 32'h7F);
+
+  // timeout event
+  configure(RegIrqEnable, 32'h40);
+  request = make_request(1, CellsClean, 1.0e-3, 0.0, 8, 0);
+  send(request);
+  wait_done(request);
+  wait_cycles(4);
+  expect_that(irq, "irq rises on a timeout completion");
+  apb_read(RegIrqStatus, status);
+  expect_that(status == 32'h40, $sformatf("IRQ_STATUS 0x%0h, expected 0x40", status));
+  apb_write(RegIrqStatus, 32'h40);
+  wait_cycles(2);
+  expect_that(!irq, "irq falls after the timeout bit is cleared");
+endtask
+
+task automatic test_random();
+  mix_clean = 20;
+  mix_erased = 5;
+  ber_choices = '{5.0e-4, 1.0e-3, 2.0e-3, 4.0e-3};
+  retention = 12.0;
+  retention_rate = 20;
+  retry_low = 0;
+  retry_high = 8;
+  budget_low = 200;
+  budget_high = 16'hFFFF;
+  small_budget_rate = 10;
+  cancel_permille = 4;
+  out_ready_rate = 70;
+  cpl_ready_rate = 70;
+  fcmd_ready_rate = 80;
+  fdata_gap_rate = 10;
+  read_jitter = 800;
+  fault_rate = 3;
+  short_rate = 2;
+  long_rate = 2;
+  wrong_page_rate = 2;
+  sb.counts_exact = 0;
+  run_traffic(160, 24);
+endtask
+
+task automatic test_end_to_end();
+  mix_clean = 15;
+  mix_erased = 5;
+  read_jitter = 300;
+  out_ready_rate = 80;
+  retry_low = 0;
+  retry_high = 4;
+  run_traffic(16, 8);
+endtask
+
+// user data is K - 32 bits a request
+task automatic test_throughput();
+  int count;
+  real rate;
+  longint window;
+  if (!$value$plusargs("count=%d", count)) count = 96;
+  read_time   = 2000;
+  read_jitter = 200;
+  run_traffic(count, 32);
+  drain(50000000);
+  window = last_out_cycle - first_out_cycle + 1;
+  rate   = real'(sb.completions[StatusOk]) * real'(K - 32) / 8.0 * 320.0e6 / real'(window) / 1.0e9;
+  $display(
+      "tb throughput: %0d requests OK in %0d cycles, %0.2f GB/s at 320 MHz, read time %0d cycles",
+      sb.completions[StatusOk], window, rate, read_time);
+  expect_that(sb.completions[StatusOk] == count, "every request decodes");
+  expect_that(rate >= 4.0, "sustained throughput of 4.0 GB/s");
+endtask
+
+// last flash beat of the delivering read to the first output beat
+task automatic test_latency();
+  int count;
+  longint samples[$];
+  longint p999;
+  if (!$value$plusargs("count=%d", count)) count = 10000;
+  read_time   = 1000;
+  read_jitter = 1000;
+  mix_clean   = 0;
+  run_traffic(count, 32);
+  drain(200000000);
+  foreach (sb.all[i])
+    if (sb.all[i].status == StatusOk && sb.all[i].reads.size() == 1)
+      samples.push_back(sb.all[i].first_beat_cycle - sb.all[i].reads[0].last_cycle);
+  samples.sort();
+  p999 = samples.size() > 0 ? samples[(samples.size()*999)/1000] : -1;
+  $display("tb latency: %0d hard codewords, median %0d, 99.9th percentile %0d cycles",
+           samples.size(), samples.size() > 0 ? samples[samples.size()/2] : -1, p999);
+  expect_that(samples.size() > 0 && p999 <= 1000, "99.9th percentile within 1,000 cycles");
+endtask
+
+task automatic run_test();
+  if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5000000;
+  fork
+    begin
+      while (cycle < max_cycles) @(posedge clk);
+      sb.error($sformatf("test ran past %0d cycles", max_cycles));
+      $display("tb %s: FAIL (%0d errors)", test_name, sb.errors);
+      $fatal(1, "tb %s timed out", test_name);
+    end
+  join_none
+  reset_dut();
+  case (test_name)
+    "clean": test_clean();
+    "erased": test_erased();
+    "hard": test_hard();
+    "retry": test_retry();
+    "uncorrectable": test_uncorrectable();
+    "budget_zero": test_budget_zero();
+    "cancel": test_cancel();
+    "timeout": test_timeout();
+    "tag_reuse": test_tag_reuse();
+    "flash_errors": test_flash_errors();
+    "bad_commands": test_bad_commands();
+    "budget_edges": test_budget_edges();
+    "reset": test_reset();
+    "registers": test_registers();
+    "interrupt": test_interrupt();
+    "random": test_random();
+    "end_to_end": test_end_to_end();
+    "throughput": test_throughput();
+    "latency": test_latency();
+    default: sb.error({"unknown test ", test_name});
+  endcase
+  finish();
+endtask

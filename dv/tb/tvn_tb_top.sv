@@ -1,0 +1,459 @@
+module tvn_tb_top;
+  import tvn_pkg::*;
+  import tvn_model_dpi_pkg::*;
+  import tvn_tb_pkg::*;
+
+  parameter int unsigned Z = 64;
+  parameter bit EnableBitFlip = 1'b0;
+  parameter bit EnableTracker = 1'b0;
+  parameter bit EnableStats = 1'b0;
+
+  localparam int N = 72 * Z;
+  localparam int K = 64 * Z;
+  localparam int BurstBeats = N / 128;
+  localparam int OutBeats = K / 128;
+
+  logic clk;
+  logic rst_n;
+  logic cmd_tvalid;
+  logic cmd_tready;
+  logic [127:0] cmd_tdata;
+  logic fcmd_valid;
+  logic fcmd_ready;
+  logic [4:0] fcmd_read_id;
+  logic [4:0] fcmd_die;
+  logic [23:0] fcmd_page_addr;
+  logic [1:0] fcmd_cw_index;
+  logic [2:0] fcmd_page_type;
+  logic [119:0] fcmd_offsets;
+  logic fdata_tvalid;
+  logic fdata_tready;
+  logic [127:0] fdata_tdata;
+  logic [4:0] fdata_tid;
+  logic fdata_tlast;
+  logic fdata_tuser;
+  logic out_tvalid;
+  logic out_tready;
+  logic [127:0] out_tdata;
+  logic [4:0] out_tid;
+  logic out_tlast;
+  logic cpl_tvalid;
+  logic cpl_tready;
+  logic [63:0] cpl_tdata;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+
+  tvn_top #(
+      .Z(Z),
+      .EnableBitFlip(EnableBitFlip),
+      .EnableTracker(EnableTracker),
+      .EnableStats(EnableStats)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_tvalid(cmd_tvalid),
+      .cmd_tready(cmd_tready),
+      .cmd_tdata(cmd_tdata),
+      .fcmd_valid(fcmd_valid),
+      .fcmd_ready(fcmd_ready),
+      .fcmd_read_id(fcmd_read_id),
+      .fcmd_die(fcmd_die),
+      .fcmd_page_addr(fcmd_page_addr),
+      .fcmd_cw_index(fcmd_cw_index),
+      .fcmd_page_type(fcmd_page_type),
+      .fcmd_offsets(fcmd_offsets),
+      .fdata_tvalid(fdata_tvalid),
+      .fdata_tready(fdata_tready),
+      .fdata_tdata(fdata_tdata),
+      .fdata_tid(fdata_tid),
+      .fdata_tlast(fdata_tlast),
+      .fdata_tuser(fdata_tuser),
+      .out_tvalid(out_tvalid),
+      .out_tready(out_tready),
+      .out_tdata(out_tdata),
+      .out_tid(out_tid),
+      .out_tlast(out_tlast),
+      .cpl_tvalid(cpl_tvalid),
+      .cpl_tready(cpl_tready),
+      .cpl_tdata(cpl_tdata),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // register offsets
+  localparam int RegId = 'h000;
+  localparam int RegBuild = 'h004;
+  localparam int RegStatus = 'h008;
+  localparam int RegIrqStatus = 'h010;
+  localparam int RegIrqEnable = 'h014;
+  localparam int RegErasedThreshold = 'h020;
+  localparam int RegMsConfig = 'h024;
+  localparam int RegIterLimits = 'h028;
+  localparam int RegRetryEntries = 'h02C;
+  localparam int RegCounters = 'h040;
+  localparam int RegRetryTable = 'h200;
+  localparam int RegLlrTable = 'h400;
+
+  tvn_tb_config cfg;
+  tvn_tb_nand flash;
+  tvn_tb_scoreboard sb;
+  tvn_tb_rng rng;
+  string test_name;
+  int unsigned seed;
+
+  longint cycle;
+  longint stalls;
+  int reset_edges;
+  longint release_cycle;
+
+  // knobs, percentages are per cycle or per burst
+  int cmd_rate;
+  int fcmd_ready_rate;
+  int out_ready_rate;
+  int cpl_ready_rate;
+  int fdata_gap_rate;
+  int read_time;
+  int read_jitter;
+  int fault_rate;
+  int short_rate;
+  int long_rate;
+  int wrong_page_rate;
+  bit hold_bursts;
+  int pause_at_beat;
+  bit burst_paused;
+
+  // command driver
+  bit [127:0] cmd_beats[$];
+  tvn_tb_request cmd_requests[$];
+
+  // channel sequencer model
+  tvn_tb_read outstanding[$];
+  tvn_tb_read presented_read;
+  int unknown_bursts[$];
+  int forced_errors[$];
+  bit burst_active;
+  tvn_tb_read burst_read;
+  int burst_id;
+  bits_t burst_bits;
+  int burst_beat;
+  int burst_total;
+  int burst_fault_beat;
+  int max_outstanding;
+
+  // output and completion monitors
+  int stream_tag;
+  bit cpl_waiting;
+  longint cpl_presented;
+  longint out_stall_cycles;
+  longint first_out_cycle;
+  longint last_out_cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic bit percent(int rate);
+    return rate >= 100 || (rate > 0 && rng.below(100) < rate);
+  endfunction
+
+  function automatic void clear_channel();
+    outstanding.delete();
+    unknown_bursts.delete();
+    presented_read = null;
+    burst_active = 0;
+    burst_read = null;
+    burst_paused = 0;
+  endfunction
+
+  function automatic void start_burst();
+    tvn_tb_read candidate;
+    int forced;
+    int pick;
+    int ready[$];
+
+    if (unknown_bursts.size() > 0) begin
+      burst_read = null;
+      burst_id   = unknown_bursts.pop_front();
+      burst_bits = new[N];
+      foreach (burst_bits[i]) burst_bits[i] = byte'(rng.below(2));
+      burst_total = BurstBeats;
+      burst_fault_beat = -1;
+      burst_beat = 0;
+      burst_active = 1;
+      return;
+    end
+    if (hold_bursts) return;
+
+    // any ready read may go next, which returns dies out of order
+    foreach (outstanding[i]) if (outstanding[i].ready_cycle <= cycle) ready.push_back(i);
+    if (ready.size() == 0) return;
+    pick = ready[rng.below(ready.size())];
+    candidate = outstanding[pick];
+    outstanding.delete(pick);
+
+    burst_read = candidate;
+    burst_id   = candidate.read_id;
+    if (flash.exists(candidate.die, candidate.page_addr, candidate.cw_index))
+      burst_bits = flash.read(
+          flash.lookup(
+              candidate.die, candidate.page_addr, candidate.cw_index
+          ),
+          candidate.page_type,
+          candidate.offsets
+      );
+    else begin
+      burst_bits = new[N];
+      foreach (burst_bits[i]) burst_bits[i] = byte'(rng.below(2));
+    end
+    forced = forced_errors.size() > 0 ? forced_errors.pop_front() : 0;
+    candidate.fault = forced == 1 || (forced == 0 && percent(fault_rate));
+    candidate.length_delta = 0;
+    if (forced == 2 || (forced == 0 && !candidate.fault && percent(short_rate)))
+      candidate.length_delta = -rng.range(1, BurstBeats - 1);
+    else if (forced == 3 || (forced == 0 && !candidate.fault && percent(long_rate)))
+      candidate.length_delta = rng.range(1, 4);
+    if (forced == 4 || (forced == 0 && !candidate.fault && candidate.length_delta == 0 && percent(
+            wrong_page_rate
+        )))
+      burst_bits = other_codeword(candidate);
+    burst_total = BurstBeats + candidate.length_delta;
+    burst_fault_beat = candidate.fault ? rng.range(0, burst_total - 1) : -1;
+    burst_beat = 0;
+    burst_active = 1;
+  endfunction
+
+  // a clean codeword of another page has a zero syndrome and fails the CRC
+  function automatic bits_t other_codeword(tvn_tb_read read);
+    longint keys[$];
+    longint own;
+    own = page_key(read.die, read.page_addr, read.cw_index);
+    foreach (flash.pages[key]) if (key != own) keys.push_back(key);
+    if (keys.size() == 0) return burst_bits;
+    return flash.pages[keys[rng.below(keys.size())]].codeword;
+  endfunction
+
+  function automatic bit [127:0] burst_word(int beat);
+    bit [127:0] word;
+    if (beat >= BurstBeats) return {rng.next(), rng.next()};
+    for (int i = 0; i < 128; i++) word[i] = burst_bits[128*beat+i][0];
+    return word;
+  endfunction
+
+  function automatic void command_step();
+    tvn_tb_request request;
+    bit [127:0] beat;
+    int tag;
+
+    if (cmd_tvalid && cmd_tready) begin
+      beat = cmd_beats.pop_front();
+      request = cmd_requests.pop_front();
+      tag = int'(beat[12:8]);
+      if (beat[7:0] == 8'h01 && beat[26:24] != 3'd7) begin
+        if (sb.busy.exists(tag)) sb.bump(CountBusyTag, 1);
+        else if (request != null) sb.on_accept(request, cycle, stalls);
+      end else if (beat[7:0] == 8'h02) sb.on_cancel(tag, cycle);
+      else sb.bump(CountBadOpcode, 1);
+    end
+
+    if (!(cmd_tvalid && !cmd_tready)) begin
+      if (cmd_beats.size() > 0 && percent(cmd_rate)) begin
+        cmd_tvalid <= 1'b1;
+        cmd_tdata  <= cmd_beats[0];
+      end else begin
+        cmd_tvalid <= 1'b0;
+        cmd_tdata  <= {rng.next(), rng.next()};
+      end
+    end
+  endfunction
+
+  function automatic void flash_command_step();
+    tvn_tb_read read;
+
+    if (fcmd_valid && presented_read == null) begin
+      read = new();
+      read.read_id = int'(fcmd_read_id);
+      read.die = int'(fcmd_die);
+      read.page_addr = int'(fcmd_page_addr);
+      read.cw_index = int'(fcmd_cw_index);
+      read.page_type = int'(fcmd_page_type);
+      for (int i = 0; i < ReadLevelCount; i++)
+      read.offsets[i] = int'($signed(fcmd_offsets[8*i+:8]));
+      sb.on_flash_command(read);
+      presented_read = read;
+    end
+
+    if (fcmd_valid && fcmd_ready) begin
+      read = presented_read;
+      presented_read = null;
+      read.issue_cycle = cycle;
+      read.ready_cycle = cycle + read_time + (read_jitter > 0 ? rng.below(read_jitter) : 0);
+      outstanding.push_back(read);
+      if (outstanding.size() > max_outstanding) max_outstanding = outstanding.size();
+      if (outstanding.size() > 32) sb.error("more than 32 reads outstanding");
+    end
+
+    fcmd_ready <= percent(fcmd_ready_rate);
+  endfunction
+
+  function automatic void flash_data_step();
+    if (fdata_tvalid && fdata_tready) begin
+      burst_beat++;
+      if (fdata_tlast) begin
+        sb.on_burst(burst_id, burst_read, burst_bits, burst_read != null && burst_read.fault,
+                    burst_read != null ? burst_read.length_delta : 0, cycle);
+        if (burst_read != null) burst_read.sent = 1;
+        burst_active = 0;
+      end
+    end
+
+    if (fdata_tvalid && !fdata_tready) return;
+    if (!burst_active) start_burst();
+    burst_paused = burst_active && pause_at_beat >= 0 && burst_beat == pause_at_beat;
+    if (burst_active && !burst_paused && !percent(fdata_gap_rate)) begin
+      fdata_tvalid <= 1'b1;
+      fdata_tid <= 5'(burst_id);
+      fdata_tdata <= burst_word(burst_beat);
+      fdata_tlast <= burst_beat == burst_total - 1;
+      fdata_tuser <= burst_beat == burst_fault_beat;
+    end else begin
+      fdata_tvalid <= 1'b0;
+      fdata_tlast  <= 1'b0;
+      fdata_tuser  <= 1'b0;
+    end
+  endfunction
+
+  function automatic void output_step();
+    if (out_tvalid && out_tready) begin
+      if (stream_tag >= 0 && stream_tag != int'(out_tid))
+        sb.error($sformatf(
+                 "output beat of tag %0d inside the stream of tag %0d", out_tid, stream_tag));
+      stream_tag = out_tlast ? -1 : int'(out_tid);
+      sb.on_output(int'(out_tid), out_tdata, out_tlast, cycle);
+      if (first_out_cycle < 0) first_out_cycle = cycle;
+      last_out_cycle = cycle;
+    end
+    if (!out_tready) out_stall_cycles++;
+    out_tready <= percent(out_ready_rate);
+  endfunction
+
+  function automatic void completion_step();
+    if (cpl_tvalid && !cpl_waiting) begin
+      cpl_waiting   = 1;
+      cpl_presented = cycle;
+    end
+    if (cpl_tvalid && cpl_tready) begin
+      sb.on_completion(cpl_tdata, cpl_presented, cycle, stalls);
+      cpl_waiting = 0;
+    end
+    cpl_tready <= percent(cpl_ready_rate);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      reset_edges++;
+      if (reset_edges > 1 && (cmd_tready || fdata_tready || pready || fcmd_valid || out_tvalid ||
+                              cpl_tvalid || irq))
+        sb.error("a ready, valid or irq is high during reset");
+      if (cmd_beats.size() > 0) begin
+        cmd_tvalid <= 1'b1;
+        cmd_tdata  <= cmd_beats[0];
+      end else cmd_tvalid <= 1'b0;
+      fdata_tvalid <= 1'b0;
+      fdata_tlast  <= 1'b0;
+      fdata_tuser  <= 1'b0;
+      cpl_waiting = 0;
+      stream_tag  = -1;
+    end else begin
+      if (reset_edges > 0) release_cycle = cycle;
+      reset_edges = 0;
+      if (!out_tready || !cpl_tready) stalls++;
+      command_step();
+      flash_command_step();
+      flash_data_step();
+      output_step();
+      completion_step();
+    end
+  end
+
+  // stream rules on the block outputs
+  property stable_while_waiting(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  assert property (stable_while_waiting(
+      fcmd_valid,
+      fcmd_ready,
+      {
+        fcmd_read_id, fcmd_die, fcmd_page_addr, fcmd_cw_index, fcmd_page_type, fcmd_offsets
+      }
+  ))
+  else sb.error("flash command changed while waiting");
+  assert property (stable_while_waiting(out_tvalid, out_tready, {out_tdata, out_tid, out_tlast}))
+  else sb.error("output beat changed while waiting");
+  assert property (stable_while_waiting(cpl_tvalid, cpl_tready, cpl_tdata))
+  else sb.error("completion changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cmd_tready, fcmd_valid, fdata_tready, out_tvalid, cpl_tvalid, pready, irq}
+  ))
+  else sb.error("control output is X");
+
+  `include "tvn_tb_tests.svh"
+
+  initial begin
+    rst_n = 1'b0;
+    cmd_tvalid = 1'b0;
+    cmd_tdata = '0;
+    fcmd_ready = 1'b0;
+    fdata_tvalid = 1'b0;
+    fdata_tdata = '0;
+    fdata_tid = '0;
+    fdata_tlast = 1'b0;
+    fdata_tuser = 1'b0;
+    out_tready = 1'b0;
+    cpl_tready = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    cycle = 0;
+    stalls = 0;
+    reset_edges = 0;
+    stream_tag = -1;
+    cpl_waiting = 0;
+    first_out_cycle = -1;
+    last_out_cycle = -1;
+    out_stall_cycles = 0;
+    max_outstanding = 0;
+    burst_active = 0;
+    presented_read = null;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tvn_model_init(Z);
+    rng = new(seed);
+    cfg = new(Z);
+    flash = new(Z, seed * 7919 + 13);
+    sb = new(cfg, flash, EnableTracker);
+    default_knobs();
+    run_test();
+  end
+endmodule

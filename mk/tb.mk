@@ -1,0 +1,95 @@
+# top-level testbench, one shared build per circulant size
+TB_BUILD := $(BUILD)/tb
+TB_Z64 := $(BUILD)/tb_z64
+TB_Z512 := $(BUILD)/tb_z512
+TB_TOP_LIST := rtl/tvn_top_sim.f
+
+TB_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
+TB_MODEL_SV := dv/model/tvn_model_dpi_pkg.sv
+TB_SOURCES := dv/tb/tvn_tb_pkg.sv
+TB_INCLUDES := $(wildcard dv/tb/*.svh)
+
+TB_CODE_HEADER := $(TB_BUILD)/include/tvn_code.h
+
+TB_VERILATOR := verilator --binary --timing --assert -j 0 -O1 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb \
+	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
+
+TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
+	flash_errors bad_commands budget_edges reset registers interrupt random
+TB_Z512_TESTS := end_to_end throughput
+
+TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS)))
+
+# fixed seed of each test
+TB_SEED_clean := 11
+TB_SEED_erased := 12
+TB_SEED_hard := 13
+TB_SEED_retry := 14
+TB_SEED_uncorrectable := 15
+TB_SEED_budget_zero := 16
+TB_SEED_cancel := 17
+TB_SEED_timeout := 18
+TB_SEED_tag_reuse := 19
+TB_SEED_flash_errors := 20
+TB_SEED_bad_commands := 21
+TB_SEED_budget_edges := 22
+TB_SEED_reset := 23
+TB_SEED_registers := 24
+TB_SEED_interrupt := 25
+TB_SEED_random := 26
+TB_SEED_end_to_end := 27
+TB_SEED_throughput := 28
+TB_SEED_latency := 29
+
+$(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/model/tvn_code.py $< $@
+
+# runs one test binary, keeps its log, and passes only on a zero exit and a PASS line
+define tb_run
+	@mkdir -p $(TB_BUILD)
+	@$(1) +test=$(2) +seed=$(TB_SEED_$(2)) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED_$(2)) $(3) \
+		>$(TB_BUILD)/$(2)$(4).log 2>&1; status=$$?; cat $(TB_BUILD)/$(2)$(4).log; \
+		test $$status -eq 0 && grep -q "tb $(2): PASS" $(TB_BUILD)/$(2)$(4).log
+endef
+
+$(TB_BUILD)/selftest/Vtvn_tb_selftest: $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_selftest.sv $(TB_MODEL_C) $(TB_MODEL_SV) \
+		$(TB_CODE_HEADER)
+	@mkdir -p $(TB_BUILD)/selftest
+	$(TB_VERILATOR) --Mdir $(TB_BUILD)/selftest --top-module tvn_tb_selftest -GZ=64 \
+		rtl/common/tvn_pkg.sv $(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_selftest.sv $(TB_MODEL_C) \
+		>$(TB_BUILD)/selftest.build.log 2>&1 || (tail -n 30 $(TB_BUILD)/selftest.build.log; exit 1)
+
+# a missing top file list fails the build
+$(TB_Z64)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
+		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
+	@mkdir -p $(TB_Z64) $(TB_BUILD)
+	$(TB_VERILATOR) --Mdir $(TB_Z64) --top-module tvn_tb_top -GZ=64 -f $(TB_TOP_LIST) \
+		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
+		>$(TB_BUILD)/z64.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/z64.build.log; exit 1)
+
+$(TB_Z512)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
+		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
+	@mkdir -p $(TB_Z512) $(TB_BUILD)
+	$(TB_VERILATOR) --Mdir $(TB_Z512) --top-module tvn_tb_top -GZ=512 -f $(TB_TOP_LIST) \
+		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
+		>$(TB_BUILD)/z512.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/z512.build.log; exit 1)
+
+.PHONY: test-tb_selftest $(addprefix test-tb_,$(TB_Z64_TESTS)) \
+	$(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))) test-tb_latency_z512
+
+test-tb_selftest: $(TB_BUILD)/selftest/Vtvn_tb_selftest
+	@$(TB_BUILD)/selftest/Vtvn_tb_selftest +verilator+rand+reset+2 >$(TB_BUILD)/selftest.log 2>&1; \
+		status=$$?; cat $(TB_BUILD)/selftest.log; \
+		test $$status -eq 0 && grep -q "selftest: PASS" $(TB_BUILD)/selftest.log
+
+$(addprefix test-tb_,$(TB_Z64_TESTS)): test-tb_%: $(TB_Z64)/Vtvn_tb_top
+	$(call tb_run,$(TB_Z64)/Vtvn_tb_top,$*,,)
+
+$(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))): test-tb_%_z512: $(TB_Z512)/Vtvn_tb_top
+	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,$*,+max_cycles=20000000,_z512)
+
+# a measurement over 10,000 hard codewords, run by hand outside the CI budget
+test-tb_latency_z512: $(TB_Z512)/Vtvn_tb_top
+	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,latency,+max_cycles=200000000,_z512)
