@@ -93,40 +93,48 @@ def draw(args):
     print(f"{len(picked)} rows added to {TABLE}")
 
 
+def run_one(row):
+    work = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, row["file"])
+    with open(target) as f:
+        lines = f.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # the line may have moved; take it only where the text is unique
+        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            shutil.rmtree(work, ignore_errors=True)
+            return row, "gone", f"line gone: {row['file']}:{number}"
+        number = matches[0]
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
+    with open(target, "w") as f:
+        f.writelines(lines)
+    result = subprocess.run(["make", "--no-print-directory", "-C", work, f"test-{row['test']}"],
+                            capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    shutil.rmtree(work, ignore_errors=True)
+    if "%Error" in log and "Exiting due to" in log:
+        return row, "nobuild", "does not build"
+    if result.returncode != 0:
+        return row, "killed", f"killed by {row['test']}"
+    return row, "survived", f"SURVIVED {row['file']}:{number}"
+
+
 def run(args):
+    from concurrent.futures import ThreadPoolExecutor
     with open(TABLE) as f:
         rows = [r for r in csv.DictReader(f, delimiter="\t") if not args.units or r["unit"] in args.units]
-    killed = survived = 0
-    for row in rows:
-        work = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(work, row["file"])
-        with open(target) as f:
-            lines = f.readlines()
-        number = int(row["line"])
-        if lines[number - 1].strip() != row["old"]:
-            print(f"{row['id']} ERROR line changed: {row['file']}:{number}")
-            survived += 1
-            continue
-        lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
-        with open(target, "w") as f:
-            f.writelines(lines)
-        result = subprocess.run(["make", "--no-print-directory", "-C", work, f"test-{row['test']}"],
-                                capture_output=True, text=True)
-        log = result.stdout + result.stderr
-        if "%Error" in log and "Exiting due to" in log:
-            print(f"{row['id']} ERROR does not build")
-            survived += 1
-        elif result.returncode != 0:
-            print(f"{row['id']} killed by {row['test']}")
-            killed += 1
-        else:
-            print(f"{row['id']} SURVIVED {row['file']}:{number}")
-            survived += 1
-        shutil.rmtree(work, ignore_errors=True)
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+    counts = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, text in pool.map(run_one, rows):
+            print(f"{row['id']} {row['unit']} {text}", flush=True)
+            counts[verdict] = counts.get(verdict, 0) + 1
+    killed = counts.get("killed", 0)
+    failed = len(rows) - killed
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
@@ -137,6 +145,7 @@ if __name__ == "__main__":
     d.add_argument("--count", type=int, default=30)
     d.add_argument("units", nargs="+", help="unit=rtl/folder=test")
     r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     r.add_argument("units", nargs="*")
     a = parser.parse_args()
     if a.command == "draw":
