@@ -244,16 +244,16 @@ toggles at each read level of its page, so adjacent states differ in one bit.
      - 1, 5
    * - 3
      - QLC lower
-     - 4, 6, 11, 13
+     - 1, 3, 5, 11
    * - 4
      - QLC middle
-     - 3, 7, 9, 15
+     - 2, 8, 13, 15
    * - 5
      - QLC upper
-     - 2, 8, 10, 14
+     - 4, 7, 9, 14
    * - 6
      - QLC top
-     - 1, 5, 12
+     - 6, 10, 12
 
 The levels of a page type are numbered in increasing order as its page levels
 0 to 3. A read applies offset ``fcmd_offsets`` for level k to the nominal
@@ -341,8 +341,9 @@ tags. For a request with status OK the completion follows the last data beat.
      - Zero.
 
 For timeout and cancelled completions, ``tier`` and ``reads_used`` report the
-progress made so far. They never exceed what the same request would reach
-without the timeout or cancel.
+progress made up to the completion. A flash command allocated in the cycle of
+the cancel or timeout is still sent but is not counted. Neither figure exceeds
+what the same request would reach without the timeout or cancel.
 
 Requests
 --------
@@ -505,8 +506,9 @@ every request.
      - ``STATUS``
      - RO
      - 0x1
-     - Bit 0 ``IDLE``: no tag busy and no read ID allocated. Bits 13:8 the
-       number of busy tags.
+     - Bit 0 ``IDLE``: no tag busy, no read ID allocated and no work of a
+       finished request left in the block. Bits 13:8 the number of busy
+       tags.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C

@@ -4,7 +4,8 @@ LINT_FILES_CTX := \
 	rtl/ctx/tvn_ctx_arbiter.sv \
 	rtl/ctx/tvn_ctx_tracker.sv \
 	rtl/ctx/tvn_ctx.sv \
-	rtl/ctx/tvn_ctx_checker.sv
+	rtl/ctx/tvn_ctx_checker.sv \
+	rtl/ctx/tvn_ctx_tracker_checker.sv
 
 CTX_SIM_FILES := \
 	rtl/common/tvn_pkg.sv \

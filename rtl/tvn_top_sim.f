@@ -11,3 +11,4 @@ rtl/macros/fakeram7_64x28.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_64x64.sv
+-f rtl/tvn_checkers.f

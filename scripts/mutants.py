@@ -96,7 +96,10 @@ def draw(args):
 def run_one(row):
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    # the committed tree, so that work in progress never decides a verdict
+    os.makedirs(work)
+    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
     target = os.path.join(work, row["file"])
     with open(target) as f:
         lines = f.readlines()

@@ -19,6 +19,11 @@ MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakera
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
+# yosys turns the constant schedule and shift tables into ROMs and counts them as
+# memories, the largest 512 x 36 bits; they map to logic, while every RAM over
+# 4,096 bits sits in macros behind the RAM wrappers
+export SYNTH_MEMORY_MAX_BITS = 18432
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -168,9 +168,12 @@ module tb_ctx;
       .commit_req_gen(commit.req_gen),
       .commit_rsp_valid(commit.rsp_valid),
       .commit_rsp_grant(commit.rsp_grant),
+      .commit_done_valid(commit.done_valid),
+      .commit_done_tag(commit.done_tag),
       .start_valid(start.valid),
       .start_ready(start.ready),
       .start_tag(start.req.tag),
+      .start_gen(start.req.gen),
       .unit_busy(unit_busy),
       .kill_valid(kill_valid_q),
       .kill_tag(kill_tag_q),
@@ -179,6 +182,30 @@ module tb_ctx;
       .queue_push_ready(queue_push_ready),
       .queue_pop(queue_pop),
       .queue_count(queue_count)
+  );
+
+  bind tvn_ctx_tracker tvn_ctx_tracker_checker u_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(read_alloc.valid),
+      .alloc_ready(read_alloc.ready),
+      .alloc_tag(read_alloc.tag),
+      .alloc_gen(read_alloc.gen),
+      .alloc_kind(read_alloc.kind),
+      .alloc_id(read_alloc.read_id),
+      .discard_valid(read_alloc.discard_valid),
+      .discard_id(read_alloc.discard_id),
+      .lookup_id(read_lookup.id),
+      .lookup_entry(read_lookup.entry),
+      .free_valid(read_lookup.free_valid),
+      .free_id(read_lookup.free_id),
+      .alloc_live(alloc_live),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_gen(kill_gen),
+      .alloc_take(alloc_take),
+      .allocated(allocated),
+      .entries(entries)
   );
 
   bind tvn_fifo tvn_fifo_checker #(
@@ -564,7 +591,7 @@ module tb_ctx;
       end
       if (alloc_if.ready !== any_free) fail("read allocation ready disagrees with free IDs");
       if (alloc_if.ready && reads[alloc_if.read_id].valid) fail("allocated read ID is in use");
-      if (config_if.idle !== (busy_tag_count() == 0 && !any_valid)) begin
+      if (config_if.idle !== (busy_tag_count() == 0 && !any_valid && busy_now == '0)) begin
         fail($sformatf("idle %0d with %0d busy tags", config_if.idle, busy_tag_count()));
       end
       if (int'(config_if.busy_count) != busy_tag_count()) begin

@@ -55,7 +55,7 @@ module tvn_ms_tb;
   int kills_sent;
   int kills_dropped;
   int kills_after_result;
-  int offers_withdrawn;
+  int streams_after_kill;
   int preemptions;
   int failures_checked;
   int successes_checked;
@@ -383,7 +383,8 @@ module tvn_ms_tb;
                                      logic [CorrCountWidth-1:0] corrected);
     ms_job job = active[slot];
     logic [Z-1:0] expected;
-    if (job == null || !job.header_taken || job.data_done || (job.killed && cycle > job.kill_cycle)) begin
+    // a stream whose header was taken runs to its end even after a kill
+    if (job == null || !job.header_taken || job.data_done) begin
       error($sformatf("slot %0d: data beat outside a job", slot));
       return;
     end
@@ -416,10 +417,13 @@ module tvn_ms_tb;
       if (job != null) begin
         if (job.killed) begin
           done = ctrl.slot_free[s] && !(ctrl.result_valid && ctrl.result_slot == s[0]) &&
-              cycle > job.kill_cycle + 2;
+              cycle > job.kill_cycle + 2 && (!job.header_taken || job.data_done);
           if (done && !job.result_taken) kills_dropped++;
           if (done && job.result_taken) kills_after_result++;
-          if (done && job.header_taken && !job.data_done) offers_withdrawn++;
+          if (done && job.header_taken && !job.data_done) begin
+            error($sformatf("job %0d: stream cut by a kill after its header was taken", job.id));
+          end
+          if (done && job.header_taken && job.data_done) streams_after_kill++;
         end else begin
           done = job.result_taken && (!job.success || job.data_done);
         end
@@ -663,8 +667,8 @@ module tvn_ms_tb;
                real'(success_iterations) / successes_checked, max_iterations_seen);
     end
     $display(
-        "ms_z%0d: %0d kills sent, %0d jobs dropped with no result, %0d after their result, %0d offers withdrawn in mid-stream",
-        Z, kills_sent, kills_dropped, kills_after_result, offers_withdrawn);
+        "ms_z%0d: %0d kills sent, %0d jobs dropped with no result, %0d after their result, %0d streams finished after a kill",
+        Z, kills_sent, kills_dropped, kills_after_result, streams_after_kill);
     $display("ms_z%0d: %0d preemptions in mid-decode", Z, preemptions);
     if (period_count > 0) begin
       $display(
@@ -675,7 +679,7 @@ module tvn_ms_tb;
     $display("ms_z%0d: schedule ROM iteration length %0d cycles, %0d cycles simulated", Z,
              ScheduleLength, cycle);
     if (results_checked == 0 || decisions_checked == 0 || kills_dropped == 0 ||
-        kills_after_result == 0 || offers_withdrawn == 0 || preemptions == 0) begin
+        kills_after_result == 0 || streams_after_kill == 0 || preemptions == 0) begin
       error("a scenario did not run");
     end
     if (errors == 0) $display("ms_z%0d: PASS", Z);

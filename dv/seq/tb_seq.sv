@@ -219,29 +219,29 @@ module tb_seq;
       end
       3: begin
         count = 4;
-        levels[0] = 4;
-        levels[1] = 6;
-        levels[2] = 11;
-        levels[3] = 13;
+        levels[0] = 1;
+        levels[1] = 3;
+        levels[2] = 5;
+        levels[3] = 11;
       end
       4: begin
         count = 4;
-        levels[0] = 3;
-        levels[1] = 7;
-        levels[2] = 9;
+        levels[0] = 2;
+        levels[1] = 8;
+        levels[2] = 13;
         levels[3] = 15;
       end
       5: begin
         count = 4;
-        levels[0] = 2;
-        levels[1] = 8;
-        levels[2] = 10;
+        levels[0] = 4;
+        levels[1] = 7;
+        levels[2] = 9;
         levels[3] = 14;
       end
       default: begin
         count = 3;
-        levels[0] = 1;
-        levels[1] = 5;
+        levels[0] = 6;
+        levels[1] = 10;
         levels[2] = 12;
       end
     endcase

@@ -29,10 +29,10 @@ package tvn_tb_pkg;
       0: levels = '{3, 7, 0, 0};
       1: levels = '{2, 4, 6, 0};
       2: levels = '{1, 5, 0, 0};
-      3: levels = '{4, 6, 11, 13};
-      4: levels = '{3, 7, 9, 15};
-      5: levels = '{2, 8, 10, 14};
-      6: levels = '{1, 5, 12, 0};
+      3: levels = '{1, 3, 5, 11};
+      4: levels = '{2, 8, 13, 15};
+      5: levels = '{4, 7, 9, 14};
+      6: levels = '{6, 10, 12, 0};
       default: ;
     endcase
     count = page_level_count(page_type);

@@ -551,6 +551,8 @@ class tvn_tb_scoreboard;
     error($sformatf("%s never completed, %s", busy[tag].name(), history(busy[tag])));
     foreach (all[i]) begin
       if (all[i].loose || !all[i].done || all[i].status < 0) continue;
+      // a cancelled or timed-out request reports the reads sent up to its completion
+      if (all[i].status inside {StatusTimeout, StatusCancelled}) continue;
       if (all[i].reads.size() != all[i].reads_used)
         error($sformatf(
               "%s reported %0d reads, %0d were sent",

@@ -490,7 +490,8 @@ module tvn_ctx
   );
 
   // status toward the registers
-  assign config_bus.idle = !(|tag_busy) && !tracker_allocated;
+  // a killed request can leave work in a unit after its completion, so idle waits for it
+  assign config_bus.idle = !(|tag_busy) && !tracker_allocated && !(|unit_busy);
 
   always_comb begin
     config_bus.busy_count = '0;

@@ -19,9 +19,12 @@ module tvn_ctx_checker
     input gen_t commit_req_gen,
     input logic commit_rsp_valid,
     input logic commit_rsp_grant,
+    input logic commit_done_valid,
+    input tag_t commit_done_tag,
     input logic start_valid,
     input logic start_ready,
     input tag_t start_tag,
+    input gen_t start_gen,
     input logic [TagCount-1:0] unit_busy,
     input logic kill_valid,
     input tag_t kill_tag,
@@ -46,6 +49,10 @@ module tvn_ctx_checker
   logic commit_waiting;
   logic [1:0] commit_age;
   logic commit_eligible;
+  logic commit_pending;
+  tag_t answered_tag;
+  logic [TagCount-1:0] granted;
+  logic [TagCount-1:0] done_seen;
   logic start_held;
   logic [TagCount-1:0] unit_busy_q;
 
@@ -62,6 +69,9 @@ module tvn_ctx_checker
       commit_waiting <= 1'b0;
       commit_age <= '0;
       commit_eligible <= 1'b0;
+      commit_pending <= 1'b0;
+      granted <= '0;
+      done_seen <= '0;
       start_held <= 1'b0;
       unit_busy_q <= '0;
     end else begin
@@ -81,8 +91,28 @@ module tvn_ctx_checker
       end else if (commit_waiting && commit_age != 2'd3) begin
         commit_age <= commit_age + 1'b1;
       end
-      start_held  <= start_valid && !start_ready;
+      commit_pending <= commit_req_valid && commit_req_ready;
+      start_held <= start_valid && !start_ready;
       unit_busy_q <= unit_busy;
+
+      for (int i = 0; i < TagCount; i++) begin
+        if (accept_read && command.tag == tag_t'(i)) begin
+          granted[i]   <= 1'b0;
+          done_seen[i] <= 1'b0;
+        end
+        if (commit_rsp_valid && commit_rsp_grant && answered_tag == tag_t'(i)) begin
+          granted[i] <= 1'b1;
+        end
+        if (commit_done_valid && commit_done_tag == tag_t'(i) && granted[i]) begin
+          done_seen[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_req_valid && commit_req_ready) begin
+      answered_tag <= commit_req_tag;
     end
   end
 
@@ -108,6 +138,15 @@ module tvn_ctx_checker
   busy_matches_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) tag_busy == outstanding);
 
+  // completion status
+  ok_only_when_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take |-> (beat.status == StatusOk) == granted[beat.tag]);
+
+  ok_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take && beat.status == StatusOk |-> done_seen[beat.tag]);
+
   // completion queue
   queue_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) queue_push_valid |-> queue_push_ready);
@@ -123,6 +162,9 @@ module tvn_ctx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       !(commit_waiting && commit_age >= 2'd1 && !commit_rsp_valid));
 
+  every_request_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_rsp_valid == commit_pending);
+
   commit_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) commit_rsp_valid |-> commit_waiting);
 
@@ -130,7 +172,15 @@ module tvn_ctx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_rsp_valid && commit_rsp_grant |-> commit_eligible);
 
+  grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_rsp_valid && commit_rsp_grant |-> !granted[answered_tag]);
+
   // ladder start and kill
+  start_current_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> tag_busy[start_tag] && start_gen == tag_gen[start_tag]);
+
   start_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid && !start_ready |=> start_valid && $stable(

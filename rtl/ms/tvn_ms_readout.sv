@@ -101,10 +101,10 @@ module tvn_ms_readout
             state <= ReadoutStream;
           end
         end
+        // once the header is taken the output unit waits for every column, so a kill
+        // no longer cuts the stream
         ReadoutStream: begin
-          if (withdraw) begin
-            state <= ReadoutFlush;
-          end else if (source.data_valid && source.data_ready && source.data_last) begin
+          if (source.data_valid && source.data_ready && source.data_last) begin
             state <= ReadoutIdle;
           end
         end

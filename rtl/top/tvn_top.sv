@@ -56,6 +56,11 @@ module tvn_top
     output logic                    irq
 );
 
+  // units of these options are not in this release
+  if (EnableBitFlip || EnableTracker || EnableStats) begin : g_option_check
+    $error("tvn_top: EnableBitFlip, EnableTracker and EnableStats must be 0 in this release");
+  end
+
   flash_cmd_t fcmd;
 
   tvn_start_if start ();
