@@ -27,7 +27,7 @@ First review
      - A grant is asked only when the buffer is next and the port is free.
        The guard G covers grant to first beat, K/128 beats, the completion
        path and 32 queued completions.
-     - @R1@
+     - ``tb_timeout`` (watchdog against commit at the fire cycle), ``tb_budget_edges``, ``ctx_unit``
    * - 2
      - A codeword waiting for its grant when the watchdog fires gets no
        answer, so its output buffer is never freed and both buffers, then the
@@ -36,7 +36,7 @@ First review
      - Every grant request is answered with a grant or a refusal matched on
        tag and generation. The kill reaches the decoders and the output unit,
        and everything dropped releases its buffers.
-     - @R2@
+     - ``tb_timeout``, ``tb_cancel`` (commit cycle), ``ctx_unit``, ``out_unit`` (refusals), ``make formal`` (every grant request answered)
    * - 3
      - Erased pages, faults, wrong-length or killed bursts each keep a hard
        buffer, and the fifth hard burst holds ``fdata_tready`` low forever.
@@ -47,7 +47,7 @@ First review
        submitted. A buffer being written is released at its burst's TLAST,
        never at the kill. An assertion checks that every buffer is free when
        the block is idle.
-     - @R3@
+     - ``tb_erased``, ``tb_flash_errors``, ``tb_cancel`` (mid-burst), the scheduler checker in every top-level test, ``sched_unit``, ``make formal``
    * - 4
      - A burst issued before a block reset arrives after it on a reused read
        ID and streams as the new request's data.
@@ -55,14 +55,14 @@ First review
      - The scrambler seed takes die, page address and codeword index, so a
        misrouted page fails its CRC. The channel sequencer must be flushed
        with the block reset.
-     - @R4@
+     - ``tb_reset`` (reset with reads outstanding, stale bursts, access in the first cycle after reset)
    * - 5
      - A budget at or below G wraps the watchdog counter, and a budget of a
        few cycles is shorter than any timeout path.
      - Medium
      - The fire time is floored at acceptance. The budget field counts units
        of 64 cycles, so its smallest value covers the fixed timeout path.
-     - @R5@
+     - ``tb_budget_edges``, ``ctx_unit``
    * - 6
      - With read-to-write lag P, writes of layer L-1 land during the first
        reads of L+1, and a column in L-1 and L+1 but not L is read stale.
@@ -71,13 +71,13 @@ First review
      - The schedule generator works from a cycle model with P stated and
        checks every pending write two layers back, across the wrap, and
        every bank pairing. The iteration length comes from the ROM.
-     - @R6@
+     - ``ms_schedule`` (the generator replays the ROM through its cycle model), the pending-write assertion of the min-sum checker, ``ms_z64`` and ``ms_z512`` bit-exact
    * - 7
      - Phase one writes a Q block and phase two reads one every cycle, which
        a single-port memory cannot serve.
      - High
      - Three Q banks selected by the layer count modulo three.
-     - @R7@
+     - ``ms_schedule``, the bank assertions of the min-sum checker
    * - 8
      - 273 blocks cannot be split evenly between the two APP banks in every
        row.
@@ -91,21 +91,21 @@ First review
      - Medium
      - Soft decodes stop at success, at their depth's iteration limit or on
        a kill. The cycle budget belongs to the watchdog alone.
-     - @R9@
+     - ``ms_z64`` and ``ms_z512`` (preemption in mid-decode, compared bit-exactly)
    * - 10
      - A hard codeword waits for two streams when a soft codeword takes the
        second output buffer.
      - Medium
      - A soft source takes a buffer only when the other is empty and no hard
        source waits, with the starvation rule of case 2 below.
-     - @R10@
+     - ``out_unit`` (hard before soft, soft waits for an empty buffer)
    * - 11
      - With 32 reads in flight and a 50 us read time the block delivers
        2.57 GB/s.
      - Medium
      - The throughput budget states the read-time bound, and the throughput
        test states the read time it uses.
-     - @R11@
+     - ``tb_throughput_z512`` (read time 2,000 cycles), which misses its target in this release
    * - 12
      - 10,000 soft codewords at Z = 512 need over 30 million cycles of
        top-level simulation.
@@ -136,7 +136,7 @@ Second review
      - When few checks remain unsatisfied, the bit-flipping decoder solves
        them as parity-only errors by substitution along the dual diagonal and
        lets the CRC decide.
-     - @S1@
+     - ``bf_z64`` and ``bf_z512`` (adjacent dual-diagonal pairs), ``make bf_figures``; the decoder is not yet joined to the scheduler, so the latency target is still open
    * - 2
      - Clean pages every 288 cycles keep one output buffer busy at all
        times, so a finished soft decode never finds the other buffer empty
@@ -144,20 +144,20 @@ Second review
      - High
      - Once a hard source has been admitted ahead of a waiting soft source,
        the soft source takes the next free buffer.
-     - @S2@
+     - ``out_unit`` (steady hard traffic with a soft source waiting)
    * - 3
      - The retry-budget rule sends a request to the uncorrectable tier when
        valley search does not fit, although the soft tiers would fit.
      - Medium
      - A tier that does not fit the remaining budget is skipped. Table retry
        uses as many entries as the budget allows.
-     - @S3@
+     - ``seq_unit`` (budgets against retry-table entries); tiers 2 to 4 are not built
    * - 4
      - The scrambler seed needs a codeword index that no port carries.
      - High
      - The read command and the flash command carry a codeword index, kept
        in the context and used for the seed.
-     - @S4@
+     - every top-level test, with codeword indices 0 to 3
    * - 5
      - After a read fault in a soft tier, the tier's other reads are merged
        into the next tier's buffer.
@@ -171,7 +171,7 @@ Second review
      - High
      - A command whose read ID is allocated is always sent. Its burst is
        dropped on arrival.
-     - ``make model`` (protocol model), @S6@
+     - ``make model`` (protocol model), ``tb_cancel`` (cancel before the read issues), ``tb_random``
 
 Protocol model
 --------------
@@ -185,4 +185,14 @@ budget's arithmetic, multi-read tiers and more than one tag. It found that a
 cancel can reach a context between a commit request and its answer, so the
 output unit may still hold a buffer after the completion has been delivered.
 The design handles it through the refusal, and the next request on the tag
-starts only once no unit is busy with it.
+starts only once no unit is busy with it. ``STATUS.IDLE`` also waits for
+every unit to release such work.
+
+A second model follows the recovery sequencer's event pipeline cycle by cycle
+over its context table, with two tags, the arbiter, the two stages, the kill
+that wins over a write-back, and the read-issue path that reads the table. It
+checks that every event reads the context left by the last write of its tag
+and that a read is issued from the current context. It passes with the
+sequencer's rule that an event waits while one of its tag is in stage 1, and
+fails without that rule. Events are abstract (a step the context waits for,
+or an event that must not write), and queues and budgets are left out.
