@@ -142,3 +142,121 @@ Unit interfaces
    * - ``tvn_event_if``
      - units to regs
      - One-cycle event pulses for counters and the interrupt.
+
+Units as built
+--------------
+
+Context manager
+~~~~~~~~~~~~~~~
+
+Commands are decoded in one cycle. The context table holds the request
+fields, the generation, tier and read count, and a watchdog deadline. A
+free-running time counter is compared with each deadline, so the watchdogs
+need no per-context counters. Budgets at or below G fire at acceptance. When
+several terminal events reach one active context in the same cycle, the
+commit grant wins, then the sequencer's outcome, then the timeout, then the
+cancel. Kills and completions leave through one round-robin finish arbiter,
+one a cycle, and a kill always precedes its completion. The completion queue
+holds tags, and the completion beat is built from the context table when the
+tag is popped. A read is allocated a read ID only for an active context of the
+same generation. Otherwise the ID is marked discard at once and not counted.
+
+Recovery sequencer
+~~~~~~~~~~~~~~~~~~
+
+Events from the start, read-done, decode-result and CRC-result ports are
+arbitrated round-robin into a two-stage pipeline. Stage 1 reads the context
+and stage 2 decides and writes it back. An event waits while an event of the
+same tag is in stage 1, because that one writes the table only at the end of
+stage 2. Room in the job and outcome queues is reserved before an event is
+admitted, so the pipeline never stalls. Reads are issued by a separate
+round-robin pick over contexts that want a read, followed by the read-ID
+request, one cycle to form the command, and a four-entry flash command queue
+whose slot is reserved before the read ID is requested. A CRC verdict is also
+taken while the decode result is still pending, and the late decode result is
+then dropped.
+
+Syndrome unit and LLR mapper
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Columns are assembled from the flash beats and written to the hard buffer,
+then each block goes through a two-stage Z-wide rotator into the syndrome
+accumulator. At the end of a burst the syndrome rows are copied out, so the
+next burst accumulates while they are written to the buffer and counted. Only
+one ended burst may wait for its verdict to be taken. A burst that is both
+faulted and of the wrong length reports a fault and raises both events. The
+LLR tables are held in two copies of a one-read one-write memory, one for
+register reads and one for mapping, with a valid bit per word so that words
+never written read their reset value.
+
+Decoder scheduler
+~~~~~~~~~~~~~~~~~
+
+Each hard buffer is one RAM wrapper instance with its syndrome store. The
+lowest free buffer is allocated first, and a buffer freed in one cycle can be
+allocated in the next. A hard decode streams the 72 columns to the mapper
+through a column reader with a three-entry skid buffer, frees the buffer and
+starts slot H. The bypass source uses a second reader, so a bypass and a load
+can run at once from different buffers. A kill that arrives while a job is
+loading lets the load finish and the slot start, and the scheduler drops that
+job's result.
+
+Min-sum core
+~~~~~~~~~~~~
+
+The read-to-write lag P is 42 cycles. The schedule ROM orders the 273 blocks
+of an iteration into 314 cycles, 41 of them idle, so that no column is read
+while a write of it is pending (two layers back and across the iteration
+wrap) and the APP, edge-sign and Q-buffer accesses of a cycle never meet in
+one bank. ``scripts/gen_schedule.py`` checks this by replaying the ROM through
+its cycle model, and the core refuses to elaborate when its own lag differs
+from the ROM's. The two layer-minimum buffers are read in full every cycle, so
+they are double-buffered registers. The readout sends parity columns 64 to 71
+first so that the corrected-bit count is complete with column 63. Once the
+output unit has taken a readout's header, the readout runs to its last column
+even after a kill.
+
+Output unit
+~~~~~~~~~~~
+
+The CRC runs over all K bits and is compared with the CRC-32 residue
+0xC704DD7B, which equals comparing the computed CRC with the stored one.
+Descrambling and the buffer write take one stage, the data part of the CRC
+update the next, then a 32-bit loop stage. The first output beat follows the
+grant by three cycles, and ``done_valid`` follows the last beat by one. A
+source is admitted only while the two-entry verdict queue has room, and never
+in a cycle with a kill pulse. A kill while a commit request is outstanding is
+left to the grant or refusal.
+
+Registers
+~~~~~~~~~
+
+Table reads take one wait state and every other access none.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Shape at Z = 512
+     - Implementation
+   * - Hard codeword buffers
+     - 4 x (72 x 512)
+     - RAM wrapper, 8 ``fakeram7_128x64`` tiles each
+   * - Output buffers
+     - 2 x (64 x 512)
+     - RAM wrapper, 2 ``fakeram7_64x256`` tiles each
+   * - APP, edge signs, channel signs, Q buffer
+     - per slot, banked as in the plan
+     - RAM wrappers
+   * - Layer minimum buffers
+     - 2 x 6,656 bits
+     - flops, read in full every cycle
+   * - LLR tables
+     - 2 x (168 x 32)
+     - one-read one-write wrapper
+   * - Context tables, read tracker, retry table
+     - under 4,096 bits each
+     - flops

@@ -52,19 +52,37 @@ test-fifo_unit:
 	@grep -q "fifo_unit: PASS" $(SCHED_BUILD)/fifo_unit/run.log
 
 SCHED_TB_FILES := $(LINT_FILES_COMMON) $(SIM_FILES_MACROS) $(LINT_FILES_SCHED) \
-	dv/sched/tb_sched.sv
+	rtl/bf/tvn_bf_rotator.sv rtl/bf/tvn_bf_popcount.sv rtl/bf/tvn_bf_core.sv rtl/bf/tvn_bf.sv \
+	rtl/bf/tvn_bf_checker.sv dv/model/tvn_model_dpi_pkg.sv dv/sched/tb_sched.sv
 
-test-sched_unit:
-	@mkdir -p $(SCHED_BUILD)/sched_unit $(SCHED_BUILD)/sched_unit_512
-	@$(SCHED_VERILATOR) --Mdir $(SCHED_BUILD)/sched_unit --top-module tb_sched -o tb_sched \
-		$(SCHED_TB_FILES) >$(SCHED_BUILD)/sched_unit/build.log 2>&1 \
-		|| (tail -n 30 $(SCHED_BUILD)/sched_unit/build.log; exit 1)
-	@$(SCHED_VERILATOR) --Mdir $(SCHED_BUILD)/sched_unit_512 --top-module tb_sched -o tb_sched \
-		-GZ=512 -GJobs=300 $(SCHED_TB_FILES) >$(SCHED_BUILD)/sched_unit_512/build.log 2>&1 \
-		|| (tail -n 30 $(SCHED_BUILD)/sched_unit_512/build.log; exit 1)
-	@$(SCHED_BUILD)/sched_unit/tb_sched +verilator+rand+reset+2 +verilator+seed+13 \
-		| tee $(SCHED_BUILD)/sched_unit/run.log
-	@$(SCHED_BUILD)/sched_unit_512/tb_sched +verilator+rand+reset+2 +verilator+seed+14 \
-		| tee $(SCHED_BUILD)/sched_unit_512/run.log
-	@grep -q "sched_unit: PASS" $(SCHED_BUILD)/sched_unit/run.log
-	@grep -q "sched_unit: PASS" $(SCHED_BUILD)/sched_unit_512/run.log
+# the testbench links the C model in every variant, and only the bit-flipping ones call it
+SCHED_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
+SCHED_MODEL_FLAGS := -CFLAGS "-O1 -I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
+
+# variant name, then its parameters
+SCHED_VARIANTS := sched_unit:-GZ=64 \
+	sched_unit_512:-GZ=512,-GJobs=300 \
+	sched_unit_bf:-GZ=64,-GEnableBitFlip=1 \
+	sched_unit_bf_512:-GZ=512,-GJobs=1200,-GEnableBitFlip=1
+
+$(SCHED_BUILD)/%/tb_sched: $(SCHED_TB_FILES) $(SCHED_MODEL_C) $(BF_CODE_HEADER)
+	@mkdir -p $(dir $@)
+	@$(SCHED_VERILATOR) $(SCHED_MODEL_FLAGS) --Mdir $(dir $@) --top-module tb_sched -o tb_sched \
+		$(subst $(comma), ,$(patsubst $*:%,%,$(filter $*:%,$(SCHED_VARIANTS)))) \
+		$(SCHED_TB_FILES) $(SCHED_MODEL_C) >$(dir $@)build.log 2>&1 \
+		|| (tail -n 30 $(dir $@)build.log; exit 1)
+
+comma := ,
+
+# runs one variant with its seed and passes on a zero exit and a PASS line
+define sched_run
+	@$(SCHED_BUILD)/$(1)/tb_sched +verilator+rand+reset+2 +verilator+seed+$(2) \
+		>$(SCHED_BUILD)/$(1)/run.log 2>&1; status=$$?; tail -n 12 $(SCHED_BUILD)/$(1)/run.log; \
+		test $$status -eq 0 && grep -q "sched_unit: PASS" $(SCHED_BUILD)/$(1)/run.log
+endef
+
+test-sched_unit: $(foreach v,sched_unit sched_unit_512 sched_unit_bf sched_unit_bf_512,$(SCHED_BUILD)/$(v)/tb_sched)
+	$(call sched_run,sched_unit,13)
+	$(call sched_run,sched_unit_512,14)
+	$(call sched_run,sched_unit_bf,15)
+	$(call sched_run,sched_unit_bf_512,16)

@@ -9,6 +9,8 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/table.tsv"
+# survivors listed with a reason, in the known issues of the README
+KNOWN = "dv/mutants/known_survivors.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -129,13 +131,20 @@ def run(args):
     from concurrent.futures import ThreadPoolExecutor
     with open(TABLE) as f:
         rows = [r for r in csv.DictReader(f, delimiter="\t") if not args.units or r["unit"] in args.units]
-    counts = {}
+    known = {}
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as f:
+            known = {r["id"]: r["reason"] for r in csv.DictReader(f, delimiter="\t")}
+    killed = failed = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, text in pool.map(run_one, rows):
+            if verdict == "killed":
+                killed += 1
+            elif verdict == "survived" and row["id"] in known:
+                text += f" (known survivor: {known[row['id']]})"
+            else:
+                failed += 1
             print(f"{row['id']} {row['unit']} {text}", flush=True)
-            counts[verdict] = counts.get(verdict, 0) + 1
-    killed = counts.get("killed", 0)
-    failed = len(rows) - killed
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

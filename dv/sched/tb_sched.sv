@@ -1,14 +1,19 @@
 module tb_sched;
   import tvn_pkg::*;
+  import tvn_model_dpi_pkg::*;
 
   parameter int unsigned Z = 64;
   parameter int unsigned Jobs = 1500;
+  parameter bit EnableBitFlip = 1'b0;
 
   localparam int unsigned Cols = tvn_code_pkg::BaseCols;
   localparam int unsigned InfoCols = tvn_code_pkg::InfoCols;
   localparam int unsigned Rows = tvn_code_pkg::BaseRows;
   localparam int unsigned Buffers = HardBufCount;
   localparam int unsigned Words = (Z + 31) / 32;
+  localparam int unsigned N = Cols * Z;
+  localparam int unsigned K = InfoCols * Z;
+  localparam int unsigned PassCap = 8;
 
   // a kill up to this many cycles before the first column may meet a load already begun
   localparam int unsigned PickWindow = 2;
@@ -26,7 +31,8 @@ module tb_sched;
     PhaseStream,
     PhaseStart,
     PhaseCore,
-    PhaseDone
+    PhaseDone,
+    PhaseFlip
   } phase_e;
 
   typedef struct {
@@ -35,6 +41,10 @@ module tb_sched;
     bit killed;
     longint kill_cycle;
     longint accept_cycle;
+    bit hard_queued;
+    bit flip_success;
+    int flip_passes;
+    int flip_corrected;
   } job_rec_t;
 
   typedef struct {
@@ -59,7 +69,8 @@ module tb_sched;
   always #5 clk = ~clk;
 
   tvn_sched #(
-      .Z(Z)
+      .Z(Z),
+      .EnableBitFlip(EnableBitFlip)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -76,6 +87,8 @@ module tb_sched;
       .Width(Width),
       .Depth(Depth)
   ) u_checker (.*);
+
+  bind tvn_bf tvn_bf_checker #(.Z(Z)) u_checker (.*);
 
   bind tvn_sched tvn_sched_checker #(
       .Z(Z)
@@ -127,6 +140,59 @@ module tb_sched;
       .kill_gen(kill.gen)
   );
 
+  // bit-flipping handshakes, observed for timing only
+  logic flip_start_fire;
+  tag_t flip_start_tag;
+  gen_t flip_start_gen;
+  logic flip_result_fire;
+  tag_t flip_result_tag;
+  gen_t flip_result_gen;
+  logic flip_result_success;
+  logic flip_result_killed;
+  logic [3:0] flip_result_passes;
+  logic [CorrCountWidth-1:0] flip_result_corrected;
+
+  if (EnableBitFlip) begin : g_flip_probe
+    assign flip_start_fire = u_dut.g_bit_flip.u_bf.start_valid && u_dut.g_bit_flip.u_bf.start_ready;
+    assign flip_start_tag = u_dut.g_bit_flip.u_bf.start_tag;
+    assign flip_start_gen = u_dut.g_bit_flip.u_bf.start_gen;
+    assign flip_result_fire = u_dut.g_bit_flip.u_bf.result_valid &&
+        u_dut.g_bit_flip.u_bf.result_ready;
+    assign flip_result_tag = u_dut.g_bit_flip.u_bf.result_tag;
+    assign flip_result_gen = u_dut.g_bit_flip.u_bf.result_gen;
+    assign flip_result_success = u_dut.g_bit_flip.u_bf.result_success;
+    assign flip_result_killed = u_dut.g_bit_flip.u_bf.result_killed;
+    assign flip_result_passes = u_dut.g_bit_flip.u_bf.result_passes;
+    assign flip_result_corrected = u_dut.g_bit_flip.u_bf.result_corrected;
+  end else begin : g_no_flip_probe
+    assign flip_start_fire = 1'b0;
+    assign flip_start_tag = '0;
+    assign flip_start_gen = '0;
+    assign flip_result_fire = 1'b0;
+    assign flip_result_tag = '0;
+    assign flip_result_gen = '0;
+    assign flip_result_success = 1'b0;
+    assign flip_result_killed = 1'b0;
+    assign flip_result_passes = '0;
+    assign flip_result_corrected = '0;
+  end
+
+  // codewords with errors and their model decode, per buffer
+  byte info[K];
+  byte clean[N];
+  byte hard[N];
+  byte decision[N];
+  logic [Z-1:0] fill_syndrome[Rows];
+  logic [Z-1:0] fill_word[Cols];
+  logic [Z-1:0] expected_decision[Buffers][Cols];
+  bit expected_success[Buffers];
+  int expected_passes[Buffers];
+  int expected_corrected[Buffers];
+  int count_flip_success;
+  int count_flip_failure;
+  int count_flip_killed;
+  int count_flip_zero;
+
   // reference state
   logic [Z-1:0] contents[Buffers][Cols];
   ref_buf_e ref_buf[Buffers];
@@ -152,6 +218,7 @@ module tb_sched;
   longint load_first_valid;
   int bypass_id;
   int bypass_col;
+  int header_index;
 
   // core model
   bit core_busy;
@@ -173,7 +240,7 @@ module tb_sched;
   int count_columns;
   int count_busy_checks;
   int count_resets;
-  int kills_by_phase[6];
+  int kills_by_phase[7];
   int oldest_live;
   int kills_stale;
   int count_submit_kills;
@@ -195,6 +262,46 @@ module tb_sched;
     for (int i = 0; i < Words; i++) word[i*32+:32] = $urandom;
     return word[Z-1:0];
   endfunction
+
+  // a clean, lightly or heavily corrupted codeword, or two parity errors in one lane
+  task automatic make_read(input int b);
+    int unsigned threshold;
+    int kind = $urandom_range(0, 99);
+    int passes;
+    tvn_model_make_codeword($urandom % 32, $urandom % (1 << 24), $urandom % 4, $urandom, info,
+                            clean);
+    threshold = kind < 15 ? 0 : kind < 55 ? 4295000 : kind < 65 ? 2147500 : 85900000;
+    for (int n = 0; n < N; n++) begin
+      hard[n] = clean[n];
+      if ($urandom < threshold) hard[n] ^= 1;
+    end
+    if (kind >= 55 && kind < 65) begin
+      int column = InfoCols + 1 + $urandom % 6;
+      int lane = $urandom % Z;
+      hard[column*Z+lane] ^= 1;
+      hard[(column+1)*Z+lane] ^= 1;
+    end
+    for (int c = 0; c < Cols; c++) begin
+      for (int i = 0; i < Z; i++) fill_word[c][i] = hard[c*Z+i][0];
+    end
+    for (int r = 0; r < Rows; r++) begin
+      fill_syndrome[r] = '0;
+      for (int c = 0; c < Cols; c++) begin
+        int shift;
+        if (tvn_code_pkg::BaseShift[r][c] < 0) continue;
+        shift = tvn_code_pkg::BaseShift[r][c] % Z;
+        for (int i = 0; i < Z; i++) fill_syndrome[r][i] ^= hard[c*Z+(i+shift)%Z][0];
+      end
+    end
+
+    expected_success[b] = tvn_model_bf_decode(hard, PassCap, decision, passes) != 0;
+    expected_passes[b] = passes;
+    expected_corrected[b] = 0;
+    for (int n = 0; n < N; n++) expected_corrected[b] += int'(decision[n] != hard[n]);
+    for (int c = 0; c < Cols; c++) begin
+      for (int i = 0; i < Z; i++) expected_decision[b][c][i] = decision[c*Z+i][0];
+    end
+  endtask
 
   function automatic bit chance(input int percent);
     return $urandom_range(0, 99) < percent;
@@ -266,13 +373,13 @@ module tb_sched;
         hard_buf.write_valid = 1;
         hard_buf.write_buf   = hard_buf_t'(fill_buf);
         hard_buf.write_col   = 7'(fill_col);
-        hard_buf.write_data  = random_column();
+        hard_buf.write_data  = EnableBitFlip ? fill_word[fill_col] : random_column();
       end
       if (fill_row < Rows && fill_col >= Cols / 2) begin
         hard_buf.syndrome_valid = 1;
         hard_buf.syndrome_buf   = hard_buf_t'(fill_buf);
         hard_buf.syndrome_row   = 3'(fill_row);
-        hard_buf.syndrome_data  = random_column();
+        hard_buf.syndrome_data  = EnableBitFlip ? fill_syndrome[fill_row] : random_column();
       end
     end
     if (filling && fill_col >= Cols && fill_row >= Rows && chance(50)) begin
@@ -408,7 +515,7 @@ module tb_sched;
     // busy covers every live job
     for (int id = oldest_live; id < submitted; id++) begin
       if (!jobs[id].killed && jobs[id].accept_cycle < cycle &&
-          jobs[id].phase inside {PhaseQueued, PhaseHeader, PhaseStream, PhaseStart}) begin
+          jobs[id].phase inside {PhaseQueued, PhaseHeader, PhaseStream, PhaseStart, PhaseFlip}) begin
         count_busy_checks++;
         if (!kill.busy[jobs[id].job.tag]) fail($sformatf("tag %0d not busy", jobs[id].job.tag));
       end
@@ -504,25 +611,99 @@ module tb_sched;
       end
     end
 
+    // bit-flipping decoder, checked against the model
+    if (flip_start_fire) begin
+      bit found = 0;
+      for (int id = oldest_live; id < submitted; id++) begin
+        if (!found && jobs[id].job.tag == flip_start_tag && jobs[id].job.gen == flip_start_gen &&
+            jobs[id].job.op == JobHard && jobs[id].phase == PhaseQueued && !jobs[id].hard_queued) begin
+          found = 1;
+          jobs[id].phase = PhaseFlip;
+          if (jobs[id].killed) fail("bit-flipping start of a killed job");
+        end
+      end
+      if (!found) fail("bit-flipping start without a queued hard job");
+    end
+    if (flip_result_fire) begin
+      int flip_id = -1;
+      for (int id = oldest_live; id < submitted; id++) begin
+        if (jobs[id].phase == PhaseFlip) flip_id = id;
+      end
+      if (flip_id < 0 || flip_result_tag != jobs[flip_id].job.tag ||
+          flip_result_gen != jobs[flip_id].job.gen) begin
+        fail("bit-flipping result without a job");
+      end else if (flip_result_killed) begin
+        if (!jobs[flip_id].killed) fail("bit-flipping result killed without a kill");
+        ref_buf[jobs[flip_id].job.hard_buf] = RefFree;
+        jobs[flip_id].phase = PhaseDone;
+        count_flip_killed++;
+      end else begin
+        int b = jobs[flip_id].job.hard_buf;
+        if (jobs[flip_id].killed) fail("bit-flipping result of a killed job");
+        if (flip_result_success != expected_success[b] ||
+            (expected_success[b] && (flip_result_passes != 4'(expected_passes[b]) ||
+             flip_result_corrected != CorrCountWidth'(expected_corrected[b])))) begin
+          fail($sformatf(
+               "bit-flipping result success %0d/%0d passes %0d/%0d corrected %0d/%0d",
+               flip_result_success,
+               expected_success[b],
+               flip_result_passes,
+               expected_passes[b],
+               flip_result_corrected,
+               expected_corrected[b]
+               ));
+        end
+        jobs[flip_id].phase = PhaseQueued;
+        if (expected_success[b]) begin
+          int position = 0;
+          count_flip_success++;
+          if (expected_passes[b] == 0) count_flip_zero++;
+          jobs[flip_id].flip_success = 1;
+          jobs[flip_id].flip_passes = expected_passes[b];
+          jobs[flip_id].flip_corrected = expected_corrected[b];
+          expected_results.push_back('{jobs[flip_id].job.tag, jobs[flip_id].job.gen, 1'b1,
+                                     IterWidth'(expected_passes[b])});
+          while (position < bypass_order.size() && bypass_order[position] < flip_id) position++;
+          bypass_order.insert(position, flip_id);
+        end else begin
+          count_flip_failure++;
+          jobs[flip_id].hard_queued = 1;
+          hard_order.push_back(flip_id);
+        end
+      end
+    end
+
     // bypass source
     if (bypass.header_valid && bypass_id < 0) begin
       while (bypass_order.size() != 0 && jobs[bypass_order[0]].killed) begin
         void'(bypass_order.pop_front());
       end
-      if (bypass_order.size() == 0) begin
+      header_index = -1;
+      // a decoded job can join the queue in the cycle a younger one is picked
+      foreach (bypass_order[i]) begin
+        if (header_index < 0 && !jobs[bypass_order[i]].killed &&
+            (!EnableBitFlip || (jobs[bypass_order[i]].job.tag == bypass.header.tag &&
+                                jobs[bypass_order[i]].job.gen == bypass.header.gen))) begin
+          header_index = i;
+        end
+      end
+      if (header_index < 0) begin
         fail("header without a queued bypass job");
-      end else begin
-        job_t expected = jobs[bypass_order[0]].job;
-        jobs[bypass_order[0]].phase = PhaseHeader;
-        if (bypass.header.tag != expected.tag || bypass.header.gen != expected.gen ||
-            bypass.header.seed != expected.seed || bypass.header.soft_job != 0 ||
-            bypass.header.iterations != 0) begin
+        header_index = 0;
+      end
+      if (bypass_order.size() != 0) begin
+        job_rec_t expected = jobs[bypass_order[header_index]];
+        jobs[bypass_order[header_index]].phase = PhaseHeader;
+        if (bypass.header.tag != expected.job.tag || bypass.header.gen != expected.job.gen ||
+            bypass.header.seed != expected.job.seed || bypass.header.soft_job != 0 ||
+            bypass.header.iterations != IterWidth'(expected.flip_passes)) begin
           fail("bypass header fields");
         end
       end
     end
     if (header_fire && bypass_id < 0 && bypass_order.size() != 0) begin
-      bypass_id = bypass_order.pop_front();
+      bypass_id = bypass_order[header_index];
+      bypass_order.delete(header_index);
       bypass_col = 0;
       jobs[bypass_id].phase = PhaseStream;
     end
@@ -530,11 +711,15 @@ module tb_sched;
       if (bypass_id < 0) begin
         fail("bypass data without a header");
       end else begin
-        if (bypass.data !== contents[jobs[bypass_id].job.hard_buf][bypass_col]) begin
+        int b = jobs[bypass_id].job.hard_buf;
+        if (bypass.data !== (jobs[bypass_id].flip_success ? expected_decision[b][bypass_col] :
+                             contents[b][bypass_col])) begin
           fail($sformatf("bypass data differs at column %0d", bypass_col));
         end
         if (bypass.data_last != (bypass_col == InfoCols - 1)) fail("bypass last misplaced");
-        if (bypass.corrected != 0) fail("bypass corrected count");
+        if (bypass.corrected != CorrCountWidth'(jobs[bypass_id].flip_corrected)) begin
+          fail("bypass corrected count");
+        end
       end
     end
     if (data_fire && bypass_id >= 0) begin
@@ -559,7 +744,8 @@ module tb_sched;
           jobs[id].kill_cycle = cycle;
           if (jobs[id].phase inside {PhaseQueued, PhaseHeader}) begin
             int b = jobs[id].job.hard_buf;
-            if (jobs[id].job.op == JobBypass) begin
+            if (jobs[id].job.op == JobBypass || jobs[id].flip_success ||
+                (EnableBitFlip && !jobs[id].hard_queued)) begin
               ref_buf[b] = RefFree;
               jobs[id].phase = PhaseDone;
             end else begin
@@ -579,6 +765,7 @@ module tb_sched;
     // buffers and jobs
     if (alloc_fire) begin
       int b = hard_buf.alloc_buf;
+      if (EnableBitFlip) make_read(b);
       ref_buf[b] = RefHeld;
       ref_job[b] = -1;
       filling = 1;
@@ -610,7 +797,11 @@ module tb_sched;
           phase: PhaseQueued,
           killed: 0,
           kill_cycle: 0,
-          accept_cycle: cycle
+          accept_cycle: cycle,
+          hard_queued: !EnableBitFlip && job.job.op == JobHard,
+          flip_success: 0,
+          flip_passes: 0,
+          flip_corrected: 0
       };
       next_gen[job.job.tag]++;
       case (job.job.op)
@@ -628,7 +819,7 @@ module tb_sched;
         default: begin
           ref_buf[b] = RefJob;
           ref_job[b] = id;
-          hard_order.push_back(id);
+          if (!EnableBitFlip) hard_order.push_back(id);
           count_hard++;
         end
       endcase
@@ -701,6 +892,7 @@ module tb_sched;
 
   initial begin
     int failures;
+    tvn_model_init(Z);
     errors = 0;
     cycle = 0;
     submitted = 0;
@@ -753,6 +945,18 @@ module tb_sched;
              kills_by_phase[PhaseQueued], kills_by_phase[PhaseHeader], kills_by_phase[PhaseStream],
              kills_by_phase[PhaseStart], kills_by_phase[PhaseCore], kills_stale);
     $display("sched_unit: %0d jobs killed in their submission cycle", count_submit_kills);
+    if (EnableBitFlip) begin
+      $display(
+          "sched_unit: bit flipping %0d successes (%0d with a clean read), %0d failures, %0d killed",
+          count_flip_success, count_flip_zero, count_flip_failure, count_flip_killed);
+      $display(
+          "sched_unit: bit-flipping results, decode results, bypass headers and data checked against tvn_model_bf_decode");
+      if (count_flip_success < Jobs / 10 || count_flip_zero < 5 || count_flip_failure < Jobs / 40 ||
+          count_flip_killed < 5) begin
+        $display("sched_unit: bit-flipping coverage short");
+        errors++;
+      end
+    end
     $display("sched_unit: %0d busy checks, %0d resets, %0d cycles, %0d errors", count_busy_checks,
              count_resets, cycle, errors);
     failures = errors;

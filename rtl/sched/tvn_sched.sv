@@ -1,5 +1,6 @@
 module tvn_sched #(
-    parameter int unsigned Z = 512
+    parameter int unsigned Z = 512,
+    parameter bit EnableBitFlip = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,9 @@ module tvn_sched #(
   localparam int unsigned InfoCols = tvn_code_pkg::InfoCols;
   localparam int unsigned ColWidth = $clog2(Cols);
   localparam int unsigned InfoColWidth = $clog2(InfoCols);
+  localparam int unsigned RowWidth = $clog2(Rows);
+  localparam int unsigned FlipSets = 2;
+  localparam int unsigned PassWidth = 4;
 
   typedef enum logic [2:0] {
     BufFree = 3'd0,
@@ -26,7 +30,9 @@ module tvn_sched #(
     BufHardQueued = 3'd2,
     BufBypassQueued = 3'd3,
     BufLoading = 3'd4,
-    BufBypassing = 3'd5
+    BufBypassing = 3'd5,
+    BufFlipQueued = 3'd6,
+    BufFlipping = 3'd7
   } buf_state_e;
 
   typedef enum logic [1:0] {
@@ -61,6 +67,8 @@ module tvn_sched #(
   logic [Buffers-1:0] kill_hit;
   logic [Buffers-1:0] hard_oldest;
   logic [Buffers-1:0] bypass_oldest;
+  logic [Buffers-1:0] flip_queued;
+  logic [Buffers-1:0] flip_oldest;
 
   logic alloc_fire;
   logic job_fire;
@@ -69,6 +77,7 @@ module tvn_sched #(
   logic bypass_pick;
   hard_buf_t hard_pick_buf;
   hard_buf_t bypass_pick_buf;
+  hard_buf_t flip_pick_buf;
 
   load_state_e load_state;
   hard_buf_t load_buf;
@@ -94,6 +103,47 @@ module tvn_sched #(
   logic bypass_last_fire;
 
   logic [Z-1:0] buffer_rdata[Buffers];
+  logic [Z-1:0] syndrome_rdata[Buffers];
+
+  // bit-flipping decoder
+  logic flip_pick;
+  hard_buf_t flip_buf;
+  logic flip_start_ready;
+  logic flip_syndrome_read_en;
+  logic [RowWidth-1:0] flip_syndrome_read_row;
+  logic [Z-1:0] flip_syndrome_read_data;
+  logic flip_result_valid;
+  logic flip_result_ready;
+  tag_t flip_result_tag;
+  gen_t flip_result_gen;
+  logic flip_result_set;
+  logic flip_result_success;
+  logic flip_result_killed;
+  logic [PassWidth-1:0] flip_result_passes;
+  logic [CorrCountWidth-1:0] flip_result_corrected;
+  logic flip_kill_now;
+  logic flip_report;
+  logic flip_result_fire;
+  logic flip_report_fire;
+  logic flip_release_valid;
+  logic flip_release_set;
+  logic [FlipSets-1:0] release_request;
+  logic [FlipSets-1:0] release_pending;
+  logic mask_read_en;
+  logic [Z-1:0] mask_read_data;
+  logic flip_busy;
+  tag_t flip_busy_tag;
+
+  // decoded codeword kept per buffer for the bypass source
+  logic flip_ok[Buffers];
+  logic flip_set[Buffers];
+  logic [PassWidth-1:0] flip_passes[Buffers];
+  logic [CorrCountWidth-1:0] flip_corrected[Buffers];
+
+  logic bypass_flip;
+  logic bypass_set;
+  logic [PassWidth-1:0] bypass_passes;
+  logic [CorrCountWidth-1:0] bypass_corrected;
 
   // observed only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -118,6 +168,7 @@ module tvn_sched #(
       held[b] = state[b] == BufHeld;
       hard_queued[b] = state[b] == BufHardQueued;
       bypass_queued[b] = state[b] == BufBypassQueued;
+      flip_queued[b] = state[b] == BufFlipQueued;
       kill_hit[b] = kill.valid && record[b].tag == kill.tag && record[b].gen == kill.gen;
     end
   end
@@ -145,10 +196,12 @@ module tvn_sched #(
     for (int b = 0; b < Buffers; b++) begin
       hard_oldest[b]   = hard_queued[b];
       bypass_oldest[b] = bypass_queued[b];
+      flip_oldest[b]   = flip_queued[b];
       for (int other = 0; other < Buffers; other++) begin
         if (other != b && older[other][b]) begin
           if (hard_queued[other]) hard_oldest[b] = 1'b0;
           if (bypass_queued[other]) bypass_oldest[b] = 1'b0;
+          if (flip_queued[other]) flip_oldest[b] = 1'b0;
         end
       end
     end
@@ -157,15 +210,20 @@ module tvn_sched #(
   always_comb begin
     hard_pick_buf   = '0;
     bypass_pick_buf = '0;
+    flip_pick_buf   = '0;
     for (int b = 0; b < Buffers; b++) begin
       if (hard_oldest[b]) hard_pick_buf = hard_buf_t'(b);
       if (bypass_oldest[b]) bypass_pick_buf = hard_buf_t'(b);
+      if (flip_oldest[b]) flip_pick_buf = hard_buf_t'(b);
     end
   end
 
   assign load_pick = load_state == LoadIdle && |hard_oldest && !kill_hit[hard_pick_buf] &&
       ms_ctrl.slot_free[0];
   assign bypass_pick = bypass_state == BypassIdle && |bypass_oldest && !kill_hit[bypass_pick_buf];
+
+  // the decoder ignores a kill in its start cycle, so a killed job is never started
+  assign flip_pick = |flip_oldest && !kill_hit[flip_pick_buf] && flip_start_ready;
 
   // buffer ownership
   always_ff @(posedge clk) begin
@@ -186,7 +244,10 @@ module tvn_sched #(
               case (job.job.op)
                 JobRelease: state[b] <= BufFree;
                 JobBypass: state[b] <= job_killed ? BufFree : BufBypassQueued;
-                JobHard: state[b] <= job_killed ? BufFree : BufHardQueued;
+                JobHard: begin
+                  if (job_killed) state[b] <= BufFree;
+                  else state[b] <= EnableBitFlip ? BufFlipQueued : BufHardQueued;
+                end
                 default: state[b] <= BufHeld;
               endcase
             end
@@ -204,6 +265,17 @@ module tvn_sched #(
           end
           BufBypassing: begin
             if (bypass_withdraw || bypass_last_fire) state[b] <= BufFree;
+          end
+          BufFlipQueued: begin
+            if (kill_hit[b]) state[b] <= BufFree;
+            else if (flip_pick && flip_pick_buf == hard_buf_t'(b)) state[b] <= BufFlipping;
+          end
+          BufFlipping: begin
+            if (flip_result_fire && flip_buf == hard_buf_t'(b)) begin
+              if (flip_result_killed) state[b] <= BufFree;
+              else if (flip_result_success) state[b] <= BufBypassQueued;
+              else state[b] <= BufHardQueued;
+            end
           end
           default: state[b] <= BufFree;
         endcase
@@ -224,7 +296,14 @@ module tvn_sched #(
   end
 
   always_ff @(posedge clk) begin
+    if (flip_report_fire) begin
+      flip_ok[flip_buf] <= 1'b1;
+      flip_set[flip_buf] <= flip_result_set;
+      flip_passes[flip_buf] <= flip_result_passes;
+      flip_corrected[flip_buf] <= flip_result_corrected;
+    end
     if (job_fire) begin
+      flip_ok[job.job.hard_buf] <= 1'b0;
       record[job.job.hard_buf] <= '{
           tag: job.job.tag,
           gen: job.job.gen,
@@ -247,7 +326,10 @@ module tvn_sched #(
                (job.job.op == JobRelease || ((job.job.op == JobBypass || job.job.op == JobHard) &&
                 job_killed)));
         end
-        BufHardQueued, BufBypassQueued: free_event[b] = kill_hit[b];
+        BufHardQueued, BufBypassQueued, BufFlipQueued: free_event[b] = kill_hit[b];
+        BufFlipping: begin
+          free_event[b] = flip_result_fire && flip_result_killed && flip_buf == hard_buf_t'(b);
+        end
         BufLoading: free_event[b] = load_last_fire;
         BufBypassing: free_event[b] = bypass_withdraw || bypass_last_fire;
         default: free_event[b] = 1'b0;
@@ -262,9 +344,7 @@ module tvn_sched #(
     logic bypass_hit;
     logic [ColWidth-1:0] addr;
     logic syndrome_hit;
-    // verilator lint_off UNUSEDSIGNAL
-    logic [Z-1:0] syndrome_rdata;
-    // verilator lint_on UNUSEDSIGNAL
+    logic flip_read_hit;
 
     assign write_hit = hard_buf.write_valid && hard_buf.write_buf == hard_buf_t'(b);
     assign load_hit = load_read_en && load_buf == hard_buf_t'(b);
@@ -284,24 +364,129 @@ module tvn_sched #(
         .rdata(buffer_rdata[b])
     );
 
-    // kept for the bit-flipping decoder, which no unit of this release reads
-    assign syndrome_hit = hard_buf.syndrome_valid && hard_buf.syndrome_buf == hard_buf_t'(b);
+    assign syndrome_hit  = hard_buf.syndrome_valid && hard_buf.syndrome_buf == hard_buf_t'(b);
+    assign flip_read_hit = flip_syndrome_read_en && flip_buf == hard_buf_t'(b);
 
     tvn_ram_sp #(
         .Width(Z),
         .Depth(Rows)
     ) u_syndrome (
         .clk(clk),
-        .en(syndrome_hit),
-        .we(1'b1),
-        .addr(hard_buf.syndrome_row),
+        .en(syndrome_hit || flip_read_hit),
+        .we(syndrome_hit),
+        .addr(syndrome_hit ? hard_buf.syndrome_row : flip_syndrome_read_row),
         .wdata(hard_buf.syndrome_data),
-        .rdata(syndrome_rdata)
+        .rdata(syndrome_rdata[b])
     );
   end
 
-  assign load_read_data   = buffer_rdata[load_buf];
-  assign bypass_read_data = buffer_rdata[bypass_buf];
+  assign load_read_data = buffer_rdata[load_buf];
+  assign bypass_read_data = bypass_flip ? buffer_rdata[bypass_buf] ^ mask_read_data :
+      buffer_rdata[bypass_buf];
+  assign flip_syndrome_read_data = syndrome_rdata[flip_buf];
+
+  // bit-flipping pass ahead of the core
+  always_ff @(posedge clk) begin
+    if (flip_pick) flip_buf <= flip_pick_buf;
+  end
+
+  // a kill that meets a waiting result holds it back one cycle, so it returns as killed
+  assign flip_kill_now = kill.valid && kill.tag == flip_result_tag && kill.gen == flip_result_gen;
+  assign flip_report = flip_result_valid && flip_result_success && !flip_result_killed;
+  assign flip_result_ready = rst_n && !flip_kill_now && !(flip_report && result_valid);
+  assign flip_result_fire = flip_result_valid && flip_result_ready;
+  assign flip_report_fire = flip_result_fire && flip_report;
+
+  // mask sets go back one a cycle
+  always_comb begin
+    release_request = '0;
+    if (bypass_flip && (bypass_withdraw || bypass_last_fire)) begin
+      release_request[bypass_set] = 1'b1;
+    end
+    for (int b = 0; b < Buffers; b++) begin
+      if (state[b] == BufBypassQueued && kill_hit[b] && flip_ok[b]) begin
+        release_request[flip_set[b]] = 1'b1;
+      end
+    end
+  end
+
+  assign flip_release_valid = |release_pending;
+  assign flip_release_set   = !release_pending[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_pending <= '0;
+    end else begin
+      release_pending <= release_request |
+          (release_pending & ~(flip_release_valid ? FlipSets'(1) << flip_release_set : '0));
+    end
+  end
+
+  assign mask_read_en = bypass_read_en && bypass_flip;
+
+  if (EnableBitFlip) begin : g_bit_flip
+    // verilator lint_off UNUSEDSIGNAL
+    logic result_solved;
+    hard_buf_t result_buf;
+    // verilator lint_on UNUSEDSIGNAL
+
+    tvn_bf #(
+        .Z(Z)
+    ) u_bf (
+        .clk(clk),
+        .rst_n(rst_n),
+        .start_valid(flip_pick),
+        .start_ready(flip_start_ready),
+        .start_tag(record[flip_pick_buf].tag),
+        .start_gen(record[flip_pick_buf].gen),
+        .start_buf(flip_pick_buf),
+        .syndrome_read_en(flip_syndrome_read_en),
+        .syndrome_read_row(flip_syndrome_read_row),
+        .syndrome_read_data(flip_syndrome_read_data),
+        .kill_valid(kill.valid),
+        .kill_tag(kill.tag),
+        .kill_gen(kill.gen),
+        .result_valid(flip_result_valid),
+        .result_ready(flip_result_ready),
+        .result_tag(flip_result_tag),
+        .result_gen(flip_result_gen),
+        .result_buf(result_buf),
+        .result_set(flip_result_set),
+        .result_success(flip_result_success),
+        .result_killed(flip_result_killed),
+        .result_solved(result_solved),
+        .result_passes(flip_result_passes),
+        .result_corrected(flip_result_corrected),
+        .release_valid(flip_release_valid),
+        .release_set(flip_release_set),
+        .mask_read_en(mask_read_en),
+        .mask_read_set(bypass_set),
+        .mask_read_col(ColWidth'(bypass_read_col)),
+        .mask_read_data(mask_read_data),
+        .busy(flip_busy),
+        .busy_tag(flip_busy_tag)
+    );
+  end else begin : g_no_bit_flip
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_flip;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_flip = ^{flip_syndrome_read_data, mask_read_en};
+    assign flip_start_ready = 1'b0;
+    assign flip_syndrome_read_en = 1'b0;
+    assign flip_syndrome_read_row = '0;
+    assign flip_result_valid = 1'b0;
+    assign flip_result_tag = '0;
+    assign flip_result_gen = '0;
+    assign flip_result_set = 1'b0;
+    assign flip_result_success = 1'b0;
+    assign flip_result_killed = 1'b0;
+    assign flip_result_passes = '0;
+    assign flip_result_corrected = '0;
+    assign mask_read_data = '0;
+    assign flip_busy = 1'b0;
+    assign flip_busy_tag = '0;
+  end
 
   // hard load toward slot 0
   always_ff @(posedge clk) begin
@@ -388,7 +573,7 @@ module tvn_sched #(
           gen: bypass_gen,
           soft_job: 1'b0,
           seed: bypass_seed,
-          iterations: '0
+          iterations: bypass_flip ? IterWidth'(bypass_passes) : '0
       };
   assign bypass_header_fire = bypass.header_valid && bypass.header_ready;
 
@@ -414,10 +599,14 @@ module tvn_sched #(
 
   always_ff @(posedge clk) begin
     if (bypass_pick) begin
-      bypass_buf  <= bypass_pick_buf;
-      bypass_tag  <= record[bypass_pick_buf].tag;
-      bypass_gen  <= record[bypass_pick_buf].gen;
+      bypass_buf <= bypass_pick_buf;
+      bypass_tag <= record[bypass_pick_buf].tag;
+      bypass_gen <= record[bypass_pick_buf].gen;
       bypass_seed <= record[bypass_pick_buf].seed;
+      bypass_flip <= flip_ok[bypass_pick_buf];
+      bypass_set <= flip_set[bypass_pick_buf];
+      bypass_passes <= flip_passes[bypass_pick_buf];
+      bypass_corrected <= flip_corrected[bypass_pick_buf];
     end
   end
 
@@ -438,18 +627,19 @@ module tvn_sched #(
       .out_last(bypass.data_last)
   );
 
-  assign bypass.corrected = '0;
+  assign bypass.corrected = bypass_flip ? bypass_corrected : '0;
   assign bypass_last_fire = bypass.data_valid && bypass.data_ready && bypass.data_last;
 
   // decode results, registered toward the sequencer
   // a kill that lands during a load is unseen by the core, and that job's result is dropped here
   assign result_drop = !ms_ctrl.result_slot && load_killed && ms_ctrl.result_tag == load_record.tag && ms_ctrl.result_gen == load_record.gen;
-  assign ms_ctrl.result_ready = rst_n && !result_valid;
+  assign ms_ctrl.result_ready = rst_n && !result_valid && !flip_report;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
-    end else if (ms_ctrl.result_valid && ms_ctrl.result_ready && !result_drop) begin
+    end else if ((ms_ctrl.result_valid && ms_ctrl.result_ready && !result_drop) ||
+                 flip_report_fire) begin
       result_valid <= 1'b1;
     end else if (decode_result.ready) begin
       result_valid <= 1'b0;
@@ -457,7 +647,13 @@ module tvn_sched #(
   end
 
   always_ff @(posedge clk) begin
-    if (ms_ctrl.result_valid && ms_ctrl.result_ready) begin
+    if (flip_report_fire) begin
+      result_tag <= flip_result_tag;
+      result_gen <= flip_result_gen;
+      result_soft <= 1'b0;
+      result_success <= 1'b1;
+      result_iterations <= IterWidth'(flip_result_passes);
+    end else if (ms_ctrl.result_valid && ms_ctrl.result_ready) begin
       result_tag <= ms_ctrl.result_tag;
       result_gen <= ms_ctrl.result_gen;
       result_soft <= ms_ctrl.result_slot;
@@ -482,6 +678,7 @@ module tvn_sched #(
     if (load_state != LoadIdle) kill.busy[load_record.tag] = 1'b1;
     if (bypass_state != BypassIdle) kill.busy[bypass_tag] = 1'b1;
     if (result_valid) kill.busy[result_tag] = 1'b1;
+    if (flip_busy) kill.busy[flip_busy_tag] = 1'b1;
   end
 
 endmodule
