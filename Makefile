@@ -20,12 +20,14 @@ LINT_SIZES := 64 512
 VERILATOR_LINT = verilator --lint-only -Wall --top-module tvn_top lint/waivers.vlt
 
 lint:
-	@for z in $(LINT_SIZES); do \
-	  echo "verilator -Wall Z=$$z"; \
-	  $(VERILATOR_LINT) -GZ=$$z -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv) || exit 1; \
-	  echo "slang Z=$$z"; \
-	  slang -q -G Z=$$z --top tvn_top -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv) || exit 1; \
-	done
+	@for z in $(LINT_SIZES); do for bf in 0 1; do \
+	  echo "verilator -Wall Z=$$z EnableBitFlip=$$bf"; \
+	  $(VERILATOR_LINT) -GZ=$$z -GEnableBitFlip=$$bf -f rtl/tvn_top.f -f rtl/tvn_checkers.f \
+	    $(wildcard rtl/macros/*.sv) || exit 1; \
+	  echo "slang Z=$$z EnableBitFlip=$$bf"; \
+	  slang -q -G Z=$$z -G EnableBitFlip=$$bf --top tvn_top -f rtl/tvn_top.f -f rtl/tvn_checkers.f \
+	    $(wildcard rtl/macros/*.sv) || exit 1; \
+	done; done
 	@echo "lint: clean"
 
 elab:

@@ -7,6 +7,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ms/tvn_ms_schedule_pkg.sv"
 
 // checkers take whole buses and look at the fields they need
 lint_off -rule UNUSEDSIGNAL -file "*_checker.sv"
+lint_off -rule UNUSEDPARAM -file "*_checker.sv"
 lint_off -rule CMPCONST -file "*rtl/common/tvn_fifo_checker.sv"
 
 // the job interface carries a member named like its instance in the top level

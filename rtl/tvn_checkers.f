@@ -1,3 +1,4 @@
+rtl/bf/tvn_bf_checker.sv
 rtl/common/tvn_fifo_checker.sv
 rtl/ctx/tvn_ctx_checker.sv
 rtl/ctx/tvn_ctx_tracker_checker.sv

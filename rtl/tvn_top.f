@@ -34,6 +34,10 @@ rtl/seq/tvn_seq_job_queue.sv
 rtl/seq/tvn_seq_retry_table.sv
 rtl/seq/tvn_seq.sv
 rtl/syn/tvn_syn.sv
+rtl/bf/tvn_bf_rotator.sv
+rtl/bf/tvn_bf_popcount.sv
+rtl/bf/tvn_bf_core.sv
+rtl/bf/tvn_bf.sv
 rtl/sched/tvn_sched_reader.sv
 rtl/sched/tvn_sched.sv
 rtl/llr/tvn_llr.sv

@@ -57,8 +57,8 @@ module tvn_top
 );
 
   // units of these options are not in this release
-  if (EnableBitFlip || EnableTracker || EnableStats) begin : g_option_check
-    $error("tvn_top: EnableBitFlip, EnableTracker and EnableStats must be 0 in this release");
+  if (EnableTracker || EnableStats) begin : g_option_check
+    $error("tvn_top: EnableTracker and EnableStats must be 0 in this release");
   end
 
   flash_cmd_t fcmd;
@@ -170,7 +170,8 @@ module tvn_top
   );
 
   tvn_sched #(
-      .Z(Z)
+      .Z(Z),
+      .EnableBitFlip(EnableBitFlip)
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),

@@ -319,3 +319,7 @@ bind tvn_top tvn_sched_checker #(
     .kill_tag(kill_sched.tag),
     .kill_gen(kill_sched.gen)
 );
+
+bind tvn_bf tvn_bf_checker #(
+    .Z(Z)
+) u_checker (.*);
