@@ -30,8 +30,11 @@ lint:
 	done; done
 	@echo "lint: clean"
 
+# the Z = 512 read takes Yosys over ten minutes, so CI elaborates at Z = 64;
+# make elab ELAB_SIZES="64 512" reads both
+ELAB_SIZES ?= 64
 elab:
-	@for z in $(LINT_SIZES); do bash scripts/elab.sh $$z || exit 1; done
+	@for z in $(ELAB_SIZES); do bash scripts/elab.sh $$z || exit 1; done
 
 # protocol models, outside CI
 MODELS := tvn_protocol tvn_seq_pipeline

@@ -11,7 +11,7 @@ done
 files=$(grep -v '^-' rtl/tvn_top.f | tr '\n' ' ')
 yosys -q -l "$out/z$z.log" -p "
   $libs
-  read_slang -G Z=$z --top tvn_top $files;
+  read_slang -G Z=$z -G EnableBitFlip=1 --top tvn_top $files;
   hierarchy -check -top tvn_top;
   proc;
   opt_clean;
