@@ -8,11 +8,16 @@ LINT_BUILDS :=
 
 -include mk/*.mk
 
-.PHONY: test lint elab model synth pnr clean
+.PHONY: test test-prep lint elab model synth pnr clean
 # tests that fail for a reason in the README's known issues
 KNOWN_FAILS := tb_throughput_z512
 
+# builds shared by several tests are made first, so the tests can run side by side
+test-prep: $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(MODEL_LIB)
+
 test:
+	@mkdir -p $(BUILD) && $(MAKE) --no-print-directory -j2 test-prep >$(BUILD)/test-prep.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/test-prep.log; echo "0 passed, 1 failed"; exit 1; }
 	@KNOWN_FAILS="$(KNOWN_FAILS)" bash scripts/run_tests.sh $(TESTS)
 
 # lint every shipped build: default options at both circulant sizes

@@ -1,14 +1,28 @@
 #!/usr/bin/env bash
-# runs each named test target, keeps going on failure, prints the tally
+# runs each named test target, a few at once, and prints the tally
 # KNOWN_FAILS names tests that fail for a listed known issue; they run and are
 # reported, but do not fail the run
 set -u
+jobs=${TEST_JOBS:-3}
+mkdir -p build/logs
+rm -f build/logs/*.status
+
+run_one() {
+  if make --no-print-directory "test-$1" >"build/logs/$1.log" 2>&1; then
+    echo pass >"build/logs/$1.status"
+  else
+    echo fail >"build/logs/$1.status"
+  fi
+}
+export -f run_one
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+
 passed=0
 failed=0
 known=()
-mkdir -p build/logs
 for t in "$@"; do
-  if make --no-print-directory "test-$t" >"build/logs/$t.log" 2>&1; then
+  status=$(cat "build/logs/$t.status" 2>/dev/null || echo fail)
+  if [ "$status" = pass ]; then
     echo "PASS $t"
     passed=$((passed + 1))
   elif [[ " ${KNOWN_FAILS:-} " == *" $t "* ]]; then
