@@ -401,7 +401,10 @@ Each hard read is handled in order as follows.
    is a failed attempt. A pass sends the data and completes the request as OK.
 
 A failed attempt moves the request to its next read, within its tier or in
-the next tier.
+the next tier. When one read of a multi-read tier (valley search or a soft
+tier) fails, the other reads of that tier are marked discard, so their bursts
+are dropped on arrival, and the tier's buffer is released only after any
+burst being written into it has ended.
 
 Cycle budget
 ------------
