@@ -10,7 +10,7 @@ LINT_BUILDS :=
 
 .PHONY: test test-prep lint elab model synth pnr clean
 # tests that fail for a reason in the README's known issues
-KNOWN_FAILS := tb_throughput_z512
+KNOWN_FAILS :=
 
 # builds shared by several tests are made first, so the tests can run side by side
 test-prep: $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(MODEL_LIB)

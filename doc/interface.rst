@@ -24,7 +24,7 @@ Parameters
      - 512
      - Circulant size. 512 for the product, 64 for layout and most tests.
    * - ``EnableBitFlip``
-     - 0
+     - 1
      - Builds the bit-flipping front decoder.
    * - ``EnableTracker``
      - 0
@@ -327,8 +327,9 @@ tags. For a request with status OK the completion follows the last data beat.
      - Highest ladder tier entered. 5 for uncorrectable.
    * - 21:16
      - ``iterations``
-     - Decoder iterations of the decode that delivered the data. Zero for
-       the zero-syndrome bypass and for every status other than OK.
+     - Min-sum iterations, or bit-flipping passes, of the decode that
+       delivered the data. Zero for the zero-syndrome bypass and for every
+       status other than OK.
    * - 30:24
      - ``reads_used``
      - Flash commands sent for the request.
@@ -395,8 +396,11 @@ Each hard read is handled in order as follows.
 #. A page whose zero count is at most ``ERASED_THRESHOLD`` is erased. The
    request completes as erased at once.
 #. A codeword with a zero syndrome skips decoding.
-#. Otherwise the codeword is decoded. A decode that stops at its iteration
-   limit without a codeword is a failed attempt.
+#. Otherwise the codeword is decoded. With the bit-flipping decoder built it
+   decodes first. When it succeeds, its result goes to the CRC check, and the
+   min-sum core is not tried on that read. When it fails, or without it, the
+   min-sum core decodes the read. A min-sum decode that stops at its
+   iteration limit without a codeword is a failed attempt.
 #. The information bits are descrambled and the CRC is checked. A CRC failure
    is a failed attempt. A pass sends the data and completes the request as OK.
 

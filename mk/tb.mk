@@ -1,4 +1,4 @@
-# top-level testbench, one shared build per circulant size
+# top-level testbench, one shared build per circulant size, both with the bit-flipping decoder
 TB_BUILD := $(BUILD)/tb
 TB_Z64 := $(BUILD)/tb_z64
 TB_Z512 := $(BUILD)/tb_z512
@@ -65,14 +65,14 @@ $(TB_BUILD)/selftest/Vtvn_tb_selftest: $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb
 $(TB_Z64)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TB_Z64) $(TB_BUILD)
-	$(TB_VERILATOR) --Mdir $(TB_Z64) --top-module tvn_tb_top -GZ=64 -f $(TB_TOP_LIST) \
+	$(TB_VERILATOR) --Mdir $(TB_Z64) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 -f $(TB_TOP_LIST) \
 		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		>$(TB_BUILD)/z64.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/z64.build.log; exit 1)
 
 $(TB_Z512)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TB_Z512) $(TB_BUILD)
-	$(TB_VERILATOR) --Mdir $(TB_Z512) --top-module tvn_tb_top -GZ=512 -f $(TB_TOP_LIST) \
+	$(TB_VERILATOR) --Mdir $(TB_Z512) --top-module tvn_tb_top -GZ=512 -GEnableBitFlip=1 -f $(TB_TOP_LIST) \
 		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		>$(TB_BUILD)/z512.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/z512.build.log; exit 1)
 

@@ -11,6 +11,8 @@ import sys
 TABLE = "dv/mutants/table.tsv"
 # survivors listed with a reason, in the known issues of the README
 KNOWN = "dv/mutants/known_survivors.tsv"
+# rows that left the table because they did not build or their line was gone
+RETIRED = "dv/mutants/retired.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -75,7 +77,12 @@ def draw(args):
     if os.path.exists(TABLE):
         with open(TABLE) as f:
             existing = list(csv.DictReader(f, delimiter="\t"))
-    taken = {f"{r['file']}:{r['line']}" for r in existing}
+    retired = []
+    if os.path.exists(RETIRED):
+        with open(RETIRED) as f:
+            retired = list(csv.DictReader(f, delimiter="\t"))
+    taken = {f"{r['file']}:{r['line']}" for r in existing + retired}
+    numbers = [int(r["id"][1:]) for r in existing + retired]
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
     per_unit = {}
     picked = []
@@ -86,7 +93,7 @@ def draw(args):
             continue
         want[kind] -= 1
         per_unit[unit] = per_unit.get(unit, 0) + 1
-        picked.append(dict(id=f"m{len(existing) + len(picked) + 1:02d}", unit=unit, kind=kind, file=file,
+        picked.append(dict(id=f"m{max(numbers, default=0) + len(picked) + 1:02d}", unit=unit, kind=kind, file=file,
                            line=line, old=old.strip(), new=new.strip(), test=tests[unit]))
     with open(TABLE, "w", newline="") as f:
         writer = csv.DictWriter(f, FIELDS, delimiter="\t")

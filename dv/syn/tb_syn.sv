@@ -149,6 +149,7 @@ module tb_syn;
   int event_read_fault = 0;
   int results[8];
   int kills_mid = 0;
+  int unrelated_kills = 0;
   int kills_late_taken = 0;
   int kills_late_dropped = 0;
 
@@ -369,6 +370,22 @@ module tb_syn;
         end
       end
       void'(kill_requests.pop_front());
+    end else if (rst_n && $urandom_range(0, 7) == 0) begin
+      // kills of other requests land on first beats and must leave every burst alone
+      for (int tag = 0; tag < TagCount; tag++) begin
+        bit used = 1'b0;
+        foreach (waiting[i]) if (waiting[i].tag == tag_t'(tag)) used = 1'b1;
+        for (int id = 0; id < ReadIdCount; id++) begin
+          if (entries[id].valid && entries[id].tag == tag_t'(tag)) used = 1'b1;
+        end
+        if (!used) begin
+          kill.valid = 1'b1;
+          kill.tag   = tag_t'(tag);
+          kill.gen   = gen_t'($urandom);
+          unrelated_kills++;
+          break;
+        end
+      end
     end
   end
 
@@ -821,6 +838,8 @@ module tb_syn;
              results[ReadBadLength]);
     $display("syn_unit: kills in progress %0d, late kills reported %0d, late kills dropped %0d",
              kills_mid, kills_late_taken, kills_late_dropped);
+    $display("syn_unit: kills of other requests %0d", unrelated_kills);
+    if (unrelated_kills == 0) fail("no kill of another request was sent");
     $display("syn_unit: events unknown_id %0d, bad_length %0d, read_fault %0d", event_unknown,
              event_bad_length, event_read_fault);
     if (errors == 0) $display("syn_unit: PASS");

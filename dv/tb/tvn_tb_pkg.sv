@@ -14,6 +14,7 @@ package tvn_tb_pkg;
   byte dpi_out[MaxBits];
   byte dpi_info[MaxBits];
   localparam int ReadLevelCount = 15;
+  localparam int BitFlipPassCap = 8;
 
   function automatic int state_count(int page_type);
     return page_type < 3 ? 8 : 16;
@@ -175,6 +176,17 @@ package tvn_tb_pkg;
     foreach (llr[i]) dpi_in[i] = llr[i];
     success  = tvn_model_ms_decode(dpi_in, beta, limit, dpi_out, iterations, corrected);
     decision = new[llr.size()];
+    foreach (decision[i]) decision[i] = dpi_out[i];
+    return success;
+  endfunction
+
+  function automatic int model_bf_decode(bits_t hard, output bits_t decision, output int passes,
+                                         output bit solved);
+    int success;
+    foreach (hard[i]) dpi_in[i] = hard[i];
+    success  = tvn_model_bf_decode(dpi_in, BitFlipPassCap, dpi_out, passes);
+    solved   = tvn_model_bf_solved() != 0;
+    decision = new[hard.size()];
     foreach (decision[i]) decision[i] = dpi_out[i];
     return success;
   endfunction

@@ -15,6 +15,8 @@ class tvn_tb_attempt;
   int zero_count;
   int syndrome_weight;
   int raw_errors;
+  bit bit_flip;
+  bit solved;
   bits_t data;
 
   function bit success();

@@ -14,6 +14,7 @@ class tvn_tb_scoreboard;
   tvn_tb_config cfg;
   tvn_tb_nand flash;
   bit tracker_built;
+  bit bit_flip_built;
   bit counts_exact = 1;
   bit release_memory;
   int errors;
@@ -34,14 +35,18 @@ class tvn_tb_scoreboard;
   int tier_ok[6];
   int attempts[AttemptCrcFail+1];
   int max_iterations;
+  int bit_flip_ok;
+  int bit_flip_solved;
+  int bit_flip_failed;
   longint raw_errors;
   longint raw_bits;
   longint data_beats;
 
-  function new(tvn_tb_config cfg, tvn_tb_nand flash, bit tracker_built);
+  function new(tvn_tb_config cfg, tvn_tb_nand flash, bit tracker_built, bit bit_flip_built = 0);
     this.cfg = cfg;
     this.flash = flash;
     this.tracker_built = tracker_built;
+    this.bit_flip_built = bit_flip_built;
     clear_counts();
   endfunction
 
@@ -211,6 +216,24 @@ class tvn_tb_scoreboard;
       return attempt;
     end
 
+    // a bit-flipping success is final for this read, and a CRC failure on it moves the ladder on
+    if (bit_flip_built) begin
+      int passes;
+      bit solved;
+      success = model_bf_decode(bits, decision, passes, solved);
+      if (success != 0) begin
+        attempt.bit_flip = 1;
+        attempt.solved = solved;
+        attempt.iterations = passes;
+        attempt.corrected = 0;
+        foreach (bits[i]) if (decision[i] != bits[i]) attempt.corrected++;
+        attempt.data = information(decision, request);
+        attempt.kind = crc_passes(attempt.data) ? AttemptDecoded : AttemptCrcFail;
+        return attempt;
+      end
+      bit_flip_failed++;
+    end
+
     llr = new[cfg.n];
     foreach (bits[i])
     llr[i] = byte'(cfg.llr(request.page_type, request.wl_group, DepthHard, int'(bits[i])));
@@ -312,6 +335,7 @@ class tvn_tb_scoreboard;
     int tag;
     longint limit;
     longint fire;
+    int cap;
 
     tag = int'(word[4:0]);
     if (word[7:5] != 0 || word[11] || word[15] || word[23:22] != 0 || word[31] || word[63:48] != 0)
@@ -339,14 +363,12 @@ class tvn_tb_scoreboard;
             presented - request.accept_cycle,
             limit
             ));
-    if (request.iterations > cfg.iter_limit(DepthHard))
-      error($sformatf(
-            "%s reports %0d iterations, cap %0d",
-            request.name(),
-            request.iterations,
-            cfg.iter_limit(
-                DepthHard
-            )
+    cap = cfg.iter_limit(DepthHard);
+    if (request.reads.size() > 0 && request.reads[$].attempt != null &&
+        request.reads[$].attempt.bit_flip)
+      cap = BitFlipPassCap;
+    if (request.iterations > cap)
+      error($sformatf("%s reports %0d iterations, cap %0d", request.name(), request.iterations, cap
             ));
     if (request.iterations > max_iterations) max_iterations = request.iterations;
     if (request.status != StatusOk && (request.iterations != 0 || request.corrected != 0))
@@ -427,6 +449,10 @@ class tvn_tb_scoreboard;
     case (request.status)
       StatusOk: begin
         tier_ok[tier_of(last.index)]++;
+        if (last.attempt != null && last.attempt.bit_flip) begin
+          bit_flip_ok++;
+          if (last.attempt.solved) bit_flip_solved++;
+        end
         if (!last.attempt.success())
           error($sformatf("%s OK, model attempt kind %s", request.name(), last.attempt.kind.name()
                 ));
@@ -579,7 +605,8 @@ class tvn_tb_scoreboard;
         {
           "%0d requests: %0d ok, %0d uncorrectable, %0d erased, %0d timeout, ",
           "%0d cancelled, ok at tier 0/1 %0d/%0d, max iterations %0d, raw BER %0.2e, ",
-          "attempts fault/length/erased/bypass/decoded/failed/crc %0d/%0d/%0d/%0d/%0d/%0d/%0d"
+          "attempts fault/length/erased/bypass/decoded/failed/crc %0d/%0d/%0d/%0d/%0d/%0d/%0d, ",
+          "bit-flip ok/solved/failed %0d/%0d/%0d"
         },
         all.size(),
         completions[0],
@@ -597,7 +624,10 @@ class tvn_tb_scoreboard;
         attempts[3],
         attempts[4],
         attempts[5],
-        attempts[6]
+        attempts[6],
+        bit_flip_ok,
+        bit_flip_solved,
+        bit_flip_failed
     );
   endfunction
 endclass

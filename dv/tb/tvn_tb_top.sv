@@ -4,7 +4,7 @@ module tvn_tb_top;
   import tvn_tb_pkg::*;
 
   parameter int unsigned Z = 64;
-  parameter bit EnableBitFlip = 1'b0;
+  parameter bit EnableBitFlip = 1'b1;
   parameter bit EnableTracker = 1'b0;
   parameter bit EnableStats = 1'b0;
 
@@ -452,7 +452,7 @@ module tvn_tb_top;
     rng = new(seed);
     cfg = new(Z);
     flash = new(Z, seed * 7919 + 13);
-    sb = new(cfg, flash, EnableTracker);
+    sb = new(cfg, flash, EnableTracker, EnableBitFlip);
     default_knobs();
     run_test();
   end

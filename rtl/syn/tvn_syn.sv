@@ -278,6 +278,7 @@ module tvn_syn
   logic [CountWidth-1:0] done_zero_count;
   logic [CountWidth-1:0] done_weight;
   logic free_valid;
+  tag_t free_tag;
   hard_buf_t free_buf;
   logic id_free_valid;
   read_id_t id_free_id;
@@ -701,6 +702,7 @@ module tvn_syn
       end
       free_valid <= scan_retire && !scan_handover;
       free_buf <= scan_buf;
+      free_tag <= scan_tag;
       event_bad_length <= scan_retire && !scan_killed_now && scan_bad_length;
       event_read_fault <= scan_retire && !scan_killed_now && scan_fault;
     end
@@ -746,6 +748,8 @@ module tvn_syn
     if (pend_valid) kill.busy[pend_tag] = 1'b1;
     if (scan_valid) kill.busy[scan_tag] = 1'b1;
     if (done_valid) kill.busy[done_tag] = 1'b1;
+    // the tag stays busy until the scheduler has seen the release
+    if (free_valid) kill.busy[free_tag] = 1'b1;
   end
 
 endmodule

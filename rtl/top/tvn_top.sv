@@ -2,7 +2,7 @@ module tvn_top
   import tvn_pkg::*;
 #(
     parameter int unsigned Z = 512,
-    parameter bit EnableBitFlip = 1'b0,
+    parameter bit EnableBitFlip = 1'b1,
     parameter bit EnableTracker = 1'b0,
     parameter bit EnableStats = 1'b0
 ) (
