@@ -137,7 +137,8 @@ def run_one(row):
 def run(args):
     from concurrent.futures import ThreadPoolExecutor
     with open(TABLE) as f:
-        rows = [r for r in csv.DictReader(f, delimiter="\t") if not args.units or r["unit"] in args.units]
+        rows = [r for r in csv.DictReader(f, delimiter="\t")
+                if (not args.units or r["unit"] in args.units) and (not args.ids or r["id"] in args.ids)]
     known = {}
     if os.path.exists(KNOWN):
         with open(KNOWN) as f:
@@ -165,6 +166,7 @@ if __name__ == "__main__":
     d.add_argument("units", nargs="+", help="unit=rtl/folder=test")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    r.add_argument("--ids", nargs="*", default=[])
     r.add_argument("units", nargs="*")
     a = parser.parse_args()
     if a.command == "draw":
