@@ -5,6 +5,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -123,9 +124,18 @@ def run_one(row):
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
     with open(target, "w") as f:
         f.writelines(lines)
-    result = subprocess.run(["make", "--no-print-directory", "-C", work, f"test-{row['test']}"],
-                            capture_output=True, text=True)
-    log = result.stdout + result.stderr
+    # a wall-clock limit keeps a hung run from stopping the table; it is never a kill
+    process = subprocess.Popen(["make", "--no-print-directory", "-C", work, f"test-{row['test']}"],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=1500)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "timeout", "ran past the wall-clock limit (not a kill)"
+    result = process
     shutil.rmtree(work, ignore_errors=True)
     if "%Error" in log and "Exiting due to" in log:
         return row, "nobuild", "does not build"
