@@ -1070,6 +1070,14 @@ module tb_ctx;
     end
   endtask
 
+  // cycle watchdog: a run that has not finished by then has hung
+  always @(posedge clk) begin
+    if (cycle > ($test$plusargs("short") ? 64'd400_000 : 64'd6_000_000)) begin
+      $display("ctx_unit: FAIL (cycle watchdog at cycle %0d)", cycle);
+      $finish;
+    end
+  end
+
   // model and stimulus share one process so that their order is fixed
   initial begin
     forever begin
