@@ -46,6 +46,16 @@ module tb_bf #(
 
   always #1 clk = ~clk;
 
+  // cycle watchdog: a run this long has hung
+  longint watchdog_cycles = 0;
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > 64'd20_000_000) begin
+      $display("bf_z%0d: FAIL (cycle watchdog)", Z);
+      $finish;
+    end
+  end
+
   tvn_bf #(
       .Z(Z)
   ) dut (

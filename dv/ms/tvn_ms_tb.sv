@@ -156,7 +156,19 @@ module tvn_ms_tb;
   function automatic void error(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors >= 100) begin
+      $display("ms_z%0d: FAIL (stopped after %0d errors)", Z, errors);
+      $finish;
+    end
   endfunction
+
+  // cycle watchdog: ten times the longest regular run
+  always @(posedge clk) begin
+    if (cycle > 64'd40_000_000) begin
+      $display("ms_z%0d: FAIL (cycle watchdog at cycle %0d)", Z, cycle);
+      $finish;
+    end
+  end
 
   // the model takes fixed-size arrays, dynamic ones are not passed over DPI by Verilator
   byte model_info[64*Z];
