@@ -68,6 +68,16 @@ module tb_sched;
 
   always #5 clk = ~clk;
 
+  // cycle watchdog: a run this long has hung
+  longint watchdog_cycles = 0;
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > 64'd50_000_000) begin
+      $display("sched_unit: FAIL (cycle watchdog)");
+      $finish;
+    end
+  end
+
   tvn_sched #(
       .Z(Z),
       .EnableBitFlip(EnableBitFlip)
