@@ -48,8 +48,9 @@ Units
      - Flash data front end, column assembly, syndrome and counts, routing.
    * - Decoder scheduler
      - ``tvn_sched``
-     - Hard codeword buffers, job queues, loads toward the min-sum core,
-       zero-syndrome bypass source, decode results.
+     - Hard codeword buffers, job queues, the bit-flipping decoder
+       (``tvn_bf``), loads toward the min-sum core, zero-syndrome and
+       bit-flipping output source, decode results.
    * - LLR mapper
      - ``tvn_llr``
      - LLR tables and column mapping.
@@ -200,6 +201,23 @@ starts slot H. The bypass source uses a second reader, so a bypass and a load
 can run at once from different buffers. A kill that arrives while a job is
 loading lets the load finish and the slot start, and the scheduler drops that
 job's result.
+
+Bit-flipping decoder
+~~~~~~~~~~~~~~~~~~~~
+
+``tvn_bf`` sits inside the scheduler when ``EnableBitFlip`` is set, and every
+hard decode goes to it first. It loads the 8 Z syndrome bits of the read from
+the buffer's syndrome store and never reads the codeword itself, because its
+score needs only whether a bit has flipped, which the flip mask holds. A
+column is decided in stage 1 and its flips land in the syndrome at the end of
+stage 3, so they are seen exactly D = 4 decided columns later. Each pass takes
+75 cycles, three of them spent counting the syndrome weight. The parity solve
+rotates the residue by the weight-3 column's shift and runs the dual-diagonal
+chain one column a cycle. Two flip-mask sets let the readout of one codeword
+overlap the decode of the next. A success is offered on the bypass source
+with each column xored with its mask column, and the mask set is released
+after the readout. A failure sends the buffer on to the min-sum core
+unchanged.
 
 Min-sum core
 ~~~~~~~~~~~~

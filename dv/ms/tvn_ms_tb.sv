@@ -420,6 +420,13 @@ module tvn_ms_tb;
     end
   endfunction
 
+  // a presented result keeps its tag busy
+  always @(posedge clk) begin
+    if (rst_n && ctrl.result_valid && !kill.busy[ctrl.result_tag]) begin
+      error($sformatf("tag %0d not busy while its result is presented", ctrl.result_tag));
+    end
+  end
+
   // job completion
   always @(posedge clk) begin
     ms_job job;
