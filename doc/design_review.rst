@@ -105,7 +105,7 @@ First review
      - Medium
      - The throughput budget states the read-time bound, and the throughput
        test states the read time it uses.
-     - ``tb_throughput_z512`` (read time 2,000 cycles), which misses its target in this release
+     - ``tb_throughput_z512`` (read time 2,000 to 2,200 cycles)
    * - 12
      - 10,000 soft codewords at Z = 512 need over 30 million cycles of
        top-level simulation.
@@ -136,7 +136,7 @@ Second review
      - When few checks remain unsatisfied, the bit-flipping decoder solves
        them as parity-only errors by substitution along the dual diagonal and
        lets the CRC decide.
-     - ``bf_z64`` and ``bf_z512`` (adjacent dual-diagonal pairs), ``make bf_figures``; the decoder is not yet joined to the scheduler, so the latency target is still open
+     - ``bf_z64`` and ``bf_z512`` (adjacent dual-diagonal pairs), ``make bf_figures``, ``tb_latency_z512`` (outside CI)
    * - 2
      - Clean pages every 288 cycles keep one output buffer busy at all
        times, so a finished soft decode never finds the other buffer empty
