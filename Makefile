@@ -20,7 +20,7 @@ test:
 	  { tail -n 40 $(BUILD)/test-prep.log; echo "0 passed, 1 failed"; exit 1; }
 	@KNOWN_FAILS="$(KNOWN_FAILS)" bash scripts/run_tests.sh $(TESTS)
 
-# lint every shipped build: default options at both circulant sizes
+# lint every shipped build: with and without the bit-flipping decoder, at both circulant sizes
 LINT_SIZES := 64 512
 VERILATOR_LINT = verilator --lint-only -Wall --top-module tvn_top lint/waivers.vlt
 
