@@ -22,6 +22,13 @@ rtl/common/tvn_crc_result_if.sv
 rtl/common/tvn_config_if.sv
 rtl/common/tvn_table_if.sv
 rtl/common/tvn_event_if.sv
+rtl/common/tvn_soft_reserve_if.sv
+rtl/common/tvn_soft_write_if.sv
+rtl/common/tvn_soft_read_if.sv
+rtl/common/tvn_sweep_if.sv
+rtl/common/tvn_sweep_figures_if.sv
+rtl/common/tvn_history_if.sv
+rtl/common/tvn_stats_if.sv
 rtl/common/tvn_fifo.sv
 rtl/common/tvn_sram_macro.sv
 rtl/common/tvn_regfile_macro.sv

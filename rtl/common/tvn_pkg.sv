@@ -49,6 +49,24 @@ package tvn_pkg;
   localparam int unsigned RetryEntriesMax = 8;
   localparam int unsigned RetryEntryWidth = $clog2(RetryEntriesMax + 1);
 
+  // soft reads, sweeps and offset history
+  localparam int unsigned SoftBufCount = 2;
+  localparam int unsigned SoftBufWidth = $clog2(SoftBufCount);
+  localparam int unsigned Soft2Reads = 3;
+  localparam int unsigned Soft3Reads = 7;
+  localparam int unsigned SoftReadLatency = 2;
+  localparam int unsigned SweepSlotCount = 2;
+  localparam int unsigned SweepSlotWidth = $clog2(SweepSlotCount);
+  localparam int unsigned SweepStepsMax = 15;
+  localparam int unsigned SweepStepWidth = $clog2(SweepStepsMax + 1);
+  localparam int unsigned StepSizeWidth = 4;
+  localparam int unsigned PageLevelWidth = $clog2(PageLevelsMax);
+  localparam int unsigned ReadsInFlightMax = 8;
+
+  // bit-flipping pass cap
+  localparam int unsigned BfPassCapMax = 8;
+  localparam int unsigned BfPassWidth = $clog2(BfPassCapMax + 1);
+
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [GenWidth-1:0] gen_t;
   typedef logic [ReadIdWidth-1:0] read_id_t;
@@ -56,6 +74,8 @@ package tvn_pkg;
   typedef logic signed [OffsetWidth-1:0] offset_t;
   typedef offset_t [ReadLevels-1:0] level_offsets_t;
   typedef offset_t [PageLevelsMax-1:0] page_offsets_t;
+  typedef logic [SoftBufWidth-1:0] soft_buf_t;
+  typedef logic [SweepSlotWidth-1:0] sweep_slot_t;
 
   typedef enum logic [7:0] {
     OpRead   = 8'h01,
@@ -109,7 +129,8 @@ package tvn_pkg;
     ReadErased = 3'd2,
     ReadFault = 3'd3,
     ReadBadLength = 3'd4,
-    ReadMerged = 3'd5
+    ReadMerged = 3'd5,
+    ReadSwept = 3'd6
   } read_result_e;
 
   // command beat, 128 bits
@@ -171,6 +192,13 @@ package tvn_pkg;
     tag_t tag;
   } completion_t;
 
+  // where a soft or sweep burst goes: soft buffer or sweep slot, page level, sweep step
+  typedef struct packed {
+    logic [SoftBufWidth-1:0] unit;
+    logic [PageLevelWidth-1:0] level;
+    logic [SweepStepWidth-1:0] step;
+  } read_aux_t;
+
   // read tracker entry
   typedef struct packed {
     logic valid;
@@ -178,6 +206,8 @@ package tvn_pkg;
     tag_t tag;
     gen_t gen;
     read_kind_e kind;
+    tier_e tier;
+    read_aux_t aux;
   } read_entry_t;
 
   // scrambler seed, never zero because of the leading one
@@ -205,7 +235,7 @@ package tvn_pkg;
     tag_t tag;
     gen_t gen;
     hard_buf_t hard_buf;
-    logic soft_buf;
+    soft_buf_t soft_buf;
     depth_e depth;
     logic [PageTypeWidth-1:0] page_type;
     logic [WlGroupWidth-1:0] wl_group;
@@ -230,6 +260,12 @@ package tvn_pkg;
     logic [IterWidth-1:0] iter_soft2;
     logic [IterWidth-1:0] iter_soft3;
     logic [6:0][RetryEntryWidth-1:0] retry_entries;
+    logic [StepSizeWidth-1:0] soft2_step;
+    logic [StepSizeWidth-1:0] soft3_step;
+    logic [SweepStepWidth-1:0] sweep_steps;
+    logic [StepSizeWidth-1:0] sweep_step;
+    logic [CountWidth-1:0] sweep_margin;
+    logic [BfPassWidth-1:0] bf_pass_cap;
   } config_t;
 
   // error and statistics events, one cycle each

@@ -8,6 +8,7 @@ interface tvn_read_done_if;
   gen_t gen;
   read_id_t read_id;
   read_kind_e kind;
+  read_aux_t aux;
   read_result_e result;
   hard_buf_t hard_buf;
   logic [CountWidth-1:0] zero_count;
@@ -19,6 +20,7 @@ interface tvn_read_done_if;
       output gen,
       output read_id,
       output kind,
+      output aux,
       output result,
       output hard_buf,
       output zero_count,
@@ -31,6 +33,7 @@ interface tvn_read_done_if;
       input gen,
       input read_id,
       input kind,
+      input aux,
       input result,
       input hard_buf,
       input zero_count,

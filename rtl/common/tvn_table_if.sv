@@ -4,11 +4,12 @@ interface tvn_table_if #(
 );
   import tvn_pkg::*;
 
+  logic read;
   logic write;
   logic [AddrWidth-1:0] addr;
   logic [ApbDataWidth-1:0] wdata;
   logic [ApbDataWidth-1:0] rdata;
 
-  modport regs(output write, output addr, output wdata, input rdata);
-  modport unit(input write, input addr, input wdata, output rdata);
+  modport regs(output read, output write, output addr, output wdata, input rdata);
+  modport unit(input read, input write, input addr, input wdata, output rdata);
 endinterface

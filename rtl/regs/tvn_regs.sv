@@ -41,6 +41,9 @@ module tvn_regs
   localparam logic [WordWidth-1:0] AddrMsConfig = WordWidth'('h024 >> 2);
   localparam logic [WordWidth-1:0] AddrIterLimits = WordWidth'('h028 >> 2);
   localparam logic [WordWidth-1:0] AddrRetryEntries = WordWidth'('h02C >> 2);
+  localparam logic [WordWidth-1:0] AddrSoftSteps = WordWidth'('h030 >> 2);
+  localparam logic [WordWidth-1:0] AddrSweepConfig = WordWidth'('h034 >> 2);
+  localparam logic [WordWidth-1:0] AddrBfConfig = WordWidth'('h038 >> 2);
   localparam logic [WordWidth-1:0] AddrCounterBase = WordWidth'('h040 >> 2);
   localparam logic [WordWidth-1:0] AddrRetryTable = WordWidth'('h200 >> 2);
   localparam logic [WordWidth-1:0] AddrLlrTable = WordWidth'('h400 >> 2);
@@ -57,6 +60,12 @@ module tvn_regs
   localparam logic [IterWidth-1:0] IterHardReset = 6'd16;
   localparam logic [IterWidth-1:0] IterSoftReset = 6'd20;
   localparam logic [RetryEntryWidth-1:0] RetryEntriesReset = 4'd4;
+  localparam logic [StepSizeWidth-1:0] Soft2StepReset = 4'd4;
+  localparam logic [StepSizeWidth-1:0] Soft3StepReset = 4'd4;
+  localparam logic [SweepStepWidth-1:0] SweepStepsReset = 4'd9;
+  localparam logic [StepSizeWidth-1:0] SweepStepReset = 4'd4;
+  localparam logic [CountWidth-1:0] SweepMarginReset = 16'd32;
+  localparam logic [BfPassWidth-1:0] BfPassCapReset = 4'd8;
 
   // counters and interrupt events
   localparam int unsigned CounterCount = 8;
@@ -79,6 +88,9 @@ module tvn_regs
   logic hit_ms_config;
   logic hit_iter_limits;
   logic hit_retry_entries;
+  logic hit_soft_steps;
+  logic hit_sweep_config;
+  logic hit_bf_config;
   logic hit_counter;
   logic hit_retry_table;
   logic hit_llr_table;
@@ -103,13 +115,16 @@ module tvn_regs
   assign hit_ms_config = word == AddrMsConfig;
   assign hit_iter_limits = word == AddrIterLimits;
   assign hit_retry_entries = word == AddrRetryEntries;
+  assign hit_soft_steps = word == AddrSoftSteps;
+  assign hit_sweep_config = word == AddrSweepConfig;
+  assign hit_bf_config = word == AddrBfConfig;
   assign hit_counter = word >= AddrCounterBase && word < AddrCounterBase + WordWidth'(CounterCount);
   assign hit_retry_table = word >= AddrRetryTable &&
       word < AddrRetryTable + WordWidth'(RetryTableWords);
   assign hit_llr_table = word >= AddrLlrTable && word < AddrLlrTable + WordWidth'(LlrTableWords);
   assign hit_table = hit_retry_table || hit_llr_table;
   assign hit_idle_only = hit_erased_threshold || hit_ms_config || hit_iter_limits ||
-      hit_retry_entries || hit_table;
+      hit_retry_entries || hit_soft_steps || hit_sweep_config || hit_bf_config || hit_table;
   assign mapped = hit_id || hit_build || hit_status || hit_irq_status || hit_irq_enable ||
       hit_idle_only || hit_counter;
 
@@ -146,6 +161,12 @@ module tvn_regs
   logic [IterWidth-1:0] iter_soft2;
   logic [IterWidth-1:0] iter_soft3;
   logic [6:0][RetryEntryWidth-1:0] retry_entries;
+  logic [StepSizeWidth-1:0] soft2_step;
+  logic [StepSizeWidth-1:0] soft3_step;
+  logic [SweepStepWidth-1:0] sweep_steps;
+  logic [StepSizeWidth-1:0] sweep_step;
+  logic [CountWidth-1:0] sweep_margin;
+  logic [BfPassWidth-1:0] bf_pass_cap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,6 +176,12 @@ module tvn_regs
       iter_soft2 <= IterSoftReset;
       iter_soft3 <= IterSoftReset;
       retry_entries <= {7{RetryEntriesReset}};
+      soft2_step <= Soft2StepReset;
+      soft3_step <= Soft3StepReset;
+      sweep_steps <= SweepStepsReset;
+      sweep_step <= SweepStepReset;
+      sweep_margin <= SweepMarginReset;
+      bf_pass_cap <= BfPassCapReset;
     end else if (write_allowed) begin
       if (hit_erased_threshold) begin
         erased_threshold <= pwdata[CountWidth-1:0];
@@ -170,6 +197,18 @@ module tvn_regs
       if (hit_retry_entries) begin
         retry_entries <= pwdata[7*RetryEntryWidth-1:0];
       end
+      if (hit_soft_steps) begin
+        soft2_step <= pwdata[StepSizeWidth-1:0];
+        soft3_step <= pwdata[8+:StepSizeWidth];
+      end
+      if (hit_sweep_config) begin
+        sweep_steps <= pwdata[SweepStepWidth-1:0];
+        sweep_step <= pwdata[8+:StepSizeWidth];
+        sweep_margin <= pwdata[16+:CountWidth];
+      end
+      if (hit_bf_config) begin
+        bf_pass_cap <= pwdata[BfPassWidth-1:0];
+      end
     end
   end
 
@@ -179,7 +218,13 @@ module tvn_regs
           iter_hard: iter_hard,
           iter_soft2: iter_soft2,
           iter_soft3: iter_soft3,
-          retry_entries: retry_entries
+          retry_entries: retry_entries,
+          soft2_step: soft2_step,
+          soft3_step: soft3_step,
+          sweep_steps: sweep_steps,
+          sweep_step: sweep_step,
+          sweep_margin: sweep_margin,
+          bf_pass_cap: bf_pass_cap
       };
 
   // event counters
@@ -291,6 +336,18 @@ module tvn_regs
       end
       if (hit_retry_entries) begin
         prdata[7*RetryEntryWidth-1:0] = retry_entries;
+      end
+      if (hit_soft_steps) begin
+        prdata[StepSizeWidth-1:0] = soft2_step;
+        prdata[8+:StepSizeWidth]  = soft3_step;
+      end
+      if (hit_sweep_config) begin
+        prdata[SweepStepWidth-1:0] = sweep_steps;
+        prdata[8+:StepSizeWidth]   = sweep_step;
+        prdata[16+:CountWidth]     = sweep_margin;
+      end
+      if (hit_bf_config) begin
+        prdata[BfPassWidth-1:0] = bf_pass_cap;
       end
       if (hit_counter) begin
         prdata = counter[counter_index];

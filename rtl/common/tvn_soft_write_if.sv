@@ -1,0 +1,18 @@
+// beats of soft-read bursts from the syndrome unit into the assembler, one a cycle, no backpressure
+interface tvn_soft_write_if #(
+    parameter int unsigned Z = 512
+);
+  import tvn_pkg::*;
+
+  localparam int unsigned BeatCount = tvn_code_pkg::BaseCols * Z / StreamWidth;
+  localparam int unsigned BeatWidth = $clog2(BeatCount);
+
+  logic valid;
+  soft_buf_t buffer;
+  logic [BeatWidth-1:0] beat;
+  logic [StreamWidth-1:0] data;
+  logic last;
+
+  modport syn(output valid, output buffer, output beat, output data, output last);
+  modport assembler(input valid, input buffer, input beat, input data, input last);
+endinterface
