@@ -16,6 +16,8 @@ interface tvn_soft_read_if #(
 
   logic release_valid;
   soft_buf_t release_buf;
+  tag_t release_tag;
+  gen_t release_gen;
 
   modport sched(
       output req_valid,
@@ -25,7 +27,9 @@ interface tvn_soft_read_if #(
       input rsp_valid,
       input rsp_cells,
       output release_valid,
-      output release_buf
+      output release_buf,
+      output release_tag,
+      output release_gen
   );
   modport assembler(
       input req_valid,
@@ -35,6 +39,8 @@ interface tvn_soft_read_if #(
       output rsp_valid,
       output rsp_cells,
       input release_valid,
-      input release_buf
+      input release_buf,
+      input release_tag,
+      input release_gen
   );
 endinterface
