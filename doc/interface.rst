@@ -27,10 +27,11 @@ Parameters
      - 1
      - Builds the bit-flipping front decoder.
    * - ``EnableTracker``
-     - 0
-     - Builds the read-level tracker and the valley-search tier.
+     - 1
+     - Builds the read-level tracker, the valley-search tier and the die
+       offset history.
    * - ``EnableStats``
-     - 0
+     - 1
      - Builds the statistics counters.
 
 The codeword has N = 72 Z bits and K = 64 Z information bits. A flash burst is
@@ -167,8 +168,9 @@ While ``rst_n`` is low, ``cmd_tready``, ``fdata_tready``, ``pready``,
 ``fcmd_valid``, ``out_tvalid``, ``cpl_tvalid`` and ``irq`` are low, so no
 transfer happens on any port. In the first cycle after ``rst_n`` returns high
 ``cmd_tready`` and ``pready`` are high and every register holds its reset
-value. Reset ends every request without a completion, frees every read ID and
-clears every counter.
+value. Reset ends every request without a completion, frees every read ID,
+soft-read buffer and sweep slot, clears the offset history and clears every
+counter.
 
 The channel sequencer keeps its own state. It must be reset or flushed
 together with the block, so that no burst of a read issued before the reset
@@ -282,6 +284,21 @@ Offsets by tier:
      - The die's offset history (zero without the read-level tracker).
    * - 1, table retry, entry e
      - Byte i of retry-table word (page type, e) for page level i.
+   * - 2, sweep read of page level l, step i
+     - Page level l at c_l + (i - floor(S/2)) ``SWEEP_STEP``, every other
+       page level at its centre c. The centre is the tier 0 offsets.
+   * - 2, valley read
+     - The valley offsets found by the sweep.
+   * - 3, soft read r = 0 to 2
+     - Every page level at c + (r - 1) ``SOFT2_STEP``.
+   * - 4, soft read r = 0 to 6
+     - Every page level at c + (r - 3) ``SOFT3_STEP``.
+
+S is ``SWEEP_STEPS`` clamped to 2 to 15, and i runs from 0 to S - 1. The
+centre of a soft tier is the valley offsets when tier 2 delivered them, and
+the tier 0 offsets otherwise. Every sum saturates to -128 and 127. The sweep
+reads are sent page level by page level, step by step, and the reads of a
+soft tier in order of r, but they may be answered in any order.
 
 Flash data
 ----------
@@ -373,14 +390,16 @@ is cancelled or times out.
      - Reads at retry-table entries 0, 1, ... of the page type, each decoded
        hard, at most ``RETRY_ENTRIES`` of the page type.
    * - 2 valley search
-     - levels x steps + 1
-     - Built with the read-level tracker only.
+     - L S + 1
+     - A sweep of S reads for each of the L page levels, then one read at
+       the valley offsets, decoded as a hard read. Built with the read-level
+       tracker only.
    * - 3 soft 2-bit
      - 3
-     - Not built in this release.
+     - Three reads merged into a count per cell, soft decode.
    * - 4 soft 3-bit
      - 7
-     - Not built in this release.
+     - Seven reads merged into a count per cell, soft decode.
    * - 5 uncorrectable
      - 0
      - Completion with status uncorrectable.
@@ -408,7 +427,63 @@ A failed attempt moves the request to its next read, within its tier or in
 the next tier. When one read of a multi-read tier (valley search or a soft
 tier) fails, the other reads of that tier are marked discard, so their bursts
 are dropped on arrival, and the tier's buffer is released only after any
-burst being written into it has ended.
+burst being written into it has ended. No read of one tier is ever merged
+into another tier or into another request's buffer.
+
+A request has at most 8 reads outstanding. A read is outstanding from the
+cycle its read ID is allocated until its burst has ended or it is marked
+discard.
+
+Soft reads
+~~~~~~~~~~
+
+A soft tier reserves one of two soft-read buffers before its first read is
+sent. A request that finds both buffers held waits at that point of its
+ladder, and its cycle budget keeps running. Each burst of the tier adds its
+bits to the count of each cell, so the count of a cell is the number of the
+tier's reads in which it read as 1 (0 to 3 for a 2-bit soft read, 0 to 7 for
+a 3-bit soft read). The order of arrival does not matter. A burst with a read
+fault or of the wrong length fails the tier. When every read of the tier has
+arrived, the counts are mapped through the LLR table of depth 1 or 2 and
+decoded by the min-sum core. The decode stops on success or at the iteration
+limit of its depth (``ITER_LIMITS``). A failed decode, or a CRC failure after
+it, fails the tier. The channel hard decision of a cell, against which
+``corrected`` is counted, is the sign of its LLR (*Decoding specification*,
+LLR mapping). Erased-page detection and the zero-syndrome bypass apply
+to hard reads only.
+
+A soft decode gives way to hard decodes. A hard codeword that reaches the
+min-sum core during a soft decode is decoded at the next iteration boundary,
+and the soft decode resumes afterwards from where it stopped. The load of a
+soft codeword into the core, at most 72 column cycles, is not interrupted.
+
+Valley search
+~~~~~~~~~~~~~
+
+Tier 2 reserves one of two sweep slots before its first read is sent, with
+the same waiting rule as a soft buffer. For every sweep read with the right
+length and no fault the block counts the one bits of the codeword and its
+syndrome weight (the number of unsatisfied checks of the 8 Z). For page
+level l the bins are b_i = | ones(i + 1) - ones(i) |, i = 0 to S - 2, where
+ones(i) is the count of sweep read i of that level. Bin i qualifies when
+0 < i < S - 2 and b_i + ``SWEEP_MARGIN`` is at most both b_(i-1) and
+b_(i+1). The valley offset of the level is that of the qualifying bin with
+the smallest b_i, the lowest i on a tie, at c_l + (i - floor(S/2))
+``SWEEP_STEP`` + floor(``SWEEP_STEP`` / 2). When no bin qualifies, it is the
+offset of the level's sweep read with the lowest syndrome weight, and c_l
+when several reads share the lowest weight. Once every sweep read has
+arrived, the valley read is sent at these offsets.
+
+Offset history
+~~~~~~~~~~~~~~
+
+The block keeps one offset per read level for each die, zero after reset.
+A request that completes OK from a read of tier 1 or above writes the
+offsets of that read into its die's entry, at the read levels of its page
+type (for a soft tier, the centre of the tier). The write is made before
+the completion is presented, so every tier 0 read sent after the completion
+uses the new offsets, and the last write to a die holds. Without the
+read-level tracker the history stays zero and tier 2 is skipped.
 
 Cycle budget
 ------------
@@ -480,6 +555,19 @@ resource.
    * - Two events of one cycle on the interrupt status
      - Both bits are set. A W1C write and a new event on the same bit in the
        same cycle leave the bit set.
+   * - Read fault or wrong length in a valley-search or soft tier
+     - The tier fails. Its other reads are marked discard and their bursts
+       dropped, its buffer or slot is released after any burst being written
+       into it has ended, and the ladder goes on with the next tier that fits.
+   * - Soft tier or valley search while both buffers or slots are held
+     - The request waits for one to be released. Its budget keeps running.
+   * - Cancel or timeout during a soft read, sweep or soft decode
+     - Completion with status cancelled or timeout. The request's buffer or
+       slot is released after any burst being written into it has ended, its
+       decode is dropped at the next iteration boundary or during its load,
+       and its outstanding reads are dropped on arrival.
+   * - Statistics counter write and event in the same cycle
+     - The counter reads 1 afterwards.
 
 Registers
 ---------
@@ -548,6 +636,23 @@ every request.
      - 0x4444444
      - Retry-table entries of page type p in bits 4p+3:4p. Values above 8
        are used as 8.
+   * - 0x030
+     - ``SOFT_STEPS``
+     - RW idle
+     - 0x404
+     - Offset step of 2-bit soft reads (3:0) and of 3-bit soft reads
+       (11:8), in DAC steps.
+   * - 0x034
+     - ``SWEEP_CONFIG``
+     - RW idle
+     - 0x200409
+     - Valley search: ``SWEEP_STEPS`` (3:0, used clamped to 2 to 15),
+       ``SWEEP_STEP`` (11:8, DAC steps) and ``SWEEP_MARGIN`` (31:16, cells).
+   * - 0x038
+     - ``BF_CONFIG``
+     - RW idle
+     - 0x8
+     - Bit-flipping pass cap (3:0), used clamped to 1 to 8.
    * - 0x040
      - ``BUSY_TAG_COUNT``
      - RO, write clears
@@ -601,6 +706,15 @@ every request.
      - Word 24 p + 3 w + d holds the table of page type p, wordline group w
        and depth d (0 hard, 1 2-bit soft, 2 3-bit soft). Nibble i is the
        LLR for input value i.
+   * - 0x800 to 0x9FC
+     - ``STATS``
+     - RO, write clears
+     - 0
+     - Statistics counters, see below. Zero without the statistics
+       counters.
+
+A read of ``RETRY_TABLE``, ``LLR_TABLE`` or ``STATS`` holds ``pready`` low
+for two cycles. Every other access completes without wait states.
 
 Counters are 32 bits and wrap. A write that clears a counter in the cycle of
 a new event leaves the counter at 1. Interrupt events 0 to 5 are those of the
@@ -611,6 +725,31 @@ The reset value of retry-table entry e is the offset -4, 4, -8, 8, -12, 12,
 every page type and wordline group: 0x000000C4 for hard input (bit 0 gives
 +4, bit 1 gives -4), 0x0000AE26 for 2-bit counts and 0x9BDF1357 for 3-bit
 counts.
+
+Statistics counters are 32 bits and saturate at 0xFFFFFFFF. A write of any
+value clears a counter, and an event counted in the cycle of the write
+leaves it at 1. Words of the window not listed read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+   * - 0x800 + 4 t
+     - Completions with ``tier`` t, t = 0 to 5.
+   * - 0x820 + 4 s
+     - Completions with ``status`` s, s = 0 to 4.
+   * - 0x840 + 4 p
+     - Bit-flipping decodes that ended after p passes, p = 0 to 8.
+   * - 0x880 + 4 i
+     - Min-sum decode results after i iterations, i = 0 to 20, hard and
+       soft.
+   * - 0x900 + 4 d
+     - Completions of die d, d = 0 to 31.
+
+A completion is counted when its beat is taken. A decode is counted when it
+ends with a result, and a decode dropped by a cancel or timeout is not
+counted.
 
 The register header ``include/tvn_regs.h`` gives these offsets and fields
 for software.

@@ -60,6 +60,29 @@
 #define TVN_RETRY_ENTRIES_FIELD_MASK   0xFu
 #define TVN_RETRY_ENTRIES_MAX          8u
 
+#define TVN_SOFT_STEPS_OFFSET          0x030u
+#define TVN_SOFT_STEPS_RESET           0x00000404u
+#define TVN_SOFT_STEPS_SOFT2_SHIFT     0
+#define TVN_SOFT_STEPS_SOFT3_SHIFT     8
+#define TVN_SOFT_STEPS_FIELD_MASK      0xFu
+
+#define TVN_SWEEP_CONFIG_OFFSET        0x034u
+#define TVN_SWEEP_CONFIG_RESET         0x00200409u
+#define TVN_SWEEP_CONFIG_STEPS_SHIFT   0
+#define TVN_SWEEP_CONFIG_STEPS_MASK    0xFu
+#define TVN_SWEEP_CONFIG_STEP_SHIFT    8
+#define TVN_SWEEP_CONFIG_STEP_MASK     0xFu
+#define TVN_SWEEP_CONFIG_MARGIN_SHIFT  16
+#define TVN_SWEEP_CONFIG_MARGIN_MASK   0xFFFFu
+#define TVN_SWEEP_STEPS_MIN            2u
+#define TVN_SWEEP_STEPS_MAX            15u
+
+#define TVN_BF_CONFIG_OFFSET           0x038u
+#define TVN_BF_CONFIG_RESET            0x00000008u
+#define TVN_BF_CONFIG_PASS_CAP_MASK    0xFu
+#define TVN_BF_PASS_CAP_MIN            1u
+#define TVN_BF_PASS_CAP_MAX            8u
+
 /* counters, 32 bits, wrapping, cleared by any write */
 #define TVN_BUSY_TAG_COUNT_OFFSET      0x040u
 #define TVN_BAD_OPCODE_COUNT_OFFSET    0x044u
@@ -69,6 +92,15 @@
 #define TVN_READ_FAULT_COUNT_OFFSET    0x054u
 #define TVN_MISCORRECTION_COUNT_OFFSET 0x058u
 #define TVN_TIMEOUT_COUNT_OFFSET       0x05Cu
+
+/* statistics counters, 32 bits, saturating, cleared by any write */
+#define TVN_STATS_TIER_OFFSET(t)       (0x800u + 4u * (t))
+#define TVN_STATS_STATUS_OFFSET(s)     (0x820u + 4u * (s))
+#define TVN_STATS_BF_PASSES_OFFSET(p)  (0x840u + 4u * (p))
+#define TVN_STATS_MS_ITERS_OFFSET(i)   (0x880u + 4u * (i))
+#define TVN_STATS_DIE_OFFSET(d)        (0x900u + 4u * (d))
+#define TVN_STATS_FIRST_OFFSET         0x800u
+#define TVN_STATS_LAST_OFFSET          0x9FCu
 
 /* page types */
 #define TVN_PAGE_TLC_LOWER             0u
