@@ -27,6 +27,7 @@ module tb_regs;
   tvn_config_if config_bus ();
   tvn_table_if #(.AddrWidth(6)) retry_table ();
   tvn_table_if #(.AddrWidth(8)) llr_table ();
+  tvn_table_if #(.AddrWidth(7)) stats_table ();
   tvn_event_if events ();
 
   tvn_regs #(
@@ -49,6 +50,7 @@ module tb_regs;
       .config_bus(config_bus),
       .retry_table(retry_table),
       .llr_table(llr_table),
+      .stats_table(stats_table),
       .events(events)
   );
 
@@ -60,8 +62,10 @@ module tb_regs;
   // table models with registered read data
   logic [31:0] retry_memory[64];
   logic [31:0] llr_memory[256];
+  logic [31:0] stats_memory[128];
   int retry_writes;
   int llr_writes;
+  int stats_reads;
 
   always @(posedge clk) begin
     if (retry_table.write) begin
@@ -74,6 +78,14 @@ module tb_regs;
     end
     retry_table.rdata <= retry_memory[retry_table.addr];
     llr_table.rdata   <= llr_memory[llr_table.addr];
+
+    // the statistics model answers only a read strobe, and a write clears
+    stats_table.rdata <= 32'hBAD0BAD0;
+    if (stats_table.read) begin
+      stats_table.rdata <= stats_memory[stats_table.addr];
+      stats_reads <= stats_reads + 1;
+    end
+    if (stats_table.write) stats_memory[stats_table.addr] <= '0;
   end
 
   int errors;
@@ -145,21 +157,22 @@ module tb_regs;
     string name;
   } config_reg_t;
 
-  localparam logic [11:0] unmapped[11] = '{
+  localparam logic [11:0] unmapped[12] = '{
       12'h00C,
       12'h018,
       12'h01C,
-      12'h030,
       12'h03C,
       12'h060,
       12'h1FC,
       12'h2E0,
       12'h3FC,
       12'h6A0,
+      12'h7FC,
+      12'hA00,
       12'hFFC
   };
 
-  config_reg_t config_regs[4];
+  config_reg_t config_regs[7];
   logic [11:0] counter_addr[8];
   events_t counter_event[8];
   events_t irq_event[7];
@@ -173,6 +186,8 @@ module tb_regs;
     errors = 0;
     retry_writes = 0;
     llr_writes = 0;
+    stats_reads = 0;
+    foreach (stats_memory[w]) stats_memory[w] = $urandom;
     event_in_access = 0;
     psel = 1'b0;
     penable = 1'b0;
@@ -198,6 +213,9 @@ module tb_regs;
     config_regs[1] = '{12'h024, 32'h00000001, 32'h00000003, "MS_CONFIG"};
     config_regs[2] = '{12'h028, 32'h00141410, 32'h003F3F3F, "ITER_LIMITS"};
     config_regs[3] = '{12'h02C, 32'h04444444, 32'h0FFFFFFF, "RETRY_ENTRIES"};
+    config_regs[4] = '{12'h030, 32'h00000404, 32'h00000F0F, "SOFT_STEPS"};
+    config_regs[5] = '{12'h034, 32'h00200409, 32'hFFFF0F0F, "SWEEP_CONFIG"};
+    config_regs[6] = '{12'h038, 32'h00000008, 32'h0000000F, "BF_CONFIG"};
 
     for (int c = 0; c < 8; c++) counter_addr[c] = 12'(12'h040 + 4 * c);
     counter_event[0] = '{busy_tag: 1'b1, default: 1'b0};
@@ -248,7 +266,10 @@ module tb_regs;
     foreach (counter_addr[c]) expect_read(counter_addr[c], 32'h0, "counter");
     if (config_bus.cfg.erased_threshold != 16'h100 || config_bus.cfg.ms_offset != 2'd1 ||
         config_bus.cfg.iter_hard != 6'd16 || config_bus.cfg.iter_soft2 != 6'd20 ||
-        config_bus.cfg.iter_soft3 != 6'd20 || config_bus.cfg.retry_entries != {7{4'd4}})
+        config_bus.cfg.iter_soft3 != 6'd20 || config_bus.cfg.retry_entries != {7{4'd4}} ||
+        config_bus.cfg.soft2_step != 4'd4 || config_bus.cfg.soft3_step != 4'd4 ||
+        config_bus.cfg.sweep_steps != 4'd9 || config_bus.cfg.sweep_step != 4'd4 ||
+        config_bus.cfg.sweep_margin != 16'd32 || config_bus.cfg.bf_pass_cap != 4'd8)
       error("configuration outputs differ from the reset values");
     $display("reset values checked");
 
@@ -277,9 +298,15 @@ module tb_regs;
     write_reg(12'h024, 32'h2, 1'b0, "MS_CONFIG");
     write_reg(12'h028, 32'h000A0B0C, 1'b0, "ITER_LIMITS");
     write_reg(12'h02C, 32'h08765432, 1'b0, "RETRY_ENTRIES");
+    write_reg(12'h030, 32'hFFFF0A03, 1'b0, "SOFT_STEPS");
+    write_reg(12'h034, 32'h1234050B, 1'b0, "SWEEP_CONFIG");
+    write_reg(12'h038, 32'hFFFFFFF3, 1'b0, "BF_CONFIG");
     if (config_bus.cfg.erased_threshold != 16'h2345 || config_bus.cfg.ms_offset != 2'd2 ||
         config_bus.cfg.iter_hard != 6'h0C || config_bus.cfg.iter_soft2 != 6'h0B ||
-        config_bus.cfg.iter_soft3 != 6'h0A || config_bus.cfg.retry_entries != 28'h8765432)
+        config_bus.cfg.iter_soft3 != 6'h0A || config_bus.cfg.retry_entries != 28'h8765432 ||
+        config_bus.cfg.soft2_step != 4'h3 || config_bus.cfg.soft3_step != 4'hA ||
+        config_bus.cfg.sweep_steps != 4'hB || config_bus.cfg.sweep_step != 4'h5 ||
+        config_bus.cfg.sweep_margin != 16'h1234 || config_bus.cfg.bf_pass_cap != 4'h3)
       error("configuration outputs do not follow the registers");
     $display("read-write registers checked");
 
@@ -296,14 +323,26 @@ module tb_regs;
     @(negedge clk);
     if (retry_writes != i || llr_writes != 0) error("table written while busy");
     expect_read(12'h200, retry_memory[0], "RETRY_TABLE read while busy");
+    write_reg(12'h804, 32'h0, 1'b0, "STATS clear while busy");
+    expect_read(12'h804, 32'h0, "STATS after a clear while busy");
     write_reg(12'h014, 32'h1, 1'b0, "IRQ_ENABLE while busy");
     write_reg(12'h014, 32'h0, 1'b0, "IRQ_ENABLE while busy");
     config_bus.idle = 1'b1;
     $display("idle rule checked");
 
-    // tables, one wait state on reads
+    // tables and statistics, two wait states on reads
     expect_read(12'h200 + 4 * 9, retry_memory[9], "RETRY_TABLE reset entry");
-    if (last_waits != 1) error($sformatf("table read took %0d wait states", last_waits));
+    if (last_waits != 2) error($sformatf("table read took %0d wait states", last_waits));
+    for (int n = 0; n < 16; n++) begin
+      int word;
+      word = n == 0 ? 0 : n == 1 ? 127 : $urandom_range(0, 127);
+      i = stats_reads;
+      expect_read(12'h800 + 12'(4 * word), stats_memory[word], "STATS word");
+      if (last_waits != 2) error($sformatf("statistics read took %0d wait states", last_waits));
+      if (stats_reads != i + 1) error("statistics read strobed other than once");
+      write_reg(12'h800 + 12'(4 * word), $urandom, 1'b0, "STATS clear");
+      expect_read(12'h800 + 12'(4 * word), 32'h0, "STATS word after clear");
+    end
     expect_read(12'h69C, 32'h9BDF1357, "LLR_TABLE last word");
     for (int n = 0; n < 20; n++) begin
       int word;

@@ -26,6 +26,7 @@ module tvn_regs
     tvn_config_if.regs config_bus,
     tvn_table_if.regs  retry_table,
     tvn_table_if.regs  llr_table,
+    tvn_table_if.regs  stats_table,
     tvn_event_if.regs  events
 );
 
@@ -47,11 +48,15 @@ module tvn_regs
   localparam logic [WordWidth-1:0] AddrCounterBase = WordWidth'('h040 >> 2);
   localparam logic [WordWidth-1:0] AddrRetryTable = WordWidth'('h200 >> 2);
   localparam logic [WordWidth-1:0] AddrLlrTable = WordWidth'('h400 >> 2);
+  localparam logic [WordWidth-1:0] AddrStats = WordWidth'('h800 >> 2);
 
   localparam int unsigned RetryTableWords = 56;
   localparam int unsigned LlrTableWords = 168;
   localparam int unsigned RetryTableAddrWidth = $clog2(RetryTableWords);
   localparam int unsigned LlrTableAddrWidth = $clog2(LlrTableWords);
+  localparam int unsigned StatsWords = 128;
+  localparam int unsigned StatsAddrWidth = $clog2(StatsWords);
+  localparam int unsigned TableAddrWidth = LlrTableAddrWidth;
 
   // reset values
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h54564E01;
@@ -94,6 +99,7 @@ module tvn_regs
   logic hit_counter;
   logic hit_retry_table;
   logic hit_llr_table;
+  logic hit_stats;
   logic hit_table;
   logic hit_idle_only;
   logic mapped;
@@ -122,17 +128,29 @@ module tvn_regs
   assign hit_retry_table = word >= AddrRetryTable &&
       word < AddrRetryTable + WordWidth'(RetryTableWords);
   assign hit_llr_table = word >= AddrLlrTable && word < AddrLlrTable + WordWidth'(LlrTableWords);
+  assign hit_stats = word >= AddrStats && word < AddrStats + WordWidth'(StatsWords);
   assign hit_table = hit_retry_table || hit_llr_table;
   assign hit_idle_only = hit_erased_threshold || hit_ms_config || hit_iter_limits ||
       hit_retry_entries || hit_soft_steps || hit_sweep_config || hit_bf_config || hit_table;
   assign mapped = hit_id || hit_build || hit_status || hit_irq_status || hit_irq_enable ||
-      hit_idle_only || hit_counter;
+      hit_idle_only || hit_counter || hit_stats;
 
-  // Table reads hold pready low for one cycle because the tables return
-  // registered data the cycle after the address.
-  logic table_waited;
+  // Table accesses leave from flops, so that no APB input reaches a macro pin
+  // in its own cycle. A read strobes in the cycle after the access starts and
+  // its data returns one cycle later, so pready stays low for two cycles.
+  logic table_strobe;
+  logic table_data;
+  logic table_read_start;
+  logic table_write;
+  logic [TableAddrWidth-1:0] table_addr;
+  logic [ApbDataWidth-1:0] table_wdata;
+  logic table_retry;
+  logic table_llr;
+  logic table_stats;
 
-  assign table_wait = access && !pwrite && hit_table && !table_waited;
+  assign table_read_start = access && !pwrite && (hit_table || hit_stats) && !table_strobe &&
+      !table_data;
+  assign table_wait = access && !pwrite && (hit_table || hit_stats) && !table_data;
   assign pready = rst_n && !table_wait;
   assign write_done = access && pwrite && pready;
   assign write_allowed = write_done && mapped && !(hit_idle_only && !config_bus.idle);
@@ -140,19 +158,45 @@ module tvn_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      table_waited <= 1'b0;
+      table_strobe <= 1'b0;
+      table_data <= 1'b0;
+      table_write <= 1'b0;
+      table_retry <= 1'b0;
+      table_llr <= 1'b0;
+      table_stats <= 1'b0;
     end else begin
-      table_waited <= table_wait;
+      table_strobe <= table_read_start;
+      table_data <= table_strobe;
+      table_write <= write_allowed && (hit_table || hit_stats);
+      if (table_read_start || write_allowed) begin
+        table_retry <= hit_retry_table;
+        table_llr <= hit_llr_table;
+        table_stats <= hit_stats;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_read_start || write_allowed) begin
+      table_addr <= hit_retry_table ? TableAddrWidth'(word - AddrRetryTable) :
+          hit_llr_table ? TableAddrWidth'(word - AddrLlrTable) : TableAddrWidth'(word - AddrStats);
+      table_wdata <= pwdata;
     end
   end
 
   // tables
-  assign retry_table.write = write_allowed && hit_retry_table;
-  assign retry_table.addr = RetryTableAddrWidth'(word - AddrRetryTable);
-  assign retry_table.wdata = pwdata;
-  assign llr_table.write = write_allowed && hit_llr_table;
-  assign llr_table.addr = LlrTableAddrWidth'(word - AddrLlrTable);
-  assign llr_table.wdata = pwdata;
+  assign retry_table.read = table_strobe && table_retry;
+  assign retry_table.write = table_write && table_retry;
+  assign retry_table.addr = RetryTableAddrWidth'(table_addr);
+  assign retry_table.wdata = table_wdata;
+  assign llr_table.read = table_strobe && table_llr;
+  assign llr_table.write = table_write && table_llr;
+  assign llr_table.addr = LlrTableAddrWidth'(table_addr);
+  assign llr_table.wdata = table_wdata;
+  assign stats_table.read = table_strobe && table_stats;
+  assign stats_table.write = table_write && table_stats;
+  assign stats_table.addr = StatsAddrWidth'(table_addr);
+  assign stats_table.wdata = table_wdata;
 
   // configuration registers
   logic [CountWidth-1:0] erased_threshold;
@@ -357,6 +401,9 @@ module tvn_regs
       end
       if (hit_llr_table) begin
         prdata = llr_table.rdata;
+      end
+      if (hit_stats) begin
+        prdata = stats_table.rdata;
       end
     end
   end

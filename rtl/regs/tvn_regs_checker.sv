@@ -30,8 +30,9 @@ module tvn_regs_checker
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pready && !irq);
 
-  a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |=> pready);
+  a_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && !pready ##1 access && !pready |=> pready);
 
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
@@ -42,7 +43,7 @@ module tvn_regs_checker
   // idle rule
   a_table_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retry_table_write || llr_table_write |-> idle && access && pwrite && pready && !pslverr);
+    retry_table_write || llr_table_write |-> $past(idle && access && pwrite && pready && !pslverr));
 
   a_config_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !idle |=> $stable(cfg));
