@@ -3,8 +3,8 @@ module tvn_top
 #(
     parameter int unsigned Z = 512,
     parameter bit EnableBitFlip = 1'b1,
-    parameter bit EnableTracker = 1'b0,
-    parameter bit EnableStats = 1'b0
+    parameter bit EnableTracker = 1'b1,
+    parameter bit EnableStats = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,11 +56,6 @@ module tvn_top
     output logic                    irq
 );
 
-  // units of these options are not in this release
-  if (EnableTracker || EnableStats) begin : g_option_check
-    $error("tvn_top: EnableTracker and EnableStats must be 0 in this release");
-  end
-
   flash_cmd_t fcmd;
 
   tvn_start_if start ();
@@ -82,12 +77,22 @@ module tvn_top
   tvn_config_if config_bus ();
   tvn_table_if #(.AddrWidth(6)) retry_table ();
   tvn_table_if #(.AddrWidth(8)) llr_table ();
+  tvn_table_if #(.AddrWidth(7)) stats_table ();
+  tvn_soft_reserve_if soft_reserve ();
+  tvn_soft_write_if #(.Z(Z)) soft_write ();
+  tvn_soft_read_if #(.Z(Z)) soft_read ();
+  tvn_sweep_if sweep ();
+  tvn_sweep_figures_if sweep_figures ();
+  tvn_history_if history ();
+  tvn_stats_if stats ();
 
   tvn_kill_if kill_seq ();
   tvn_kill_if kill_syn ();
   tvn_kill_if kill_sched ();
   tvn_kill_if kill_ms ();
   tvn_kill_if kill_out ();
+  tvn_kill_if kill_asm ();
+  tvn_kill_if kill_trk ();
 
   tvn_event_if ctx_events ();
   tvn_event_if syn_events ();
@@ -118,12 +123,16 @@ module tvn_top
       .kill_sched(kill_sched),
       .kill_ms(kill_ms),
       .kill_out(kill_out),
+      .kill_asm(kill_asm),
+      .kill_trk(kill_trk),
       .config_bus(config_bus),
+      .stats(stats),
       .events(ctx_events)
   );
 
   tvn_seq #(
-      .Z(Z)
+      .Z(Z),
+      .EnableTracker(EnableTracker)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_n),
@@ -137,6 +146,9 @@ module tvn_top
       .kill(kill_seq),
       .config_bus(config_bus),
       .retry_table(retry_table),
+      .soft_reserve(soft_reserve),
+      .sweep(sweep),
+      .history(history),
       .fcmd_valid(fcmd_valid),
       .fcmd_ready(fcmd_ready),
       .fcmd(fcmd)
@@ -164,10 +176,46 @@ module tvn_top
       .read_lookup(read_lookup),
       .read_done(read_done),
       .hard_buf(hard_buf),
+      .soft_write(soft_write),
+      .sweep_figures(sweep_figures),
       .kill(kill_syn),
       .config_bus(config_bus),
       .events(syn_events)
   );
+
+  tvn_asm #(
+      .Z(Z)
+  ) u_asm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reserve(soft_reserve),
+      .write(soft_write),
+      .read(soft_read),
+      .kill(kill_asm)
+  );
+
+  // the tracker and its tier, or a tracker that never grants a slot and a zero history
+  if (EnableTracker) begin : g_tracker
+    tvn_trk u_trk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .sweep(sweep),
+        .figures(sweep_figures),
+        .history(history),
+        .kill(kill_trk),
+        .config_bus(config_bus)
+    );
+  end else begin : g_no_tracker
+    assign sweep.reserve_ready = 1'b0;
+    assign sweep.reserve_grant = '0;
+    assign sweep.result_valid = 1'b0;
+    assign sweep.result_slot = '0;
+    assign sweep.result_tag = '0;
+    assign sweep.result_gen = '0;
+    assign sweep.result_offsets = '0;
+    assign history.lookup_offsets = '0;
+    assign kill_trk.busy = '0;
+  end
 
   tvn_sched #(
       .Z(Z),
@@ -181,6 +229,9 @@ module tvn_top
       .map(map),
       .ms_ctrl(ms_ctrl),
       .bypass(bypass),
+      .soft_read(soft_read),
+      .stats(stats),
+      .config_bus(config_bus),
       .kill(kill_sched)
   );
 
@@ -246,7 +297,20 @@ module tvn_top
       .config_bus(config_bus),
       .retry_table(retry_table),
       .llr_table(llr_table),
+      .stats_table(stats_table),
       .events(all_events)
   );
+
+  // statistics counters, or a window that reads zero
+  if (EnableStats) begin : g_stats
+    tvn_stats u_stats (
+        .clk(clk),
+        .rst_n(rst_n),
+        .events(stats),
+        .access(stats_table)
+    );
+  end else begin : g_no_stats
+    assign stats_table.rdata = '0;
+  end
 
 endmodule
