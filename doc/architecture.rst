@@ -45,7 +45,20 @@ Units
        command issue.
    * - Syndrome unit
      - ``tvn_syn``
-     - Flash data front end, column assembly, syndrome and counts, routing.
+     - Flash data front end, column assembly, syndrome and counts, routing
+       of soft beats to the assembler and sweep figures to the tracker.
+   * - Soft-read assembler
+     - ``tvn_asm``
+     - Two soft-read buffers, order-free merge of soft reads into 3-bit
+       counts, column reads for the scheduler.
+   * - Read-level tracker
+     - ``tvn_trk``
+     - Two sweep slots, valley search, per-die offset history. Built with
+       ``EnableTracker``.
+   * - Statistics
+     - ``tvn_stats``
+     - Saturating counters by tier, status, die and iteration count. Built
+       with ``EnableStats``.
    * - Decoder scheduler
      - ``tvn_sched``
      - Hard codeword buffers, job queues, the bit-flipping decoder
@@ -137,12 +150,44 @@ Unit interfaces
      - regs to all
      - Configuration, and the idle flag from the context manager.
    * - ``tvn_table_if``
-     - regs to seq and llr
-     - Register access to a table. Read data is registered and valid in the
-       cycle after ``addr``.
+     - regs to seq, llr and stats
+     - Register access to a table. ``read`` and ``write`` are one-cycle
+       strobes driven from flops with ``addr`` and ``wdata``. Read data is
+       valid in the cycle after the strobe.
    * - ``tvn_event_if``
      - units to regs
      - One-cycle event pulses for counters and the interrupt.
+   * - ``tvn_soft_reserve_if``
+     - seq to asm
+     - ``valid`` asks for a soft buffer for a tag and generation, and
+       ``ready`` grants one in the same cycle. ``release_valid`` frees a
+       buffer of a failed tier, ignored unless the tag and generation own
+       it.
+   * - ``tvn_soft_write_if``
+     - syn to asm
+     - One beat of a soft burst a cycle, no backpressure. ``last`` marks the
+       burst's end, with or without a beat.
+   * - ``tvn_soft_read_if``
+     - sched and asm
+     - Column reads of a merged buffer, answered exactly two cycles after
+       an accepted request. ``release_valid`` frees the buffer after its
+       load, owner-checked.
+   * - ``tvn_sweep_if``
+     - seq and trk
+     - Sweep slot reservation with the page type and centre offsets, the
+       valley result (taking it frees the slot), and release of a failed
+       tier's slot, owner-checked.
+   * - ``tvn_sweep_figures_if``
+     - syn to trk
+     - The ones count and syndrome weight of one sweep burst, no
+       backpressure.
+   * - ``tvn_history_if``
+     - seq and trk
+     - Offset history lookup by die, answered the next cycle, and the write
+       of a request that completed above tier 0.
+   * - ``tvn_stats_if``
+     - ctx and sched to stats
+     - One-cycle events of completions and decodes.
 
 Units as built
 --------------
@@ -249,7 +294,11 @@ left to the grant or refusal.
 Registers
 ~~~~~~~~~
 
-Table reads take one wait state and every other access none.
+Table and statistics accesses are registered before they leave the block,
+so no APB input reaches a macro pin in the cycle it arrives. A read strobes
+the unit one cycle after the access starts and takes its data the cycle
+after that, which gives two wait states. Writes take none, and land in the
+table one cycle after the access.
 
 Memories
 --------
