@@ -31,20 +31,30 @@ As built and tested in this release:
   out-of-order completion, per-context cycle watchdogs and exactly one
   completion per accepted read.
 - Recovery ladder as a pipelined event engine over a 32-entry context table:
-  hard read, table retry over a programmable read-retry table, uncorrectable
-  report, and the retry-budget rule.
+  hard read, table retry over a programmable read-retry table, valley
+  search, 2-bit and 3-bit soft reads, uncorrectable report, and the
+  retry-budget rule with its tier skip.
+- Soft-read assembler with two buffers, merging the three or seven reads of a
+  soft tier into 3-bit counts per cell in any arrival order, one flash beat a
+  cycle.
+- Read-level tracker: ones-count and syndrome-weight figures of every sweep
+  read, valley search for each read level, and a per-die offset history used
+  by later hard and soft reads.
+- Statistics counters by tier, status, die, bit-flipping passes and min-sum
+  iterations, readable and clearable over APB.
 - Syndrome unit at line rate (one 128-bit beat a cycle at Z = 512) with the
   zero-syndrome bypass and erased-page detection.
 - Programmable LLR tables by page type, wordline group and soft depth.
 - Layered offset min-sum core with Z lanes, a generated schedule ROM free of
   read-after-write and bank hazards, three-bank Q buffer, exact layer-by-layer
-  stop, two slots with preemption at iteration boundaries.
+  stop, a hard and a soft slot, with the soft decode preempted at iteration
+  boundaries so that a hard codeword never waits behind it.
 - Output unit with descrambler, CRC-32 at Z bits a cycle, two output buffers
   and the commit handshake. Data that fails its CRC never leaves.
 - APB registers, counters and interrupt, with a C header in
   `include/tvn_regs.h`.
-- Weighted bit-flipping front decoder with the dual-diagonal parity solve,
-  ahead of the min-sum core for every hard decode.
+- Weighted bit-flipping front decoder with the dual-diagonal parity solve and
+  a programmable pass cap, ahead of the min-sum core for every hard decode.
 
 The specification is in `doc/`: `interface.rst` (ports, formats, registers,
 outcome of every meeting of requests), `decoding.rst` (bit-exact arithmetic),
@@ -53,10 +63,15 @@ outcome of every meeting of requests), `decoding.rst` (bit-exact arithmetic),
 ## Build options
 
 `tvn_top` has the parameter `Z` (512 for the product, 64 for layout and most
-tests) and the options `EnableBitFlip`, `EnableTracker` and `EnableStats`.
-The default build has the bit-flipping decoder. The read-level tracker and the
-statistics counters are not built in this release, so `EnableTracker` and
-`EnableStats` must stay 0 and the top level stops elaboration when one is set.
+tests) and three options, all set in the default build.
+
+| Option | What leaving it out removes |
+|---|---|
+| `EnableBitFlip` | The bit-flipping decoder. Every hard decode that is not bypassed goes to the min-sum core, and `BF_CONFIG` has no effect. |
+| `EnableTracker` | The read-level tracker. Tier 2 is skipped, the offset history reads as zero, and `SWEEP_CONFIG` has no effect. |
+| `EnableStats` | The statistics counters. The window at 0x800 reads as zero and ignores writes. |
+
+`BUILD` reports which options a build has.
 
 ## Running
 
