@@ -1,3 +1,4 @@
+rtl/asm/tvn_asm_checker.sv
 rtl/bf/tvn_bf_checker.sv
 rtl/common/tvn_fifo_checker.sv
 rtl/ctx/tvn_ctx_checker.sv
@@ -9,4 +10,5 @@ rtl/regs/tvn_regs_checker.sv
 rtl/sched/tvn_sched_checker.sv
 rtl/seq/tvn_seq_checker.sv
 rtl/syn/tvn_syn_checker.sv
+rtl/asm/tvn_asm_bind.sv
 rtl/top/tvn_top_bind.sv

@@ -41,6 +41,7 @@ rtl/seq/tvn_seq_job_queue.sv
 rtl/seq/tvn_seq_retry_table.sv
 rtl/seq/tvn_seq.sv
 rtl/syn/tvn_syn.sv
+rtl/asm/tvn_asm.sv
 rtl/bf/tvn_bf_rotator.sv
 rtl/bf/tvn_bf_popcount.sv
 rtl/bf/tvn_bf_core.sv
