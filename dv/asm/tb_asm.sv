@@ -2,7 +2,7 @@ module tb_asm;
   import tvn_pkg::*;
 
   parameter int unsigned Z = 64;
-  parameter int unsigned Rounds = Z > 128 ? 6 : 40;
+  parameter int unsigned Rounds = Z > 128 ? 20 : 60;
 
   localparam int unsigned Cols = tvn_code_pkg::BaseCols;
   localparam int unsigned N = Cols * Z;
@@ -132,6 +132,7 @@ module tb_asm;
   int stale_regrants = 0;
   int resets_mid_burst = 0;
   int waits_for_buffer = 0;
+  int load_cycles = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -554,12 +555,22 @@ module tb_asm;
   // directed cases
   task automatic merge_in_order(int reads, int gap_percent);
     int   buffer;
+    int   start;
     tag_t tag = tag_t'($urandom);
     gen_t gen = gen_t'($urandom);
     reserve_buffer(tag, gen, buffer);
     for (int r = 0; r < reads; r++)
       send_burst(buffer, order_e'(r % 3), LengthRight, gap_percent, 0, 50);
+    start = cycle;
     load_buffer(buffer, gap_percent);
+
+    // one column a cycle once the last beat has left the pipeline
+    if (gap_percent == 0) begin
+      load_cycles = cycle - start;
+      if (load_cycles > Cols + PipelineDepth + 2) begin
+        fail($sformatf("load of %0d columns took %0d cycles", Cols, load_cycles));
+      end
+    end
     release_buffer(ReleaseBySched, buffer, tag, gen);
     drain();
   endtask
@@ -865,6 +876,7 @@ module tb_asm;
              immediate_releases, deferred_releases, ignored_releases);
     $display("asm_unit Z=%0d: %0d owner kills, %0d grants behind a tail, %0d waits, %0d resets", Z,
              owner_kills, stale_regrants, waits_for_buffer, resets_mid_burst);
+    $display("asm_unit Z=%0d: load of %0d columns in %0d cycles", Z, Cols, load_cycles);
     if (responses_checked < Cols * 10) fail("too few columns checked");
     if (saturated_cells == 0) fail("no cell reached saturation");
     if (stall_cycles == 0) fail("no column read stalled");
