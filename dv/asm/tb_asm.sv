@@ -133,6 +133,8 @@ module tb_asm;
   int resets_mid_burst = 0;
   int waits_for_buffer = 0;
   int load_cycles = 0;
+  int out_of_reset = 0;
+  int first_cycle_accesses = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -174,6 +176,7 @@ module tb_asm;
     if (!rst_n) begin
       model_reset();
       request_waiting <= 1'b0;
+      out_of_reset = 0;
     end else begin
       bit hit[SoftBufCount];
       bit ends[SoftBufCount];
@@ -182,6 +185,11 @@ module tb_asm;
       int free;
 
       cycle++;
+      out_of_reset++;
+      if (out_of_reset == 1) begin
+        first_cycle_accesses += int'(reserve.valid && reserve.ready)
+            + int'(read.req_valid && read.req_ready);
+      end
 
       // ownership
       free = lowest_free();
@@ -884,6 +892,10 @@ module tb_asm;
     if (ignored_releases < 5) fail("fewer than five releases were ignored");
     if (repeated_beats == 0 || short_bursts == 0 || long_bursts == 0) begin
       fail("burst shapes not all exercised");
+    end
+    if (first_cycle_accesses != 2) begin
+      fail($sformatf(
+           "%0d accesses taken in the first cycle after reset, expected 2", first_cycle_accesses));
     end
     if (owner_kills == 0 || stale_regrants == 0 || waits_for_buffer == 0) begin
       fail("kills, grants behind a tail or waits for a buffer not exercised");
