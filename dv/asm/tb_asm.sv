@@ -503,10 +503,6 @@ module tb_asm;
     idle(2);
   endtask
 
-  function automatic bit is_owned(int buffer, tag_t tag, gen_t gen);
-    return owner_match(buffer, tag, gen);
-  endfunction
-
   task automatic drain();
     while (write_queue.size() != 0 || read_queue.size() != 0 || request_waiting
            || expected.size() != 0 || reserve_queue.size() != 0
@@ -518,7 +514,7 @@ module tb_asm;
   endtask
 
   task automatic expect_owned(int buffer, tag_t tag, gen_t gen, bit owned, string what);
-    if (is_owned(buffer, tag, gen) != owned) begin
+    if (owner_match(buffer, tag, gen) != owned) begin
       fail($sformatf("%s: model has buffer %0d %s", what, buffer, owned ? "free" : "owned"));
     end
   endtask

@@ -1,4 +1,3 @@
-// flat ports, so the unit can be linted on its own
 module tvn_asm_lint_top
   import tvn_pkg::*;
 #(
