@@ -235,6 +235,48 @@ LLR tables are held in two copies of a one-read one-write memory, one for
 register reads and one for mapping, with a valid bit per word so that words
 never written read their reset value.
 
+Soft-read assembler
+~~~~~~~~~~~~~~~~~~~
+
+``tvn_asm`` holds two soft buffers. Each buffer keeps a 3-bit count for every
+one of the N = 72 Z cells of a codeword and is split into Z / 128 banks (one
+bank at Z = 64). A bank word holds the 128 counts of one flash beat, so beat j
+lives in bank j mod (Z / 128) at address j / (Z / 128). Every bank is a
+one-read one-write memory behind ``tvn_ram_1r1w``, because the single-port
+``fakeram7`` macros cannot read and write a word in the same cycle.
+
+A beat is merged in three stages. The fetch stage registers the beat and reads
+its word, the merge stage adds each data bit to its cell and holds the count at
+7, and the store stage writes the word back. One beat is taken every cycle with
+no stall, in any order and with the same beat index in consecutive cycles. The
+read in the fetch stage misses the writes of the two beats ahead of it, so the
+merge stage takes the word from the store register or from a retired register
+that holds the last written word when the beat index matches.
+
+A valid bit per beat word and buffer is cleared when the buffer is granted and
+set when a beat of that word is taken. A word whose bit is clear reads as zero
+counts in the merge and in the column read, so a new owner needs no clearing
+pass.
+
+A column read drives the memory address in the cycle of the request. At
+Z >= 128 column c is address c of every bank of the buffer, and at Z = 64 one
+word holds two columns and the half is selected after the read. The response
+is registered and appears exactly two cycles after the request. The request
+waits while a beat of the same buffer is in the fetch, merge or store stage,
+so a read always returns every beat written before its request cycle. Reads of
+one buffer never wait for writes to the other, which lets the scheduler load
+one buffer while the next soft tier merges into the other.
+
+The lowest free buffer is granted in the cycle of the reservation. A release
+from the scheduler, from the sequencer or by a kill takes effect only when its
+tag and generation match the owner. When the buffer has a burst in progress,
+the release waits for that burst's last, which also covers a first beat that
+arrives in the cycle of the release. Beats still in the pipeline when their
+buffer is granted again are dropped, because their counts belong to the
+previous owner. Beats for a free buffer, and beats with an index of BeatCount
+or more, are never written. ``kill.busy`` is high for every tag that owns a
+buffer. Reset frees both buffers and clears every valid bit.
+
 Decoder scheduler
 ~~~~~~~~~~~~~~~~~
 
@@ -324,6 +366,10 @@ Memories
    * - LLR tables
      - 2 x (168 x 32)
      - one-read one-write wrapper
+   * - Soft-read buffers
+     - 2 x 4 banks x (72 x 384)
+     - one-read one-write wrapper, 6 ``fakeregfile_128x64`` tiles per bank,
+       48 in all (6 ``fakeregfile_64x64`` per buffer at Z = 64)
    * - Context tables, read tracker, retry table
      - under 4,096 bits each
      - flops
