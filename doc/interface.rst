@@ -466,13 +466,15 @@ length and no fault the block counts the one bits of the codeword and its
 syndrome weight (the number of unsatisfied checks of the 8 Z). For page
 level l the bins are b_i = | ones(i + 1) - ones(i) |, i = 0 to S - 2, where
 ones(i) is the count of sweep read i of that level. Bin i qualifies when
-0 < i < S - 2 and b_i + ``SWEEP_MARGIN`` is at most both b_(i-1) and
-b_(i+1). The valley offset of the level is that of the qualifying bin with
-the smallest b_i, the lowest i on a tie, at c_l + (i - floor(S/2))
-``SWEEP_STEP`` + floor(``SWEEP_STEP`` / 2). When no bin qualifies, it is the
-offset of the level's sweep read with the lowest syndrome weight, and c_l
-when several reads share the lowest weight. Once every sweep read has
-arrived, the valley read is sent at these offsets.
+0 < i < S - 2 and b_i + ``SWEEP_MARGIN`` is below both b_(i-1) and
+b_(i+1), so a flat level never qualifies, even with a margin of 0. The
+valley offset of the level is that of the qualifying bin with the smallest
+b_i, the lowest i on a tie, at c_l + (i - floor(S/2)) ``SWEEP_STEP`` +
+floor(``SWEEP_STEP`` / 2), computed exactly and saturated once. When no bin
+qualifies, it is the offset of the level's sweep read with the lowest
+syndrome weight, and c_l when several reads share the lowest weight. With S
+below 4 no bin has two neighbours, so the syndrome weight decides. Once every
+sweep read has arrived, the valley read is sent at these offsets.
 
 Offset history
 ~~~~~~~~~~~~~~
@@ -481,9 +483,12 @@ The block keeps one offset per read level for each die, zero after reset.
 A request that completes OK from a read of tier 1 or above writes the
 offsets of that read into its die's entry, at the read levels of its page
 type (for a soft tier, the centre of the tier). The write is made before
-the completion is presented, so every tier 0 read sent after the completion
-uses the new offsets, and the last write to a die holds. Without the
-read-level tracker the history stays zero and tier 2 is skipped.
+the completion is presented, so a read command accepted after that
+completion has been presented uses the new offsets in its tier 0 read. A
+request accepted earlier may use the old or the new offsets. When two
+requests of one die complete OK close together, which of their offsets
+remain in the history is free. Without the read-level tracker the history
+stays zero and tier 2 is skipped.
 
 Cycle budget
 ------------
@@ -492,7 +497,9 @@ The budget is B = 64 (C + 1) cycles, 64 to 4,194,304. The guard is
 G = K/128 + 64 cycles (320 at Z = 512, 96 at Z = 64). The watchdog of a
 request fires B - G cycles after acceptance, or at once when B is at most G.
 When it fires before the request has been committed for output, the request
-completes with status timeout and sends no data.
+completes with status timeout and sends no data. A request is committed when
+the context manager grants its output, which is asked for only while the
+output stream is free, and its first data beat follows within three cycles.
 
 Every completion beat is presented no later than B cycles after its command
 was taken, provided ``out_tready`` and ``cpl_tready`` are high throughout.
@@ -560,14 +567,29 @@ resource.
        dropped, its buffer or slot is released after any burst being written
        into it has ended, and the ladder goes on with the next tier that fits.
    * - Soft tier or valley search while both buffers or slots are held
-     - The request waits for one to be released. Its budget keeps running.
+     - The request waits for one to be released. Its budget keeps running,
+       so it can time out while waiting. When several requests wait, the
+       order in which they are served is free.
    * - Cancel or timeout during a soft read, sweep or soft decode
      - Completion with status cancelled or timeout. The request's buffer or
        slot is released after any burst being written into it has ended, its
        decode is dropped at the next iteration boundary or during its load,
        and its outstanding reads are dropped on arrival.
-   * - Statistics counter write and event in the same cycle
-     - The counter reads 1 afterwards.
+   * - Statistics counter write and a completion
+     - The clear takes effect one cycle after the write's access phase. A
+       completion whose beat is taken in the access cycle or later is counted
+       after the clear, and an earlier one is cleared. The order of a clear
+       and a decode that ends around it is free.
+   * - Statistics read and a completion
+     - The value includes every completion taken before the access phase.
+       Completions taken during the two wait cycles may or may not be
+       included.
+   * - Idle register write in the cycle a read command is taken
+     - The write is accepted, and the new request uses the new value.
+   * - Read fault or wrong length on a burst that is dropped
+     - A burst of a read marked discard, or of a cancelled or timed-out
+       request, counts no read fault and no wrong length. When the cancel or
+       timeout falls within the burst, whether it counts is free.
 
 Registers
 ---------
@@ -716,8 +738,8 @@ every request.
 A read of ``RETRY_TABLE``, ``LLR_TABLE`` or ``STATS`` holds ``pready`` low
 for two cycles. Every other access completes without wait states.
 
-Counters are 32 bits and wrap. A write that clears a counter in the cycle of
-a new event leaves the counter at 1. Interrupt events 0 to 5 are those of the
+The counters at 0x040 to 0x05C are 32 bits and wrap. A write that clears one
+of them in the cycle of a new event leaves the counter at 1. Interrupt events 0 to 5 are those of the
 table of meeting requests, and event 6 is a timeout completion.
 
 The reset value of retry-table entry e is the offset -4, 4, -8, 8, -12, 12,
@@ -727,8 +749,10 @@ every page type and wordline group: 0x000000C4 for hard input (bit 0 gives
 counts.
 
 Statistics counters are 32 bits and saturate at 0xFFFFFFFF. A write of any
-value clears a counter, and an event counted in the cycle of the write
-leaves it at 1. Words of the window not listed read zero.
+value clears a counter (see *Meeting requests* for a clear that meets an
+event). Words of the window not listed read zero and ignore writes. Without
+the statistics counters every word reads zero, with the same two wait states
+on reads, and no access raises PSLVERR.
 
 .. list-table::
    :header-rows: 1
