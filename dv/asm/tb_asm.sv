@@ -37,9 +37,10 @@ module tb_asm;
   } release_item_t;
 
   typedef struct {
-    int   id;
-    tag_t tag;
-    gen_t gen;
+    int    id;
+    tag_t  tag;
+    gen_t  gen;
+    tier_e tier;
   } reserve_item_t;
 
   typedef struct {
@@ -93,6 +94,7 @@ module tb_asm;
   bit model_owned[SoftBufCount];
   tag_t model_tag[SoftBufCount];
   gen_t model_gen[SoftBufCount];
+  tier_e model_tier[SoftBufCount];
   bit model_open[SoftBufCount];
   bit model_pending[SoftBufCount];
   int last_take[SoftBufCount];
@@ -135,6 +137,8 @@ module tb_asm;
   int load_cycles = 0;
   int out_of_reset = 0;
   int first_cycle_accesses = 0;
+  int stale_beats = 0;
+  int reserves_killed = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -179,6 +183,8 @@ module tb_asm;
       out_of_reset = 0;
     end else begin
       bit hit[SoftBufCount];
+      bit match[SoftBufCount];
+      bit reserve_killed;
       bit ends[SoftBufCount];
       bit starts[SoftBufCount];
       logic [TagCount-1:0] busy;
@@ -193,7 +199,9 @@ module tb_asm;
 
       // ownership
       free = lowest_free();
-      if (reserve.ready !== (free >= 0))
+      reserve_killed = kill.valid && kill.tag == reserve.tag && kill.gen == reserve.gen;
+      if (reserve_killed && reserve.valid) reserves_killed++;
+      if (reserve.ready !== (free >= 0 && !reserve_killed))
         fail($sformatf("reserve ready %b with lowest free %0d", reserve.ready, free));
       if (free >= 0 && reserve.grant !== soft_buf_t'(free)) begin
         fail($sformatf("grant %0d, lowest free buffer is %0d", reserve.grant, free));
@@ -252,8 +260,10 @@ module tb_asm;
             (reserve.release_valid && reserve.release_buf == soft_buf_t'(b) &&
              owner_match(b, reserve.release_tag, reserve.release_gen)) ||
             (kill.valid && owner_match(b, kill.tag, kill.gen));
-        ends[b] = model_owned[b] && write.last && write.buffer == soft_buf_t'(b);
-        starts[b] = model_owned[b] && write.valid && !write.last && write.buffer == soft_buf_t'(b);
+        match[b] = model_owned[b] && write.buffer == soft_buf_t'(b) && write.tag == model_tag[b] &&
+            write.gen == model_gen[b] && write.tier == model_tier[b];
+        ends[b] = match[b] && write.last;
+        starts[b] = match[b] && write.valid && !write.last;
       end
       for (int b = 0; b < SoftBufCount; b++) begin
         if (kill.valid && owner_match(b, kill.tag, kill.gen)) owner_kills++;
@@ -266,10 +276,10 @@ module tb_asm;
         ignored_releases++;
 
       // merge
-      if (write.valid) begin
-        if (!model_owned[write.buffer]) begin
-          fail($sformatf("testbench wrote free buffer %0d", write.buffer));
-        end else if (write.beat >= BeatCount) begin
+      if (write.valid && !match[write.buffer]) begin
+        stale_beats++;
+      end else if (write.valid) begin
+        if (write.beat >= BeatCount) begin
           fail($sformatf("testbench wrote beat %0d", write.beat));
         end else begin
           for (int i = 0; i < StreamWidth; i++) begin
@@ -296,10 +306,11 @@ module tb_asm;
       end
 
       // grant
-      if (reserve.valid && reserve.ready && free >= 0) begin
+      if (reserve.valid && reserve.ready && free >= 0 && !reserve_killed) begin
         model_owned[free] = 1'b1;
         model_tag[free] = reserve.tag;
         model_gen[free] = reserve.gen;
+        model_tier[free] = reserve.tier;
         model_open[free] = 1'b0;
         model_pending[free] = 1'b0;
         for (int i = 0; i < N; i++) model_count[free][i] = '0;
@@ -330,7 +341,24 @@ module tb_asm;
       write.buffer = item.buffer;
       write.beat   = BeatWidth'(item.beat);
       write.data   = item.data;
+      write.tag    = model_tag[item.buffer];
+      write.gen    = model_gen[item.buffer];
+      write.tier   = model_tier[item.buffer];
       write_sent++;
+    end
+
+    // A beat of a reservation that no longer owns its buffer, sent in idle
+    // slots, must change nothing.
+    if (!write.valid && !write.last && rst_n && $urandom_range(0, 19) == 0) begin
+      write.valid  = 1'b1;
+      write.last   = $urandom_range(0, 3) == 0;
+      write.buffer = soft_buf_t'($urandom_range(0, SoftBufCount - 1));
+      write.beat   = BeatWidth'($urandom_range(0, BeatCount - 1));
+      write.data   = '1;
+      write.tag    = model_tag[write.buffer];
+      write.gen    = model_gen[write.buffer];
+      write.tier   = model_tier[write.buffer] == TierSoft2 ? TierSoft3 : TierSoft2;
+      if ($urandom_range(0, 1) == 0) write.gen = model_gen[write.buffer] + 1'b1;
     end
   end
 
@@ -359,8 +387,9 @@ module tb_asm;
   always @(negedge clk) begin
     reserve.valid = reserve_queue.size() != 0;
     if (reserve_queue.size() != 0) begin
-      reserve.tag = reserve_queue[0].tag;
-      reserve.gen = reserve_queue[0].gen;
+      reserve.tag  = reserve_queue[0].tag;
+      reserve.gen  = reserve_queue[0].gen;
+      reserve.tier = reserve_queue[0].tier;
     end
 
     read.release_valid = sched_release_queue.size() != 0;
@@ -384,6 +413,10 @@ module tb_asm;
       automatic release_item_t item = kill_queue.pop_front();
       kill.tag = item.tag;
       kill.gen = item.gen;
+    end else if (reserve.valid && out_of_reset > 2 && $urandom_range(0, 7) == 0) begin
+      kill.valid = 1'b1;
+      kill.tag   = reserve.tag;
+      kill.gen   = reserve.gen;
     end
   end
 
@@ -457,7 +490,7 @@ module tb_asm;
 
   task automatic reserve_buffer(tag_t tag, gen_t gen, output int buffer);
     int id = next_request++;
-    reserve_queue.push_back('{id: id, tag: tag, gen: gen});
+    reserve_queue.push_back('{id: id, tag: tag, gen: gen, tier: $urandom_range(0, 1) ? TierSoft3 : TierSoft2});
     if (lowest_free() < 0) waits_for_buffer++;
     while (!grant_of.exists(id)) @(posedge clk);
     buffer = grant_of[id];
@@ -798,7 +831,7 @@ module tb_asm;
     rst_n = 1'b0;
     resets_mid_burst++;
     idle(3);
-    reserve_queue.push_back('{id: next_request, tag: tag, gen: gen + 1'b1});
+    reserve_queue.push_back('{id: next_request, tag: tag, gen: gen + 1'b1, tier: TierSoft3});
     read_queue.push_back('{buffer: soft_buf_t'(1), col: Cols - 1, gap: 0});
     read_pushed++;
     @(negedge clk);
@@ -881,6 +914,9 @@ module tb_asm;
     $display("asm_unit Z=%0d: %0d owner kills, %0d grants behind a tail, %0d waits, %0d resets", Z,
              owner_kills, stale_regrants, waits_for_buffer, resets_mid_burst);
     $display("asm_unit Z=%0d: load of %0d columns in %0d cycles", Z, Cols, load_cycles);
+    $display("asm_unit Z=%0d: %0d beats of a non-owning reservation, %0d reservations met their kill",
+             Z, stale_beats, reserves_killed);
+    if (stale_beats < 10 || reserves_killed == 0) fail("stale beats or killed reservations not exercised");
     if (responses_checked < Cols * 10) fail("too few columns checked");
     if (saturated_cells == 0) fail("no cell reached saturation");
     if (stall_cycles == 0) fail("no column read stalled");

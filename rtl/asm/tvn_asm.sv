@@ -40,6 +40,8 @@ module tvn_asm
   logic [Buffers-1:0] owned;
   tag_t owner_tag[Buffers];
   gen_t owner_gen[Buffers];
+  tier_e owner_tier[Buffers];
+  logic [Buffers-1:0] write_match;
   logic [Buffers-1:0] burst_open;
   logic [Buffers-1:0] release_pending;
   logic [Buffers-1:0][BeatCount-1:0] written;
@@ -49,6 +51,7 @@ module tvn_asm
   logic [Buffers-1:0] burst_start;
   logic [Buffers-1:0] free_now;
   logic grant_fire;
+  logic reserve_killed;
   soft_buf_t grant_buf;
   logic [Buffers-1:0] cleared;
 
@@ -108,8 +111,10 @@ module tvn_asm
           || (reserve.release_valid && reserve.release_buf == soft_buf_t'(b)
            && reserve.release_tag == owner_tag[b] && reserve.release_gen == owner_gen[b])
           || (kill.valid && kill.tag == owner_tag[b] && kill.gen == owner_gen[b]));
-      burst_last[b] = owned[b] && write.last && write.buffer == soft_buf_t'(b);
-      burst_start[b] = owned[b] && write.valid && !write.last && write.buffer == soft_buf_t'(b);
+      write_match[b] = owned[b] && write.buffer == soft_buf_t'(b) && write.tag == owner_tag[b]
+          && write.gen == owner_gen[b] && write.tier == owner_tier[b];
+      burst_last[b] = write_match[b] && write.last;
+      burst_start[b] = write_match[b] && write.valid && !write.last;
       free_now[b] = (release_hit[b] || release_pending[b])
           && (burst_last[b] || !(burst_open[b] || burst_start[b]));
     end
@@ -125,7 +130,10 @@ module tvn_asm
     end
   end
 
-  assign reserve.ready = !(&owned);
+  // A reservation in the cycle of its own kill is refused, because the kill
+  // would find no owner and the buffer would stay held.
+  assign reserve_killed = kill.valid && kill.tag == reserve.tag && kill.gen == reserve.gen;
+  assign reserve.ready = !(&owned) && !reserve_killed;
   assign reserve.grant = grant_buf;
   assign grant_fire = reserve.valid && reserve.ready;
 
@@ -143,6 +151,7 @@ module tvn_asm
       for (int b = 0; b < Buffers; b++) begin
         owner_tag[b] <= '0;
         owner_gen[b] <= '0;
+        owner_tier[b] <= TierHard;
       end
     end else begin
       for (int b = 0; b < Buffers; b++) begin
@@ -150,6 +159,7 @@ module tvn_asm
           owned[b] <= 1'b1;
           owner_tag[b] <= reserve.tag;
           owner_gen[b] <= reserve.gen;
+          owner_tier[b] <= reserve.tier;
           release_pending[b] <= 1'b0;
         end else if (free_now[b]) begin
           owned[b] <= 1'b0;
@@ -176,8 +186,8 @@ module tvn_asm
     end
   end
 
-  // beat intake
-  assign write_owned = owned[write.buffer];
+  // beat intake, only from bursts of the reservation that owns the buffer
+  assign write_owned = write_match[write.buffer];
   assign take = write.valid && write_owned && write.beat < beat_t'(BeatCount);
 
   // a word never written since the grant reads as zero counts

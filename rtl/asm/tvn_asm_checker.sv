@@ -11,12 +11,15 @@ module tvn_asm_checker
 
     input logic reserve_valid,
     input logic reserve_ready,
+    input logic reserve_killed,
     input soft_buf_t reserve_grant,
 
     input logic write_valid,
     input soft_buf_t write_buffer,
     input logic [BeatWidth-1:0] write_beat,
     input logic write_last,
+    input logic write_owned,
+    input logic take,
 
     input logic req_valid,
     input logic req_ready,
@@ -84,7 +87,8 @@ module tvn_asm_checker
 
   // reservation
   ready_while_free :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_ready == !(&owned));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_ready == (!(&owned) && !reserve_killed));
 
   grant_of_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> !owned[reserve_grant]);
@@ -100,9 +104,8 @@ module tvn_asm_checker
   assert property (@(posedge clk) disable iff (!rst_n) busy == owner_busy);
 
   // writes
-  write_to_owned_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid || write_last |-> owned[write_buffer]);
+  stale_beat_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid && !write_owned |-> !take);
 
   beat_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,6 +6,7 @@ interface tvn_soft_reserve_if;
   logic ready;
   tag_t tag;
   gen_t gen;
+  tier_e tier;
   soft_buf_t grant;
 
   logic release_valid;
@@ -17,6 +18,7 @@ interface tvn_soft_reserve_if;
       output valid,
       output tag,
       output gen,
+      output tier,
       input ready,
       input grant,
       output release_valid,
@@ -28,6 +30,7 @@ interface tvn_soft_reserve_if;
       input valid,
       input tag,
       input gen,
+      input tier,
       output ready,
       output grant,
       input release_valid,
