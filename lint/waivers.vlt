@@ -16,3 +16,6 @@ lint_off -rule VARHIDDEN -file "*rtl/common/tvn_job_if.sv"
 // the soft slot and iteration count on these interfaces serve soft decoding, not built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_ms_ctrl_if.sv" -match "*slot_free*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_decode_result_if.sv" -match "*iterations*"
+
+// a write of any data clears a statistics counter
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_table_if.sv" -match "*wdata*"

@@ -1,0 +1,52 @@
+STATS_BUILD := $(BUILD)/stats
+
+LINT_FILES_STATS := \
+	rtl/stats/tvn_stats_group.sv \
+	rtl/stats/tvn_stats.sv \
+	rtl/stats/tvn_stats_checker.sv \
+	rtl/stats/tvn_stats_group_checker.sv \
+	rtl/stats/tvn_stats_bind.sv
+
+STATS_SIM_FILES := \
+	rtl/common/tvn_pkg.sv \
+	rtl/common/tvn_stats_if.sv \
+	rtl/common/tvn_table_if.sv \
+	$(LINT_FILES_STATS) \
+	dv/stats/tb_stats.sv
+
+STATS_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-Idv/tb --top-module tb_stats
+
+# the product width, and six-bit counters that saturate within the run
+STATS_WIDTHS := 32 6
+STATS_SEEDS := 1 2
+
+TESTS += stats_unit
+
+.PHONY: test-stats_unit lint-stats
+
+test-stats_unit:
+	@for w in $(STATS_WIDTHS); do \
+		mkdir -p $(STATS_BUILD)/w$$w; \
+		$(STATS_VERILATOR) --Mdir $(STATS_BUILD)/w$$w -GCounterWidth=$$w -o tb_stats \
+			$(STATS_SIM_FILES) >$(STATS_BUILD)/w$$w/build.log 2>&1 || \
+			{ tail -n 20 $(STATS_BUILD)/w$$w/build.log; exit 1; }; \
+	done
+	@rm -f $(STATS_BUILD)/run.log
+	@for w in $(STATS_WIDTHS); do for s in $(STATS_SEEDS); do \
+		$(STATS_BUILD)/w$$w/tb_stats +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
+			| tee -a $(STATS_BUILD)/run.log; \
+	done; done
+	@passes=$$(grep -c "stats_unit: PASS" $(STATS_BUILD)/run.log); \
+	 echo "stats_unit: $$passes of 4 runs passed"; \
+	 [ "$$passes" -eq 4 ]
+
+# unit lint through a flat-port harness, until the top level instantiates the unit
+lint-stats:
+	verilator --lint-only -Wall lint/waivers.vlt --top-module lint_stats \
+		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
+		$(LINT_FILES_STATS) dv/stats/lint_stats.sv
+	slang -q --top lint_stats -f lint/slang.f \
+		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
+		$(LINT_FILES_STATS) dv/stats/lint_stats.sv
