@@ -9,4 +9,9 @@ rtl/regs/tvn_regs_checker.sv
 rtl/sched/tvn_sched_checker.sv
 rtl/seq/tvn_seq_checker.sv
 rtl/syn/tvn_syn_checker.sv
+rtl/trk/tvn_trk_checker.sv
+rtl/stats/tvn_stats_checker.sv
+rtl/stats/tvn_stats_group_checker.sv
 rtl/top/tvn_top_bind.sv
+rtl/trk/tvn_trk_bind.sv
+rtl/stats/tvn_stats_bind.sv

@@ -56,4 +56,9 @@ rtl/ms/tvn_ms_control.sv
 rtl/ms/tvn_ms.sv
 rtl/out/tvn_out.sv
 rtl/regs/tvn_regs.sv
+rtl/trk/tvn_trk_history.sv
+rtl/trk/tvn_trk_search.sv
+rtl/trk/tvn_trk.sv
+rtl/stats/tvn_stats_group.sv
+rtl/stats/tvn_stats.sv
 rtl/top/tvn_top.sv

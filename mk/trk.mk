@@ -1,0 +1,50 @@
+TRK_BUILD := $(BUILD)/trk
+
+LINT_FILES_TRK := \
+	rtl/trk/tvn_trk_history.sv \
+	rtl/trk/tvn_trk_search.sv \
+	rtl/trk/tvn_trk.sv \
+	rtl/trk/tvn_trk_checker.sv \
+	rtl/trk/tvn_trk_bind.sv
+
+TRK_COMMON_FILES := \
+	rtl/common/tvn_pkg.sv \
+	rtl/common/tvn_macro_pkg.sv \
+	rtl/seq/tvn_seq_pkg.sv \
+	rtl/common/tvn_sweep_if.sv \
+	rtl/common/tvn_sweep_figures_if.sv \
+	rtl/common/tvn_history_if.sv \
+	rtl/common/tvn_kill_if.sv \
+	rtl/common/tvn_config_if.sv \
+	rtl/common/tvn_regfile_macro.sv \
+	rtl/common/tvn_ram_1r1w.sv
+
+TRK_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-Idv/tb --top-module tb_trk
+
+TRK_SEEDS := 1 2 3
+
+TESTS += trk_unit
+
+.PHONY: test-trk_unit lint-trk
+
+test-trk_unit:
+	@mkdir -p $(TRK_BUILD)
+	@$(TRK_VERILATOR) --Mdir $(TRK_BUILD) -o tb_trk $(TRK_COMMON_FILES) $(LINT_FILES_TRK) \
+		dv/trk/tb_trk.sv >$(TRK_BUILD)/build.log 2>&1 || { tail -n 20 $(TRK_BUILD)/build.log; exit 1; }
+	@rm -f $(TRK_BUILD)/run.log
+	@for s in $(TRK_SEEDS); do \
+		$(TRK_BUILD)/tb_trk +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
+			| tee -a $(TRK_BUILD)/run.log; \
+	done
+	@passes=$$(grep -c "trk_unit: PASS" $(TRK_BUILD)/run.log); \
+	 echo "trk_unit: $$passes of 3 runs passed"; \
+	 [ "$$passes" -eq 3 ]
+
+# unit lint through a flat-port harness, until the top level instantiates the unit
+lint-trk:
+	verilator --lint-only -Wall lint/waivers.vlt dv/trk/lint_trk.vlt --top-module lint_trk \
+		$(TRK_COMMON_FILES) $(LINT_FILES_TRK) dv/trk/lint_trk.sv
+	slang -q --top lint_trk -f lint/slang.f $(TRK_COMMON_FILES) $(LINT_FILES_TRK) \
+		dv/trk/lint_trk.sv $(wildcard rtl/macros/fakeregfile_*.sv)
