@@ -44,9 +44,9 @@ test-stats_unit:
 
 # unit lint through a flat-port harness, until the top level instantiates the unit
 lint-stats:
-	verilator --lint-only -Wall lint/waivers.vlt --top-module lint_stats \
+	verilator --lint-only -Wall lint/waivers.vlt --top-module tvn_stats_lint \
 		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
-		$(LINT_FILES_STATS) dv/stats/lint_stats.sv
-	slang -q --top lint_stats -f lint/slang.f \
+		$(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
+	slang -q --top tvn_stats_lint -f lint/slang.f \
 		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
-		$(LINT_FILES_STATS) dv/stats/lint_stats.sv
+		$(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv

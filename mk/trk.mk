@@ -44,7 +44,7 @@ test-trk_unit:
 
 # unit lint through a flat-port harness, until the top level instantiates the unit
 lint-trk:
-	verilator --lint-only -Wall lint/waivers.vlt dv/trk/lint_trk.vlt --top-module lint_trk \
-		$(TRK_COMMON_FILES) $(LINT_FILES_TRK) dv/trk/lint_trk.sv
-	slang -q --top lint_trk -f lint/slang.f $(TRK_COMMON_FILES) $(LINT_FILES_TRK) \
-		dv/trk/lint_trk.sv $(wildcard rtl/macros/fakeregfile_*.sv)
+	verilator --lint-only -Wall lint/waivers.vlt dv/trk/tvn_trk_lint.vlt --top-module tvn_trk_lint \
+		$(TRK_COMMON_FILES) $(LINT_FILES_TRK) dv/trk/tvn_trk_lint.sv
+	slang -q --top tvn_trk_lint -f lint/slang.f $(TRK_COMMON_FILES) $(LINT_FILES_TRK) \
+		dv/trk/tvn_trk_lint.sv $(wildcard rtl/macros/fakeregfile_*.sv)

@@ -1,4 +1,4 @@
-module lint_trk
+module tvn_trk_lint
   import tvn_pkg::*;
 (
     input logic clk,

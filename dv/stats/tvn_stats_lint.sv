@@ -1,4 +1,4 @@
-module lint_stats
+module tvn_stats_lint
   import tvn_pkg::*;
 (
     input logic clk,
