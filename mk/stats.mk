@@ -39,8 +39,9 @@ test-stats_unit:
 			| tee -a $(STATS_BUILD)/run.log; \
 	done; done
 	@passes=$$(grep -c "stats_unit: PASS" $(STATS_BUILD)/run.log); \
-	 echo "stats_unit: $$passes of 4 runs passed"; \
-	 [ "$$passes" -eq 4 ]
+	 runs=$$(( $(words $(STATS_WIDTHS)) * $(words $(STATS_SEEDS)) )); \
+	 echo "stats_unit: $$passes of $$runs runs passed"; \
+	 [ "$$passes" -eq "$$runs" ]
 
 # unit lint through a flat-port harness, until the top level instantiates the unit
 lint-stats:

@@ -39,8 +39,8 @@ test-trk_unit:
 			| tee -a $(TRK_BUILD)/run.log; \
 	done
 	@passes=$$(grep -c "trk_unit: PASS" $(TRK_BUILD)/run.log); \
-	 echo "trk_unit: $$passes of 3 runs passed"; \
-	 [ "$$passes" -eq 3 ]
+	 echo "trk_unit: $$passes of $(words $(TRK_SEEDS)) runs passed"; \
+	 [ "$$passes" -eq $(words $(TRK_SEEDS)) ]
 
 # unit lint through a flat-port harness, until the top level instantiates the unit
 lint-trk:
