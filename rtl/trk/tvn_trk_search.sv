@@ -151,7 +151,7 @@ module tvn_trk_search
     s1_last  <= issue_step == last_step;
   end
 
-  // stage 1: bin against the previous step, lowest syndrome weight
+  // stage 1, bin and lowest syndrome weight
   assign bin = read_ones >= previous_ones ? read_ones - previous_ones : previous_ones - read_ones;
 
   always_comb begin
@@ -195,7 +195,7 @@ module tvn_trk_search
     s2_lowest_shared <= next_lowest_shared;
   end
 
-  // stage 2: the middle bin of the window against both neighbours
+  // stage 2, middle bin against its neighbours
   assign middle_plus_margin = {1'b0, bin_middle} + {1'b0, margin};
   assign qualifies = s2_has_bin && s2_bin_index >= step_t'(2) &&
       middle_plus_margin <= {1'b0, bin_older} && middle_plus_margin <= {1'b0, s2_bin};
@@ -241,7 +241,7 @@ module tvn_trk_search
     end
   end
 
-  // stage 3: centre + (index - floor(S/2)) x step, plus half a step between two reads
+  // stage 3, level offset from the exact sum, saturated once
   assign level_centre = centre[s3_level];
   assign position = signed'({1'b0, s3_index}) - signed'({1'b0, half_steps});
   assign product = ProductWidth'(position) * signed'({1'b0, step_size});
