@@ -24,7 +24,7 @@ STATS_SEEDS := 1 2
 
 TESTS += stats_unit
 
-.PHONY: test-stats_unit lint-stats
+.PHONY: test-stats_unit lint-stats elab-stats
 
 test-stats_unit:
 	@for w in $(STATS_WIDTHS); do \
@@ -51,3 +51,14 @@ lint-stats:
 	slang -q --top tvn_stats_lint -f lint/slang.f \
 		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
 		$(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
+
+# yosys read of the unit through the same harness: no latch, loop, undriven or multiply driven net
+elab-stats:
+	@mkdir -p $(STATS_BUILD)
+	yosys -q -l $(STATS_BUILD)/elab.log -p "\
+		read_slang --top tvn_stats_lint rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv \
+			rtl/common/tvn_table_if.sv $(filter-out %_checker.sv %_bind.sv,$(LINT_FILES_STATS)) \
+			dv/stats/tvn_stats_lint.sv; \
+		hierarchy -check -top tvn_stats_lint; proc; opt_clean; check -assert; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" >/dev/null
+	@echo "elab-stats: clean"

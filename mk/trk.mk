@@ -27,7 +27,7 @@ TRK_SEEDS := 1 2 3
 
 TESTS += trk_unit
 
-.PHONY: test-trk_unit lint-trk
+.PHONY: test-trk_unit lint-trk elab-trk
 
 test-trk_unit:
 	@mkdir -p $(TRK_BUILD)
@@ -48,3 +48,13 @@ lint-trk:
 		$(TRK_COMMON_FILES) $(LINT_FILES_TRK) dv/trk/tvn_trk_lint.sv
 	slang -q --top tvn_trk_lint -f lint/slang.f $(TRK_COMMON_FILES) $(LINT_FILES_TRK) \
 		dv/trk/tvn_trk_lint.sv $(wildcard rtl/macros/fakeregfile_*.sv)
+
+# yosys read of the unit through the same harness: no latch, loop, undriven or multiply driven net
+elab-trk:
+	@mkdir -p $(TRK_BUILD)
+	yosys -q -l $(TRK_BUILD)/elab.log -p "\
+		read_slang --top tvn_trk_lint $(TRK_COMMON_FILES) $(filter-out %_checker.sv %_bind.sv,$(LINT_FILES_TRK)) \
+			dv/trk/tvn_trk_lint.sv; \
+		hierarchy -check -top tvn_trk_lint; proc; opt_clean; check -assert; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" >/dev/null
+	@echo "elab-trk: clean"
