@@ -11,4 +11,9 @@ rtl/sched/tvn_sched_checker.sv
 rtl/seq/tvn_seq_checker.sv
 rtl/syn/tvn_syn_checker.sv
 rtl/asm/tvn_asm_bind.sv
+rtl/trk/tvn_trk_checker.sv
+rtl/stats/tvn_stats_checker.sv
+rtl/stats/tvn_stats_group_checker.sv
 rtl/top/tvn_top_bind.sv
+rtl/trk/tvn_trk_bind.sv
+rtl/stats/tvn_stats_bind.sv

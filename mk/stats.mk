@@ -1,0 +1,64 @@
+STATS_BUILD := $(BUILD)/stats
+
+LINT_FILES_STATS := \
+	rtl/stats/tvn_stats_group.sv \
+	rtl/stats/tvn_stats.sv \
+	rtl/stats/tvn_stats_checker.sv \
+	rtl/stats/tvn_stats_group_checker.sv \
+	rtl/stats/tvn_stats_bind.sv
+
+STATS_SIM_FILES := \
+	rtl/common/tvn_pkg.sv \
+	rtl/common/tvn_stats_if.sv \
+	rtl/common/tvn_table_if.sv \
+	$(LINT_FILES_STATS) \
+	dv/stats/tb_stats.sv
+
+STATS_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-Idv/tb --top-module tb_stats
+
+# the product width, and six-bit counters that saturate within the run
+STATS_WIDTHS := 32 6
+STATS_SEEDS := 1 2
+
+TESTS += stats_unit
+
+.PHONY: test-stats_unit lint-stats elab-stats
+
+test-stats_unit:
+	@for w in $(STATS_WIDTHS); do \
+		mkdir -p $(STATS_BUILD)/w$$w; \
+		$(STATS_VERILATOR) --Mdir $(STATS_BUILD)/w$$w -GCounterWidth=$$w -o tb_stats \
+			$(STATS_SIM_FILES) >$(STATS_BUILD)/w$$w/build.log 2>&1 || \
+			{ tail -n 20 $(STATS_BUILD)/w$$w/build.log; exit 1; }; \
+	done
+	@rm -f $(STATS_BUILD)/run.log
+	@for w in $(STATS_WIDTHS); do for s in $(STATS_SEEDS); do \
+		$(STATS_BUILD)/w$$w/tb_stats +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
+			| tee -a $(STATS_BUILD)/run.log; \
+	done; done
+	@passes=$$(grep -c "stats_unit: PASS" $(STATS_BUILD)/run.log); \
+	 runs=$$(( $(words $(STATS_WIDTHS)) * $(words $(STATS_SEEDS)) )); \
+	 echo "stats_unit: $$passes of $$runs runs passed"; \
+	 [ "$$passes" -eq "$$runs" ]
+
+# unit lint through a flat-port harness, until the top level instantiates the unit
+lint-stats:
+	verilator --lint-only -Wall lint/waivers.vlt --top-module tvn_stats_lint \
+		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
+		$(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
+	slang -q --top tvn_stats_lint -f lint/slang.f \
+		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
+		$(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
+
+# yosys read of the unit through the same harness: no latch, loop, undriven or multiply driven net
+elab-stats:
+	@mkdir -p $(STATS_BUILD)
+	yosys -q -l $(STATS_BUILD)/elab.log -p "\
+		read_slang --top tvn_stats_lint rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv \
+			rtl/common/tvn_table_if.sv $(filter-out %_checker.sv %_bind.sv,$(LINT_FILES_STATS)) \
+			dv/stats/tvn_stats_lint.sv; \
+		hierarchy -check -top tvn_stats_lint; proc; opt_clean; check -assert; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" >/dev/null
+	@echo "elab-stats: clean"
