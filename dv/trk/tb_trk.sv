@@ -170,7 +170,7 @@ module tb_trk;
         if (widths[i] < 0) widths[i] = -widths[i];
       end
       for (int i = 1; i + 2 < s; i++) begin
-        if (widths[i] + margin <= widths[i-1] && widths[i] + margin <= widths[i+1]) begin
+        if (widths[i] + margin < widths[i-1] && widths[i] + margin < widths[i+1]) begin
           if (best < 0 || widths[i] < widths[best]) best = i;
         end
       end
@@ -322,7 +322,8 @@ module tb_trk;
       else free_slot = 1'b1;
     end
     if (kill_if.busy !== busy) fail($sformatf("busy %h, model %h", kill_if.busy, busy));
-    if (sweep_if.reserve_ready !== free_slot)
+    if (sweep_if.reserve_ready !== (free_slot && !(kill_if.valid &&
+        kill_if.tag == sweep_if.reserve_tag && kill_if.gen == sweep_if.reserve_gen)))
       fail($sformatf("reserve_ready %b with a free slot %b", sweep_if.reserve_ready, free_slot));
     if (sweep_if.reserve_ready && owned[sweep_if.reserve_grant])
       fail($sformatf("grant of owned slot %0d", sweep_if.reserve_grant));
@@ -654,24 +655,24 @@ module tb_trk;
     end
   endtask
 
-  // neighbours exactly margin above the bin qualify, one less does not
+  // neighbours more than margin above the bin qualify, exactly margin does not
   task automatic margin_edges();
     phase = "margin edges";
     for (int round = 0; round < 12; round++) begin
       sweep_t sw = new_sweep(rng.range(0, 31), rng.range(0, 15), 3);
-      int m = rng.range(1, 300);
+      int m = rng.range(0, 300);
       configure(rng.range(5, 15), rng.range(1, 15), m);
       for (int l = 0; l < Levels; l++) begin
         int widths[StepsMax];
         int at = rng.range(1, clamp_steps(steps) - 3);
         int b = rng.range(0, 100);
-        for (int i = 0; i < StepsMax; i++) widths[i] = b + m + rng.range(0, 5);
+        for (int i = 0; i < StepsMax; i++) widths[i] = b + m + 1 + rng.range(0, 5);
         widths[at]   = b;
-        widths[at-1] = b + m;
-        widths[at+1] = b + m;
+        widths[at-1] = b + m + 1;
+        widths[at+1] = b + m + 1;
         if (l % 2 == 1) begin
-          if (rng.chance(0.5)) widths[at-1] = b + m - 1;
-          else widths[at+1] = b + m - 1;
+          if (rng.chance(0.5)) widths[at-1] = b + m;
+          else widths[at+1] = b + m;
         end
         set_bins(sw, l, widths);
         set_weights(sw, l, 0, 3000);

@@ -133,7 +133,10 @@ module tvn_trk
     end
   end
 
-  assign sweep.reserve_ready = rst_n && |slot_free;
+  // A reservation in the cycle of its own kill is refused, because the kill
+  // would find no owner and the slot would stay held.
+  assign sweep.reserve_ready = rst_n && |slot_free &&
+      !(kill.valid && kill.tag == sweep.reserve_tag && kill.gen == sweep.reserve_gen);
   assign sweep.reserve_grant = grant;
   assign reserve_take = sweep.reserve_valid && sweep.reserve_ready;
 

@@ -99,7 +99,9 @@ module tvn_trk_checker
   assert property (@(posedge clk) !rst_n |-> !reserve_ready);
 
   ready_while_free :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_ready == (owned != '1));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_ready == (owned != '1 && !(kill_valid && kill_tag == reserve_tag &&
+      kill_gen == reserve_gen)));
 
   grant_is_free :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_ready |-> !owned[reserve_grant]);

@@ -198,7 +198,7 @@ module tvn_trk_search
   // stage 2, middle bin against its neighbours
   assign middle_plus_margin = {1'b0, bin_middle} + {1'b0, margin};
   assign qualifies = s2_has_bin && s2_bin_index >= step_t'(2) &&
-      middle_plus_margin <= {1'b0, bin_older} && middle_plus_margin <= {1'b0, s2_bin};
+      middle_plus_margin < {1'b0, bin_older} && middle_plus_margin < {1'b0, s2_bin};
   assign better = qualifies && (!found || bin_middle < best_bin);
 
   always_ff @(posedge clk) begin
