@@ -4,8 +4,9 @@ module tvn_seq
 #(
     // verilator lint_off UNUSEDPARAM
     // the ladder does not depend on the circulant size, the parameter keeps unit lists alike
-    parameter int unsigned Z = 512
+    parameter int unsigned Z = 512,
     // verilator lint_on UNUSEDPARAM
+    parameter bit EnableTracker = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,9 @@ module tvn_seq
     tvn_job_if.seq job,
     tvn_decode_result_if.seq decode_result,
     tvn_crc_result_if.seq crc_result,
+    tvn_soft_reserve_if.seq soft_reserve,
+    tvn_sweep_if.seq sweep,
+    tvn_history_if.seq history,
     tvn_kill_if.unit kill,
     tvn_config_if.unit config_bus,
     tvn_table_if.unit retry_table,
@@ -26,17 +30,20 @@ module tvn_seq
     output flash_cmd_t fcmd
 );
 
-  localparam int unsigned SourceCount = 4;
+  localparam int unsigned SourceCount = 7;
   localparam int unsigned SourceWidth = $clog2(SourceCount);
   localparam int unsigned JobDepth = 4;
   localparam int unsigned OutcomeDepth = 4;
   localparam int unsigned FcmdDepth = 4;
   localparam int unsigned QueueCountWidth = 3;
 
-  localparam logic [SourceWidth-1:0] SourceStart = 2'd0;
-  localparam logic [SourceWidth-1:0] SourceReadDone = 2'd1;
-  localparam logic [SourceWidth-1:0] SourceDecode = 2'd2;
-  localparam logic [SourceWidth-1:0] SourceCrc = 2'd3;
+  localparam logic [SourceWidth-1:0] SourceStart = 3'd0;
+  localparam logic [SourceWidth-1:0] SourceReadDone = 3'd1;
+  localparam logic [SourceWidth-1:0] SourceDecode = 3'd2;
+  localparam logic [SourceWidth-1:0] SourceCrc = 3'd3;
+  localparam logic [SourceWidth-1:0] SourceSoftGrant = 3'd4;
+  localparam logic [SourceWidth-1:0] SourceSweepGrant = 3'd5;
+  localparam logic [SourceWidth-1:0] SourceSweepResult = 3'd6;
 
   context_t contexts[TagCount];
 
@@ -62,50 +69,67 @@ module tvn_seq
 
   logic stage2_dead;
   logic stage2_current;
-  logic failed_attempt;
-  logic [RetryEntryWidth-1:0] entry_limit;
-  logic [RetryEntryWidth-1:0] next_entry;
-  logic [IterWidth-1:0] hard_iter_limit;
+  logic [SweepStepWidth-1:0] sweep_steps;
+  logic [BudgetWidth-1:0] budget_left;
+  logic tier_failed;
   logic context_write;
   context_t next_context;
-  logic issue_read;
   logic job_push;
   job_t job_entry;
   logic outcome_push;
   outcome_t outcome_entry;
 
-  logic [TagCount-1:0] issue_wanted;
-  logic [TagWidth-1:0] issue_pointer;
-  tag_t issue_pick;
-  logic issue_select;
-  logic alloc_valid;
-  tag_t alloc_tag;
-  gen_t alloc_gen;
-  tier_e alloc_tier;
-  logic alloc_grant;
-  logic alloc_killed;
+  logic plan_load;
+  issue_plan_t plan_entry;
+  logic answer;
+  logic soft_want;
+  logic sweep_want;
+  logic soft_release;
+  logic sweep_release;
+  logic history_write;
+  page_offsets_t history_offsets;
 
-  logic form_valid;
+  logic plan_valid;
+  tag_t plan_tag;
+  issue_plan_t plan;
+  logic plan_start;
+  logic [BudgetWidth-1:0] plan_budget;
+  logic answer_valid;
+  tag_t answer_tag;
+  logic soft_want_valid;
+  logic sweep_want_valid;
+  tag_t want_tag;
+  logic discard_request_valid;
+  tag_t discard_request_tag;
+  gen_t discard_request_gen;
+
   tag_t form_tag;
-  read_id_t form_read_id;
-  logic form_discard;
-  logic [DieWidth-1:0] form_die;
-  logic [PageAddrWidth-1:0] form_page_addr;
-  logic [CwIndexWidth-1:0] form_cw_index;
-  logic [PageTypeWidth-1:0] form_page_type;
-  tier_e form_tier;
-  logic [EntryIndexWidth-1:0] form_entry;
-  logic [RetryIndexWidth-1:0] form_index;
   logic [ApbDataWidth-1:0] form_word;
-  flash_cmd_t form_command;
+  logic [ApbDataWidth-1:0] history_word;
+  logic [TagCount-1:0] issue_busy;
+  logic [TagCount-1:0] soft_busy;
+  logic [TagCount-1:0] sweep_busy;
+
+  tag_t soft_pick_tag;
+  logic soft_grant_valid;
+  logic soft_grant_ready;
+  tag_t soft_grant_tag;
+  gen_t soft_grant_gen;
+  soft_buf_t soft_grant_unit;
+
+  tag_t sweep_pick_tag;
+  logic sweep_grant_valid;
+  logic sweep_grant_ready;
+  tag_t sweep_grant_tag;
+  gen_t sweep_grant_gen;
+  sweep_slot_t sweep_grant_unit;
 
   // verilator lint_off UNUSEDSIGNAL
-  // both queues have room reserved before a push, and the bound checker confirms it
+  // every queue has room reserved before a push, and the bound checker confirms it
+  logic fcmd_push_valid;
   logic fcmd_push_ready;
   logic outcome_push_ready;
   // verilator lint_on UNUSEDSIGNAL
-  logic [QueueCountWidth-1:0] fcmd_count;
-  logic [QueueCountWidth-1:0] fcmd_reserved;
   logic [QueueCountWidth-1:0] job_count;
   logic [QueueCountWidth-1:0] outcome_count;
   logic [QueueCountWidth-1:0] events_in_flight;
@@ -114,30 +138,6 @@ module tvn_seq
 
   function automatic logic kill_hits(input tag_t tag, input gen_t gen);
     return kill_valid && kill.tag == tag && kill.gen == gen;
-  endfunction
-
-  // lowest set bit, as a tree of depth log2 of the width
-  function automatic tag_t lowest_set(input logic [TagCount-1:0] bits);
-    logic [2*TagCount-1:1] any;
-    tag_t index[2*TagCount];
-    for (int node = 2 * TagCount - 1; node >= 1; node--) begin
-      if (node >= TagCount) begin
-        any[node]   = bits[node-TagCount];
-        index[node] = TagWidth'(node - TagCount);
-      end else begin
-        any[node]   = any[2*node] || any[2*node+1];
-        index[node] = any[2*node] ? index[2*node] : index[2*node+1];
-      end
-    end
-    return index[1];
-  endfunction
-
-  // first set bit at or above the pointer, wrapping
-  function automatic tag_t round_robin_pick(input logic [TagCount-1:0] requests,
-                                            input logic [TagWidth-1:0] pointer);
-    logic [TagCount-1:0] upper;
-    upper = requests & ({TagCount{1'b1}} << pointer);
-    return upper != '0 ? lowest_set(upper) : lowest_set(requests);
   endfunction
 
   // kill of the current generation
@@ -164,6 +164,8 @@ module tvn_seq
     source_event[SourceReadDone].kind = EventReadDone;
     source_event[SourceReadDone].tag = read_done.tag;
     source_event[SourceReadDone].gen = read_done.gen;
+    source_event[SourceReadDone].read_kind = read_done.kind;
+    source_event[SourceReadDone].aux = read_done.aux;
     source_event[SourceReadDone].result = read_done.result;
     source_event[SourceReadDone].hard_buf = read_done.hard_buf;
 
@@ -171,14 +173,39 @@ module tvn_seq
     source_event[SourceDecode].tag = decode_result.tag;
     source_event[SourceDecode].gen = decode_result.gen;
     source_event[SourceDecode].pass = decode_result.success;
+    source_event[SourceDecode].soft_job = decode_result.soft_job;
 
     source_event[SourceCrc].kind = EventCrc;
     source_event[SourceCrc].tag = crc_result.tag;
     source_event[SourceCrc].gen = crc_result.gen;
     source_event[SourceCrc].pass = crc_result.pass;
+
+    source_event[SourceSoftGrant].kind = EventSoftGrant;
+    source_event[SourceSoftGrant].tag = soft_grant_tag;
+    source_event[SourceSoftGrant].gen = soft_grant_gen;
+    source_event[SourceSoftGrant].unit = soft_grant_unit;
+
+    source_event[SourceSweepGrant].kind = EventSweepGrant;
+    source_event[SourceSweepGrant].tag = sweep_grant_tag;
+    source_event[SourceSweepGrant].gen = sweep_grant_gen;
+    source_event[SourceSweepGrant].unit = SoftBufWidth'(sweep_grant_unit);
+
+    source_event[SourceSweepResult].kind = EventSweepResult;
+    source_event[SourceSweepResult].tag = sweep.result_tag;
+    source_event[SourceSweepResult].gen = sweep.result_gen;
+    source_event[SourceSweepResult].unit = SoftBufWidth'(sweep.result_slot);
+    source_event[SourceSweepResult].offsets = sweep.result_offsets;
   end
 
-  assign source_valid = {crc_result.valid, decode_result.valid, read_done.valid, start.valid};
+  assign source_valid = {
+    EnableTracker && sweep.result_valid,
+    sweep_grant_valid,
+    soft_grant_valid,
+    crc_result.valid,
+    decode_result.valid,
+    read_done.valid,
+    start.valid
+  };
 
   // arbitration
   // An event is held back while an event of the same tag sits in stage 1, because that
@@ -190,11 +217,16 @@ module tvn_seq
       outcome_count + events_in_flight < QueueCountWidth'(OutcomeDepth);
 
   always_comb begin
+    logic [  SourceWidth:0] wide_index;
     logic [SourceWidth-1:0] index;
     source_grant   = '0;
     granted_source = '0;
     for (int unsigned offset = 0; offset < SourceCount; offset++) begin
-      index = source_pointer + SourceWidth'(offset);
+      wide_index = {1'b0, source_pointer} + (SourceWidth + 1)'(offset);
+      if (wide_index >= (SourceWidth + 1)'(SourceCount)) begin
+        wide_index = wide_index - (SourceWidth + 1)'(SourceCount);
+      end
+      index = SourceWidth'(wide_index);
       if (rst_n && queue_room && source_grant == '0 && source_valid[index] &&
           !(stage1_valid && stage1_event.tag == source_event[index].tag)) begin
         source_grant[index] = 1'b1;
@@ -208,16 +240,20 @@ module tvn_seq
   assign read_done.ready = source_grant[SourceReadDone];
   assign decode_result.ready = source_grant[SourceDecode];
   assign crc_result.ready = source_grant[SourceCrc];
+  assign soft_grant_ready = source_grant[SourceSoftGrant];
+  assign sweep_grant_ready = source_grant[SourceSweepGrant];
+  assign sweep.result_ready = source_grant[SourceSweepResult];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       source_pointer <= '0;
     end else if (source_grant != '0) begin
-      source_pointer <= granted_source + 1'b1;
+      source_pointer <= granted_source == SourceWidth'(SourceCount - 1) ? '0 :
+          granted_source + 1'b1;
     end
   end
 
-  // stage 1, context read
+  // stage 1, context read and history lookup
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
@@ -232,6 +268,8 @@ module tvn_seq
       stage1_killed <= kill_hits(granted_event.tag, granted_event.gen);
     end
   end
+
+  assign history.lookup_die = stage1_event.req.die;
 
   // stage 2, decision and write-back
   always_ff @(posedge clk) begin
@@ -254,155 +292,36 @@ module tvn_seq
   assign stage2_current = !stage2_dead && stage2_context.state != CtxIdle &&
       stage2_context.gen == stage2_event.gen;
 
-  // table retry limit of the page type, values above 8 used as 8
-  always_comb begin
-    entry_limit = '0;
-    for (int unsigned type_index = 0; type_index < PageTypeCount; type_index++) begin
-      if (stage2_context.page_type == PageTypeWidth'(type_index)) begin
-        entry_limit = config_bus.cfg.retry_entries[type_index];
-      end
-    end
-    if (entry_limit > RetryEntryWidth'(RetryEntriesMax)) begin
-      entry_limit = RetryEntryWidth'(RetryEntriesMax);
-    end
-  end
-
-  always_comb begin
-    hard_iter_limit = config_bus.cfg.iter_hard;
-    if (hard_iter_limit == '0) begin
-      hard_iter_limit = IterWidth'(1);
-    end else if (hard_iter_limit > IterWidth'(IterCap)) begin
-      hard_iter_limit = IterWidth'(IterCap);
-    end
-  end
-
-  assign next_entry = stage2_context.tier == TierHard ? '0 :
-      RetryEntryWidth'(stage2_context.entry) + 1'b1;
-
-  always_comb begin
-    context_write = 1'b0;
-    next_context = stage2_context;
-    issue_read = 1'b0;
-    failed_attempt = 1'b0;
-    job_push = 1'b0;
-    job_entry = '0;
-    job_entry.tag = stage2_event.tag;
-    job_entry.gen = stage2_event.gen;
-    job_entry.hard_buf = stage2_event.hard_buf;
-    outcome_push = 1'b0;
-    outcome_entry = '0;
-    outcome_entry.tag = stage2_event.tag;
-    outcome_entry.gen = stage2_event.gen;
-
-    if (stage2_valid) begin
-      unique case (stage2_event.kind)
-        EventStart: begin
-          if (!stage2_dead) begin
-            context_write = 1'b1;
-            issue_read = 1'b1;
-            next_context.state = CtxRead;
-            next_context.gen = stage2_event.req.gen;
-            next_context.die = stage2_event.req.die;
-            next_context.page_addr = stage2_event.req.page_addr;
-            next_context.cw_index = stage2_event.req.cw_index;
-            next_context.page_type = stage2_event.req.page_type;
-            next_context.wl_group = stage2_event.req.wl_group;
-            next_context.tier = TierHard;
-            next_context.entry = '0;
-            next_context.reads_left = stage2_event.req.retry_budget;
-          end
-        end
-
-        EventReadDone: begin
-          if (stage2_current && stage2_context.state == CtxRead) begin
-            unique case (stage2_event.result)
-              ReadClean: begin
-                context_write = 1'b1;
-                next_context.state = CtxCrc;
-                job_push = 1'b1;
-                job_entry.op = JobBypass;
-              end
-              ReadErrors: begin
-                context_write = 1'b1;
-                next_context.state = CtxDecode;
-                job_push = 1'b1;
-                job_entry.op = JobHard;
-              end
-              ReadErased: begin
-                context_write = 1'b1;
-                next_context.state = CtxIdle;
-                outcome_push = 1'b1;
-                outcome_entry.status = StatusErased;
-                outcome_entry.tier = stage2_context.tier;
-              end
-              default: failed_attempt = 1'b1;
-            endcase
-          end else if (stage2_event.result == ReadClean || stage2_event.result == ReadErrors) begin
-            // a buffer handed over for a dead request still has to go back
-            job_push = 1'b1;
-            job_entry.op = JobRelease;
-          end
-        end
-
-        EventDecode: begin
-          if (stage2_current && stage2_context.state == CtxDecode) begin
-            if (stage2_event.pass) begin
-              context_write = 1'b1;
-              next_context.state = CtxCrc;
-            end else begin
-              failed_attempt = 1'b1;
-            end
-          end
-        end
-
-        // The output unit can report the crc of a decoded codeword before the decode result
-        // has been taken here, so the verdict is also accepted while the decode is pending.
-        // The decode result that follows then finds the context moved on and is dropped.
-        EventCrc: begin
-          if (stage2_current &&
-              (stage2_context.state == CtxCrc || stage2_context.state == CtxDecode)) begin
-            if (stage2_event.pass) begin
-              context_write = 1'b1;
-              next_context.state = CtxIdle;
-            end else begin
-              failed_attempt = 1'b1;
-            end
-          end
-        end
-
-        default: ;
-      endcase
-    end
-
-    // decode jobs carry the request fields
-    if (job_entry.op != JobRelease) begin
-      job_entry.depth = DepthHard;
-      job_entry.page_type = stage2_context.page_type;
-      job_entry.wl_group = stage2_context.wl_group;
-      job_entry.seed =
-          scrambler_seed(stage2_context.die, stage2_context.page_addr, stage2_context.cw_index);
-      job_entry.iter_limit = hard_iter_limit;
-    end
-
-    // next rung after a failed attempt
-    // Tiers 2 to 4 are not built, so the only rung after the hard read is table retry,
-    // entered while entries and budget remain.
-    if (failed_attempt) begin
-      context_write = 1'b1;
-      if (stage2_context.reads_left != '0 && next_entry < entry_limit) begin
-        issue_read = 1'b1;
-        next_context.state = CtxRead;
-        next_context.tier = TierRetry;
-        next_context.entry = EntryIndexWidth'(next_entry);
-        next_context.reads_left = stage2_context.reads_left - 1'b1;
-      end else begin
-        next_context.state = CtxIdle;
-        outcome_push = 1'b1;
-        outcome_entry.status = StatusUncorrectable;
-        outcome_entry.tier = TierFail;
-      end
-    end
-  end
+  tvn_seq_ladder #(
+      .EnableTracker(EnableTracker)
+  ) u_ladder (
+      .stage2_valid(stage2_valid),
+      .stage2_event(stage2_event),
+      .stage2_context(stage2_context),
+      .stage2_dead(stage2_dead),
+      .stage2_current(stage2_current),
+      .cfg(config_bus.cfg),
+      .budget_left(budget_left),
+      .lookup_offsets(history.lookup_offsets),
+      .history_word(history_word),
+      .sweep_steps(sweep_steps),
+      .context_write(context_write),
+      .next_context(next_context),
+      .job_push(job_push),
+      .job_entry(job_entry),
+      .outcome_push(outcome_push),
+      .outcome_entry(outcome_entry),
+      .plan_load(plan_load),
+      .plan_entry(plan_entry),
+      .answer(answer),
+      .soft_want(soft_want),
+      .sweep_want(sweep_want),
+      .soft_release(soft_release),
+      .sweep_release(sweep_release),
+      .tier_failed(tier_failed),
+      .history_write(history_write),
+      .history_offsets(history_offsets)
+  );
 
   // context table
   // A kill takes priority over a write-back to the same tag. The write-back of an event of
@@ -419,124 +338,178 @@ module tvn_seq
     end
   end
 
-  // read issue
-  // Contexts that want a read are served in turn. The request is held until the read
-  // tracker grants an ID and is withdrawn only when a kill names its tag and generation.
-  // A context killed in the cycle it is picked is dropped at the register rather than
-  // masked out of the pick, to keep the kill off the long pick path.
-  // A flash command queue slot is reserved before the request goes out, so an allocated read is
-  // never refused by the queue.
+  // ladder requests toward the issue path, the reservations and the other units
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      issue_wanted <= '0;
+      plan_valid <= 1'b0;
+      answer_valid <= 1'b0;
+      soft_want_valid <= 1'b0;
+      sweep_want_valid <= 1'b0;
+      discard_request_valid <= 1'b0;
+      soft_reserve.release_valid <= 1'b0;
+      sweep.release_valid <= 1'b0;
+      history.write_valid <= 1'b0;
     end else begin
-      issue_wanted <= issue_wanted & ~kill_mask &
-          ~(issue_select ? TagCount'(1) << issue_pick : '0) |
-          (issue_read && context_write ? TagCount'(1) << stage2_event.tag : '0);
-    end
-  end
-
-  assign issue_pick = round_robin_pick(issue_wanted, issue_pointer);
-  assign fcmd_reserved = fcmd_count + QueueCountWidth'(form_valid) + QueueCountWidth'(alloc_valid);
-  assign alloc_grant = alloc_valid && read_alloc.ready;
-  assign alloc_killed = kill_hits(alloc_tag, alloc_gen);
-  assign issue_select = rst_n && issue_wanted != '0 && (!alloc_valid || alloc_grant) &&
-      fcmd_reserved < QueueCountWidth'(FcmdDepth);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      alloc_valid   <= 1'b0;
-      issue_pointer <= '0;
-    end else begin
-      if (issue_select) begin
-        alloc_valid   <= !kill_hits(issue_pick, contexts[issue_pick].gen);
-        issue_pointer <= issue_pick + 1'b1;
-      end else if (alloc_grant || alloc_killed) begin
-        alloc_valid <= 1'b0;
-      end
+      plan_valid <= plan_load;
+      answer_valid <= answer;
+      soft_want_valid <= soft_want && !stage2_dead;
+      sweep_want_valid <= sweep_want && !stage2_dead;
+      discard_request_valid <= tier_failed;
+      soft_reserve.release_valid <= soft_release;
+      sweep.release_valid <= sweep_release;
+      history.write_valid <= history_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_select) begin
-      alloc_tag  <= issue_pick;
-      alloc_gen  <= contexts[issue_pick].gen;
-      alloc_tier <= contexts[issue_pick].tier;
+    if (stage2_valid) begin
+      plan_tag <= stage2_event.tag;
+      plan <= plan_entry;
+      plan_start <= stage2_event.kind == EventStart;
+      plan_budget <= BudgetWidth'(stage2_event.req.retry_budget) + 1'b1;
+      answer_tag <= stage2_event.tag;
+      want_tag <= stage2_event.tag;
+      discard_request_tag <= stage2_event.tag;
+      discard_request_gen <= stage2_event.gen;
+      soft_reserve.release_buf <= stage2_event.kind == EventSoftGrant ? stage2_event.unit :
+          stage2_context.unit;
+      soft_reserve.release_tag <= stage2_event.tag;
+      soft_reserve.release_gen <= stage2_event.gen;
+      sweep.release_slot <= SweepSlotWidth'(stage2_event.kind == EventSweepGrant ?
+          stage2_event.unit : stage2_context.unit);
+      sweep.release_tag <= stage2_event.tag;
+      sweep.release_gen <= stage2_event.gen;
+      history.write_die <= stage2_context.die;
+      history.write_page_type <= stage2_context.page_type;
+      history.write_offsets <= history_offsets;
     end
   end
 
-  assign read_alloc.valid = rst_n && alloc_valid;
-  assign read_alloc.tag   = alloc_tag;
-  assign read_alloc.gen   = alloc_gen;
-  assign read_alloc.kind  = ReadKindHard;
-  assign read_alloc.tier  = alloc_tier;
-
-  // flash command forming
-  // The context fields stay put after a kill, and the tag reads busy until the command
-  // is queued, so a new request cannot overwrite them meanwhile.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      form_valid <= 1'b0;
-    end else begin
-      form_valid <= alloc_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_grant) begin
-      form_tag <= alloc_tag;
-      form_read_id <= read_alloc.read_id;
-      form_discard <= alloc_killed;
-    end
-  end
-
-  assign form_die = contexts[form_tag].die;
-  assign form_page_addr = contexts[form_tag].page_addr;
-  assign form_cw_index = contexts[form_tag].cw_index;
-  assign form_page_type = contexts[form_tag].page_type;
-  assign form_tier = contexts[form_tag].tier;
-  assign form_entry = contexts[form_tag].entry;
-  assign form_index = {form_page_type, form_entry};
-
+  // retry table with a port for the flash command and one for the history
   tvn_seq_retry_table u_retry_table (
       .clk(clk),
       .rst_n(rst_n),
       .retry_table(retry_table),
-      .lookup_index(form_index),
-      .lookup_word(form_word)
+      .lookup_index(RetryIndexWidth'({contexts[form_tag].page_type, contexts[form_tag].entry})),
+      .lookup_word(form_word),
+      .history_index(RetryIndexWidth'({stage2_context.page_type, stage2_context.entry})),
+      .history_word(history_word)
   );
 
-  always_comb begin
-    form_command = '0;
-    form_command.read_id = form_read_id;
-    form_command.die = form_die;
-    form_command.page_addr = form_page_addr;
-    form_command.cw_index = form_cw_index;
-    form_command.page_type = form_page_type;
-    if (form_tier == TierRetry) begin
-      form_command.offsets = retry_offsets(form_page_type, form_word);
-    end
-  end
-
-  // A read granted in the cycle of its kill may miss the tracker's own discard, so it is
-  // discarded here once more.
-  assign read_alloc.discard_valid = rst_n && form_valid && form_discard;
-  assign read_alloc.discard_id = form_read_id;
-
-  tvn_fifo #(
-      .Width($bits(flash_cmd_t)),
-      .Depth(FcmdDepth)
-  ) u_fcmd_queue (
+  // read issue
+  tvn_seq_issue #(
+      .FcmdDepth(FcmdDepth)
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(form_valid),
-      .push_ready(fcmd_push_ready),
-      .push_data(form_command),
-      .pop_valid(fcmd_valid),
-      .pop_ready(fcmd_ready),
-      .pop_data(fcmd),
-      .count(fcmd_count)
+      .plan_valid(plan_valid),
+      .plan_tag(plan_tag),
+      .plan(plan),
+      .plan_start(plan_start),
+      .plan_budget(plan_budget),
+      .answer_valid(answer_valid),
+      .answer_tag(answer_tag),
+      .stop_valid(tier_failed),
+      .stop_tag(stage2_event.tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .kill_mask(kill_mask),
+      .budget_tag(stage2_event.tag),
+      .budget_left(budget_left),
+      .discard_request_valid(discard_request_valid),
+      .discard_request_tag(discard_request_tag),
+      .discard_request_gen(discard_request_gen),
+      .sweep_steps(sweep_steps),
+      .sweep_step(config_bus.cfg.sweep_step),
+      .soft2_step(config_bus.cfg.soft2_step),
+      .soft3_step(config_bus.cfg.soft3_step),
+      .read_alloc(read_alloc),
+      .form_tag(form_tag),
+      .form_context(contexts[form_tag]),
+      .form_word(form_word),
+      .fcmd_push_valid(fcmd_push_valid),
+      .fcmd_push_ready(fcmd_push_ready),
+      .fcmd_valid(fcmd_valid),
+      .fcmd_ready(fcmd_ready),
+      .fcmd(fcmd),
+      .busy(issue_busy)
   );
+
+  // soft buffer reservation
+  tvn_seq_reserve #(
+      .UnitWidth(SoftBufWidth)
+  ) u_soft_reserve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want_valid(soft_want_valid),
+      .want_tag(want_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .kill_mask(kill_mask),
+      .pick_tag(soft_pick_tag),
+      .pick_gen(contexts[soft_pick_tag].gen),
+      .request_valid(soft_reserve.valid),
+      .request_ready(soft_reserve.ready),
+      .request_tag(soft_reserve.tag),
+      .request_gen(soft_reserve.gen),
+      .request_grant(soft_reserve.grant),
+      .grant_valid(soft_grant_valid),
+      .grant_ready(soft_grant_ready),
+      .grant_tag(soft_grant_tag),
+      .grant_gen(soft_grant_gen),
+      .grant_unit(soft_grant_unit),
+      .busy(soft_busy)
+  );
+
+  // sweep slot reservation
+  if (EnableTracker) begin : g_sweep
+    tvn_seq_reserve #(
+        .UnitWidth(SweepSlotWidth)
+    ) u_sweep_reserve (
+        .clk(clk),
+        .rst_n(rst_n),
+        .want_valid(sweep_want_valid),
+        .want_tag(want_tag),
+        .kill_valid(kill_valid),
+        .kill_tag(kill.tag),
+        .kill_gen(kill.gen),
+        .kill_mask(kill_mask),
+        .pick_tag(sweep_pick_tag),
+        .pick_gen(contexts[sweep_pick_tag].gen),
+        .request_valid(sweep.reserve_valid),
+        .request_ready(sweep.reserve_ready),
+        .request_tag(sweep.reserve_tag),
+        .request_gen(sweep.reserve_gen),
+        .request_grant(sweep.reserve_grant),
+        .grant_valid(sweep_grant_valid),
+        .grant_ready(sweep_grant_ready),
+        .grant_tag(sweep_grant_tag),
+        .grant_gen(sweep_grant_gen),
+        .grant_unit(sweep_grant_unit),
+        .busy(sweep_busy)
+    );
+
+    assign sweep.reserve_page_type = contexts[sweep.reserve_tag].page_type;
+    assign sweep.reserve_centre = contexts[sweep.reserve_tag].centre;
+  end else begin : g_no_sweep
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_sweep;
+    assign unused_sweep = ^{sweep_pick_tag, sweep_grant_ready};
+    // verilator lint_on UNUSEDSIGNAL
+    assign sweep_pick_tag = '0;
+    assign sweep.reserve_valid = 1'b0;
+    assign sweep.reserve_tag = '0;
+    assign sweep.reserve_gen = '0;
+    assign sweep.reserve_page_type = '0;
+    assign sweep.reserve_centre = '0;
+    assign sweep_grant_valid = 1'b0;
+    assign sweep_grant_tag = '0;
+    assign sweep_grant_gen = '0;
+    assign sweep_grant_unit = '0;
+    assign sweep_busy = '0;
+  end
 
   // jobs toward the scheduler
   tvn_seq_job_queue #(
@@ -579,7 +552,7 @@ module tvn_seq
 
   // tags with work held here
   always_comb begin
-    kill.busy = job_busy;
+    kill.busy = job_busy | issue_busy | soft_busy | sweep_busy;
     for (int unsigned tag = 0; tag < TagCount; tag++) begin
       if (contexts[tag].state != CtxIdle) begin
         kill.busy[tag] = 1'b1;
@@ -591,11 +564,11 @@ module tvn_seq
     if (stage2_valid) begin
       kill.busy[stage2_event.tag] = 1'b1;
     end
-    if (alloc_valid) begin
-      kill.busy[alloc_tag] = 1'b1;
+    if (plan_valid) begin
+      kill.busy[plan_tag] = 1'b1;
     end
-    if (form_valid) begin
-      kill.busy[form_tag] = 1'b1;
+    if (soft_want_valid || sweep_want_valid) begin
+      kill.busy[want_tag] = 1'b1;
     end
   end
 

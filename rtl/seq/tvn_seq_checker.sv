@@ -2,7 +2,8 @@ module tvn_seq_checker
   import tvn_pkg::*;
   import tvn_seq_pkg::*;
 #(
-    parameter int unsigned JobDepth = 4
+    parameter int unsigned JobDepth = 4,
+    parameter bit EnableTracker = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,14 +27,47 @@ module tvn_seq_checker
     input gen_t alloc_gen,
     input read_kind_e alloc_kind,
     input tier_e alloc_tier,
+    input read_aux_t alloc_aux,
+    input read_id_t alloc_read_id,
     input logic discard_valid,
+    input read_id_t discard_id,
+    input logic discard_request_valid,
+    input tag_t discard_tag,
+    input gen_t discard_gen,
 
     input logic read_done_valid,
     input logic read_done_ready,
     input tag_t read_done_tag,
     input gen_t read_done_gen,
+    input read_id_t read_done_read_id,
     input read_kind_e read_done_kind,
     input read_result_e read_done_result,
+
+    input logic soft_reserve_valid,
+    input logic soft_reserve_ready,
+    input tag_t soft_reserve_tag,
+    input gen_t soft_reserve_gen,
+    input soft_buf_t soft_reserve_grant,
+    input logic soft_release_valid,
+    input tag_t soft_release_tag,
+    input gen_t soft_release_gen,
+
+    input logic sweep_reserve_valid,
+    input logic sweep_reserve_ready,
+    input tag_t sweep_reserve_tag,
+    input gen_t sweep_reserve_gen,
+    input logic [PageTypeWidth-1:0] sweep_reserve_page_type,
+    input page_offsets_t sweep_reserve_centre,
+    input sweep_slot_t sweep_reserve_grant,
+    input logic sweep_result_valid,
+    input logic sweep_result_ready,
+    input tag_t sweep_result_tag,
+    input gen_t sweep_result_gen,
+    input logic sweep_release_valid,
+    input tag_t sweep_release_tag,
+    input gen_t sweep_release_gen,
+
+    input logic history_write_valid,
 
     input logic job_valid,
     input logic job_ready,
@@ -69,6 +103,7 @@ module tvn_seq_checker
 );
 
   localparam int unsigned ReadCountWidth = RetryBudgetWidth + 1;
+  localparam int unsigned InFlightCountWidth = $clog2(ReadIdCount + 1);
 
   logic start_fire;
   logic alloc_fire;
@@ -76,6 +111,9 @@ module tvn_seq_checker
   logic decode_fire;
   logic crc_fire;
   logic outcome_fire;
+  logic soft_reserve_fire;
+  logic sweep_reserve_fire;
+  logic sweep_result_fire;
 
   gen_t current_gen[TagCount];
   logic [TagCount-1:0] active;
@@ -83,11 +121,25 @@ module tvn_seq_checker
   logic [TagCount-1:0] outcome_sent;
   logic [RetryBudgetWidth-1:0] budget[TagCount];
   logic [ReadCountWidth-1:0] reads[TagCount];
+  logic [TagCount-1:0] soft_held;
+  soft_buf_t soft_unit[TagCount];
+  logic [TagCount-1:0] sweep_held;
+  sweep_slot_t sweep_unit[TagCount];
+
+  logic [ReadIdCount-1:0] id_open;
+  tag_t id_tag[ReadIdCount];
+  gen_t id_gen[ReadIdCount];
+  logic [InFlightCountWidth-1:0] alloc_in_flight;
 
   logic alloc_current;
   logic outcome_current;
   logic alloc_killed;
+  logic alloc_discarded;
   logic offsets_outside_levels;
+
+  function automatic logic killed(input tag_t tag, input gen_t gen);
+    return kill_valid && kill_tag == tag && kill_gen == gen;
+  endfunction
 
   assign start_fire = start_valid && start_ready;
   assign alloc_fire = alloc_valid && alloc_ready;
@@ -95,10 +147,15 @@ module tvn_seq_checker
   assign decode_fire = decode_valid && decode_ready;
   assign crc_fire = crc_valid && crc_ready;
   assign outcome_fire = outcome_valid && outcome_ready;
+  assign soft_reserve_fire = soft_reserve_valid && soft_reserve_ready;
+  assign sweep_reserve_fire = sweep_reserve_valid && sweep_reserve_ready;
+  assign sweep_result_fire = sweep_result_valid && sweep_result_ready;
 
   assign alloc_current = active[alloc_tag] && current_gen[alloc_tag] == alloc_gen;
   assign outcome_current = current_gen[outcome_tag] == outcome_gen;
-  assign alloc_killed = kill_valid && kill_tag == alloc_tag && kill_gen == alloc_gen;
+  assign alloc_killed = killed(alloc_tag, alloc_gen);
+  assign alloc_discarded = discard_request_valid && discard_tag == alloc_tag &&
+      discard_gen == alloc_gen;
 
   // request tracking per tag
   always_ff @(posedge clk) begin
@@ -106,14 +163,19 @@ module tvn_seq_checker
       active <= '0;
       step_open <= '0;
       outcome_sent <= '0;
+      soft_held <= '0;
+      sweep_held <= '0;
     end else begin
       if (alloc_fire && alloc_current) begin
-        step_open[alloc_tag] <= 1'b1;
+        if (alloc_kind == ReadKindHard) begin
+          step_open[alloc_tag] <= 1'b1;
+        end
         reads[alloc_tag] <= reads[alloc_tag] + 1'b1;
       end
 
       if (read_done_fire && current_gen[read_done_tag] == read_done_gen &&
-          read_done_result != ReadClean && read_done_result != ReadErrors) begin
+          read_done_kind == ReadKindHard && read_done_result != ReadClean &&
+          read_done_result != ReadErrors) begin
         step_open[read_done_tag] <= 1'b0;
       end
       if (decode_fire && current_gen[decode_tag] == decode_gen && !decode_success) begin
@@ -127,9 +189,33 @@ module tvn_seq_checker
         outcome_sent[outcome_tag] <= 1'b1;
       end
 
+      // soft buffer and sweep slot held by the ladder
+      if (soft_reserve_fire) begin
+        soft_held[soft_reserve_tag] <= 1'b1;
+        soft_unit[soft_reserve_tag] <= soft_reserve_grant;
+      end
+      if (job_valid && job_ready && job.op == JobSoft) begin
+        soft_held[job.tag] <= 1'b0;
+      end
+      if (soft_release_valid) begin
+        soft_held[soft_release_tag] <= 1'b0;
+      end
+      if (sweep_reserve_fire) begin
+        sweep_held[sweep_reserve_tag] <= 1'b1;
+        sweep_unit[sweep_reserve_tag] <= sweep_reserve_grant;
+      end
+      if (sweep_result_fire && current_gen[sweep_result_tag] == sweep_result_gen) begin
+        sweep_held[sweep_result_tag] <= 1'b0;
+      end
+      if (sweep_release_valid) begin
+        sweep_held[sweep_release_tag] <= 1'b0;
+      end
+
       if (kill_valid && current_gen[kill_tag] == kill_gen) begin
         active[kill_tag] <= 1'b0;
         step_open[kill_tag] <= 1'b0;
+        soft_held[kill_tag] <= 1'b0;
+        sweep_held[kill_tag] <= 1'b0;
       end
 
       if (start_fire) begin
@@ -139,6 +225,42 @@ module tvn_seq_checker
         current_gen[start_tag] <= start_gen;
         budget[start_tag] <= start_retry_budget;
         reads[start_tag] <= '0;
+      end
+    end
+  end
+
+  // reads outstanding per read ID, from allocation to the burst's end or its discard
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_open <= '0;
+    end else begin
+      for (int unsigned id = 0; id < ReadIdCount; id++) begin
+        if (discard_request_valid && id_tag[id] == discard_tag && id_gen[id] == discard_gen) begin
+          id_open[id] <= 1'b0;
+        end
+        if (kill_valid && id_tag[id] == kill_tag && id_gen[id] == kill_gen) begin
+          id_open[id] <= 1'b0;
+        end
+      end
+      if (read_done_fire) begin
+        id_open[read_done_read_id] <= 1'b0;
+      end
+      if (discard_valid) begin
+        id_open[discard_id] <= 1'b0;
+      end
+      if (alloc_fire) begin
+        id_open[alloc_read_id] <= 1'b1;
+        id_tag[alloc_read_id]  <= alloc_tag;
+        id_gen[alloc_read_id]  <= alloc_gen;
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_in_flight = '0;
+    for (int unsigned id = 0; id < ReadIdCount; id++) begin
+      if (id_open[id] && id_tag[id] == alloc_tag && id_gen[id] == alloc_gen) begin
+        alloc_in_flight = alloc_in_flight + 1'b1;
       end
     end
   end
@@ -164,7 +286,9 @@ module tvn_seq_checker
   // closed in reset
   no_transfer_in_reset :
   assert property (@(posedge clk) !rst_n |-> !start_ready && !read_done_ready && !decode_ready &&
-      !crc_ready && !outcome_valid && !alloc_valid && !discard_valid && !job_valid && !fcmd_valid);
+      !crc_ready && !outcome_valid && !alloc_valid && !discard_valid && !job_valid && !fcmd_valid &&
+      !discard_request_valid && !soft_reserve_valid && !soft_release_valid &&
+      !sweep_reserve_valid && !sweep_result_ready && !sweep_release_valid && !history_write_valid);
 
   // handshakes hold
   outcome_held :
@@ -186,11 +310,31 @@ module tvn_seq_checker
       fcmd
   ));
 
-  alloc_held_unless_killed :
+  // a held read request is withdrawn only by its kill or by the discard of its tier
+  alloc_held_unless_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && !alloc_ready && !alloc_killed |=> alloc_valid &&
-      $stable(
-      {alloc_tag, alloc_gen, alloc_kind, alloc_tier}
+      alloc_valid && !alloc_ready && !alloc_killed |=> (alloc_valid && $stable(
+      {alloc_tag, alloc_gen, alloc_kind, alloc_tier, alloc_aux}
+  )) || (discard_request_valid && discard_tag == $past(
+      alloc_tag
+  ) && discard_gen == $past(
+      alloc_gen
+  )));
+
+  soft_reserve_held_unless_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_reserve_valid && !soft_reserve_ready && !killed(
+      soft_reserve_tag, soft_reserve_gen
+  ) |=> soft_reserve_valid && $stable(
+      {soft_reserve_tag, soft_reserve_gen}
+  ));
+
+  sweep_reserve_held_unless_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_reserve_valid && !sweep_reserve_ready && !killed(
+      sweep_reserve_tag, sweep_reserve_gen
+  ) |=> sweep_reserve_valid && $stable(
+      {sweep_reserve_tag, sweep_reserve_gen, sweep_reserve_page_type, sweep_reserve_centre}
   ));
 
   // queues never refuse a push
@@ -211,29 +355,65 @@ module tvn_seq_checker
       alloc_fire |-> alloc_current && ReadCountWidth'(reads[alloc_tag]) <=
       ReadCountWidth'(budget[alloc_tag]));
 
-  one_step_per_context :
+  reads_in_flight_capped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && alloc_current |-> !step_open[alloc_tag]);
+      alloc_fire |-> alloc_in_flight < InFlightCountWidth'(ReadsInFlightMax));
+
+  one_hard_step_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_current && alloc_kind == ReadKindHard |-> !step_open[alloc_tag]);
 
   one_outcome_per_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome_fire && outcome_current |-> !outcome_sent[outcome_tag] && !step_open[outcome_tag]);
 
-  // only what this release builds
-  hard_reads_only :
+  // reads of each tier
+  read_kind_fits_tier :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> alloc_kind == ReadKindHard && (alloc_tier == TierHard ||
-      alloc_tier == TierRetry));
+      alloc_valid |-> (alloc_kind == ReadKindHard && alloc_tier <= TierValley) ||
+      (alloc_kind == ReadKindSweep && alloc_tier == TierValley) ||
+      (alloc_kind == ReadKindSoft && (alloc_tier == TierSoft2 || alloc_tier == TierSoft3) &&
+      alloc_aux.level == PageLevelWidth'(alloc_tier == TierSoft3)));
 
-  no_soft_jobs :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.op != JobSoft);
-
-  hard_results_only :
+  soft_read_into_held_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_done_valid |-> read_done_kind == ReadKindHard && read_done_result != ReadMerged);
+      alloc_fire && alloc_current && alloc_kind == ReadKindSoft |-> soft_held[alloc_tag] &&
+      soft_unit[alloc_tag] == alloc_aux.unit);
 
-  hard_decodes_only :
-  assert property (@(posedge clk) disable iff (!rst_n) decode_valid |-> !decode_soft_job);
+  sweep_read_into_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && alloc_current && alloc_kind == ReadKindSweep |-> sweep_held[alloc_tag] &&
+      sweep_unit[alloc_tag] == sweep_slot_t'(alloc_aux.unit));
+
+  // a read granted with the discard request of its tier is discarded on its own
+  granted_in_discard_cycle_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && alloc_discarded |=> discard_valid && discard_id == $past(
+      alloc_read_id
+  ));
+
+  no_read_after_discard_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard_request_valid |=> !(alloc_valid && alloc_tag == $past(
+      discard_tag
+  ) && alloc_gen == $past(
+      discard_gen
+  )));
+
+  one_reservation_per_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_reserve_fire |-> !soft_held[soft_reserve_tag] && !sweep_held[soft_reserve_tag]);
+
+  soft_job_from_held_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_ready && job.op == JobSoft && active[job.tag] &&
+      current_gen[job.tag] == job.gen |-> soft_held[job.tag] && soft_unit[job.tag] == job.soft_buf &&
+      (job.depth == DepthSoft2 || job.depth == DepthSoft3));
+
+  no_tracker_traffic_without_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !EnableTracker |-> !sweep_reserve_valid && !sweep_release_valid && !history_write_valid &&
+      !(alloc_valid && alloc_tier == TierValley));
 
   offsets_on_page_levels :
   assert property (@(posedge clk) disable iff (!rst_n) fcmd_valid |-> !offsets_outside_levels);
@@ -241,7 +421,7 @@ module tvn_seq_checker
   outcome_status_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome_valid |-> (outcome_status == StatusUncorrectable && outcome_tier == TierFail) ||
-      (outcome_status == StatusErased && outcome_tier <= TierRetry));
+      (outcome_status == StatusErased && outcome_tier <= TierValley));
 
   // busy covers held work
   start_only_when_free :
@@ -249,6 +429,14 @@ module tvn_seq_checker
 
   busy_while_allocating :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> busy[alloc_tag]);
+
+  busy_while_reserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_reserve_valid |-> busy[soft_reserve_tag]);
+
+  busy_while_sweep_reserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_reserve_valid |-> busy[sweep_reserve_tag]);
 
   busy_while_job_offered :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> busy[job.tag]);

@@ -35,15 +35,17 @@ module tvn_seq_job_queue
   assign pop = pop_valid && pop_ready;
 
   // kill, shift and push
-  // A kill turns every job behind the head into a release of its buffer. The head is
+  // A kill turns every hard job behind the head into a release of its buffer. The head is
   // already on offer and leaves unchanged, and its decode result is later dropped by
-  // generation.
+  // generation. A soft job is left as it is, because the assembler frees its buffer on the
+  // same kill and a release would name a hard buffer the request never held.
   always_comb begin
     next_slots  = slots;
     next_filled = filled;
 
     for (int unsigned index = 1; index < Depth; index++) begin
-      if (kill_valid && slots[index].tag == kill_tag && slots[index].gen == kill_gen) begin
+      if (kill_valid && slots[index].tag == kill_tag && slots[index].gen == kill_gen &&
+          slots[index].op != JobSoft) begin
         next_slots[index].op = JobRelease;
       end
     end

@@ -7,6 +7,13 @@ package tvn_seq_pkg;
   localparam int unsigned RetryIndexWidth = $clog2(RetryWords);
   localparam int unsigned EntryIndexWidth = $clog2(RetryEntriesMax);
 
+  // reads of one tier, at most 4 levels x 15 steps of a sweep
+  localparam int unsigned TierReadsWidth = 6;
+  localparam int unsigned InFlightWidth = $clog2(ReadsInFlightMax + 1);
+  localparam int unsigned BudgetWidth = RetryBudgetWidth + 1;
+  localparam int unsigned DeltaWidth = 10;
+  localparam int unsigned SweepStepsMin = 2;
+
   // reset offset of entry e, used in every byte of its word
   localparam logic [OffsetWidth-1:0] RetryResetOffset[RetryEntriesMax] = '{
       8'hFC,
@@ -30,11 +37,14 @@ package tvn_seq_pkg;
       '{4'd6, 4'd10, 4'd12, 4'd0}
   };
 
-  typedef enum logic [1:0] {
-    CtxIdle = 2'd0,
-    CtxRead = 2'd1,
-    CtxDecode = 2'd2,
-    CtxCrc = 2'd3
+  typedef enum logic [2:0] {
+    CtxIdle = 3'd0,
+    CtxRead = 3'd1,
+    CtxDecode = 3'd2,
+    CtxCrc = 3'd3,
+    CtxReserve = 3'd4,
+    CtxGather = 3'd5,
+    CtxValley = 3'd6
   } context_state_e;
 
   // ladder state of one tag
@@ -48,14 +58,21 @@ package tvn_seq_pkg;
     logic [WlGroupWidth-1:0] wl_group;
     tier_e tier;
     logic [EntryIndexWidth-1:0] entry;
-    logic [RetryBudgetWidth-1:0] reads_left;
+    logic [TierReadsWidth-1:0] answered;
+    logic [SoftBufWidth-1:0] unit;
+    page_offsets_t centre;
+    page_offsets_t valley;
+    logic valley_valid;
   } context_t;
 
-  typedef enum logic [1:0] {
-    EventStart = 2'd0,
-    EventReadDone = 2'd1,
-    EventDecode = 2'd2,
-    EventCrc = 2'd3
+  typedef enum logic [2:0] {
+    EventStart = 3'd0,
+    EventReadDone = 3'd1,
+    EventDecode = 3'd2,
+    EventCrc = 3'd3,
+    EventSoftGrant = 3'd4,
+    EventSweepGrant = 3'd5,
+    EventSweepResult = 3'd6
   } event_kind_e;
 
   typedef struct packed {
@@ -63,9 +80,14 @@ package tvn_seq_pkg;
     tag_t tag;
     gen_t gen;
     request_t req;
+    read_kind_e read_kind;
+    read_aux_t aux;
     read_result_e result;
     hard_buf_t hard_buf;
     logic pass;
+    logic soft_job;
+    logic [SoftBufWidth-1:0] unit;
+    page_offsets_t offsets;
   } event_t;
 
   typedef struct packed {
@@ -75,20 +97,96 @@ package tvn_seq_pkg;
     tier_e tier;
   } outcome_t;
 
-  // offsets of one flash command from the page type and a retry word
-  function automatic level_offsets_t retry_offsets(input logic [PageTypeWidth-1:0] page_type,
-                                                   input logic [ApbDataWidth-1:0] word);
+  // reads the issue path sends for one tag, replaced as a whole by the ladder
+  typedef struct packed {
+    gen_t gen;
+    read_kind_e kind;
+    tier_e tier;
+    logic [SoftBufWidth-1:0] unit;
+    logic [PageLevelWidth-1:0] level;
+    logic [TierReadsWidth-1:0] count;
+  } issue_plan_t;
+
+  function automatic logic [2:0] page_level_count(input logic [PageTypeWidth-1:0] page_type);
+    logic [2:0] count = '0;
+    for (int unsigned type_index = 0; type_index < PageTypeCount; type_index++) begin
+      if (page_type == PageTypeWidth'(type_index)) begin
+        for (int unsigned level = 0; level < PageLevelsMax; level++) begin
+          if (PageLevel[type_index][level] != 4'd0) begin
+            count = count + 1'b1;
+          end
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  // page-level offsets placed on the read levels of the page type
+  function automatic level_offsets_t spread_offsets(input logic [PageTypeWidth-1:0] page_type,
+                                                    input page_offsets_t page);
     level_offsets_t offsets = '0;
     for (int unsigned type_index = 0; type_index < PageTypeCount; type_index++) begin
       if (page_type == PageTypeWidth'(type_index)) begin
         for (int unsigned level = 0; level < PageLevelsMax; level++) begin
           if (PageLevel[type_index][level] != 4'd0) begin
-            offsets[PageLevel[type_index][level]-1] = word[OffsetWidth*level+:OffsetWidth];
+            offsets[PageLevel[type_index][level]-1] = page[level];
           end
         end
       end
     end
     return offsets;
+  endfunction
+
+  // read-level offsets gathered onto the page levels of the page type
+  function automatic page_offsets_t gather_offsets(input logic [PageTypeWidth-1:0] page_type,
+                                                   input level_offsets_t offsets);
+    page_offsets_t page = '0;
+    for (int unsigned type_index = 0; type_index < PageTypeCount; type_index++) begin
+      if (page_type == PageTypeWidth'(type_index)) begin
+        for (int unsigned level = 0; level < PageLevelsMax; level++) begin
+          if (PageLevel[type_index][level] != 4'd0) begin
+            page[level] = offsets[PageLevel[type_index][level]-1];
+          end
+        end
+      end
+    end
+    return page;
+  endfunction
+
+  function automatic offset_t offset_add(input offset_t base,
+                                         input logic signed [DeltaWidth-1:0] delta);
+    logic signed [DeltaWidth:0] sum;
+    sum = (DeltaWidth + 1)'(base) + (DeltaWidth + 1)'(delta);
+    if (sum > (DeltaWidth + 1)'(127)) begin
+      return offset_t'(127);
+    end else if (sum < -(DeltaWidth + 1)'(128)) begin
+      return offset_t'(-128);
+    end
+    return offset_t'(sum);
+  endfunction
+
+  // lowest set bit, as a tree of depth log2 of the width
+  function automatic tag_t lowest_set(input logic [TagCount-1:0] bits);
+    logic [2*TagCount-1:1] any;
+    tag_t index[2*TagCount];
+    for (int node = 2 * TagCount - 1; node >= 1; node--) begin
+      if (node >= TagCount) begin
+        any[node]   = bits[node-TagCount];
+        index[node] = TagWidth'(node - TagCount);
+      end else begin
+        any[node]   = any[2*node] || any[2*node+1];
+        index[node] = any[2*node] ? index[2*node] : index[2*node+1];
+      end
+    end
+    return index[1];
+  endfunction
+
+  // first set bit at or above the pointer, wrapping
+  function automatic tag_t round_robin_pick(input logic [TagCount-1:0] requests,
+                                            input logic [TagWidth-1:0] pointer);
+    logic [TagCount-1:0] upper;
+    upper = requests & ({TagCount{1'b1}} << pointer);
+    return upper != '0 ? lowest_set(upper) : lowest_set(requests);
   endfunction
 
 endpackage

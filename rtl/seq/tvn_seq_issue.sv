@@ -1,0 +1,350 @@
+module tvn_seq_issue
+  import tvn_pkg::*;
+  import tvn_seq_pkg::*;
+#(
+    parameter int unsigned FcmdDepth = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic plan_valid,
+    input tag_t plan_tag,
+    input issue_plan_t plan,
+    input logic plan_start,
+    input logic [BudgetWidth-1:0] plan_budget,
+
+    input logic answer_valid,
+    input tag_t answer_tag,
+
+    input logic stop_valid,
+    input tag_t stop_tag,
+
+    input logic kill_valid,
+    input tag_t kill_tag,
+    input gen_t kill_gen,
+    input logic [TagCount-1:0] kill_mask,
+
+    input tag_t budget_tag,
+    output logic [BudgetWidth-1:0] budget_left,
+
+    input logic discard_request_valid,
+    input tag_t discard_request_tag,
+    input gen_t discard_request_gen,
+
+    input logic [SweepStepWidth-1:0] sweep_steps,
+    input logic [ StepSizeWidth-1:0] sweep_step,
+    input logic [ StepSizeWidth-1:0] soft2_step,
+    input logic [ StepSizeWidth-1:0] soft3_step,
+
+    tvn_read_alloc_if.seq read_alloc,
+
+    output tag_t form_tag,
+    // verilator lint_off UNUSEDSIGNAL
+    // the command takes the request fields and offsets of the context only
+    input context_t form_context,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [ApbDataWidth-1:0] form_word,
+
+    output logic fcmd_push_valid,
+    output logic fcmd_push_ready,
+    output logic fcmd_valid,
+    input logic fcmd_ready,
+    output flash_cmd_t fcmd,
+
+    output logic [TagCount-1:0] busy
+);
+
+  localparam int unsigned QueueCountWidth = $clog2(FcmdDepth + 1);
+  localparam int unsigned IndexWidth = SweepStepWidth + 1;
+
+  typedef logic signed [DeltaWidth-1:0] delta_t;
+
+  issue_plan_t plans[TagCount];
+  logic [TierReadsWidth-1:0] remaining[TagCount];
+  logic [InFlightWidth-1:0] in_flight[TagCount];
+  logic [SweepStepWidth-1:0] steps[TagCount];
+  logic [PageLevelWidth-1:0] sweep_levels[TagCount];
+  logic [BudgetWidth-1:0] budgets[TagCount];
+  logic [TagCount-1:0] wanted;
+
+  logic [TierReadsWidth-1:0] next_remaining[TagCount];
+  logic [InFlightWidth-1:0] next_in_flight[TagCount];
+  logic [SweepStepWidth-1:0] next_steps[TagCount];
+  logic [PageLevelWidth-1:0] next_sweep_levels[TagCount];
+  logic [TagCount-1:0] next_wanted;
+
+  logic [TagWidth-1:0] pointer;
+  tag_t pick_tag;
+  // verilator lint_off UNUSEDSIGNAL
+  // the read count of a plan stays in the tag state
+  issue_plan_t pick_plan;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SweepStepWidth-1:0] pick_step;
+  logic select;
+  logic signed [IndexWidth-1:0] pick_index;
+  logic [StepSizeWidth-1:0] pick_size;
+  delta_t pick_delta;
+
+  logic alloc_valid;
+  tag_t alloc_tag;
+  gen_t alloc_gen;
+  read_kind_e alloc_kind;
+  tier_e alloc_tier;
+  read_aux_t alloc_aux;
+  delta_t alloc_delta;
+  logic alloc_grant;
+  logic alloc_killed;
+  logic alloc_stopped;
+  logic alloc_discarded;
+
+  logic form_valid;
+  read_id_t form_read_id;
+  logic form_discard;
+  read_kind_e form_kind;
+  tier_e form_tier;
+  logic [PageLevelWidth-1:0] form_level;
+  delta_t form_delta;
+  page_offsets_t form_page;
+  flash_cmd_t form_command;
+
+  logic [QueueCountWidth-1:0] fcmd_count;
+  logic [QueueCountWidth-1:0] fcmd_reserved;
+
+  // tag state
+  // A failed tier stops its tag in the cycle the ladder decides, so that no read of it is
+  // granted after the decision has spent the budget. The plan that follows a cycle later
+  // replaces whatever the tag was sending.
+  always_comb begin
+    for (int unsigned tag = 0; tag < TagCount; tag++) begin
+      logic picked;
+      picked = select && pick_tag == TagWidth'(tag);
+      next_remaining[tag] = remaining[tag];
+      next_in_flight[tag] = in_flight[tag];
+      next_steps[tag] = steps[tag];
+      next_sweep_levels[tag] = sweep_levels[tag];
+
+      if (picked) begin
+        next_remaining[tag] = remaining[tag] - 1'b1;
+        next_in_flight[tag] = next_in_flight[tag] + 1'b1;
+        if (plans[tag].kind == ReadKindSweep && steps[tag] == sweep_steps - 1'b1) begin
+          next_steps[tag] = '0;
+          next_sweep_levels[tag] = sweep_levels[tag] + 1'b1;
+        end else begin
+          next_steps[tag] = steps[tag] + 1'b1;
+        end
+      end
+      if (answer_valid && answer_tag == TagWidth'(tag) && in_flight[tag] != '0) begin
+        next_in_flight[tag] = next_in_flight[tag] - 1'b1;
+      end
+
+      if (plan_valid && plan_tag == TagWidth'(tag)) begin
+        next_remaining[tag] = plan.count;
+        next_in_flight[tag] = '0;
+        next_steps[tag] = '0;
+        next_sweep_levels[tag] = '0;
+      end
+      if (kill_mask[tag] || (stop_valid && stop_tag == TagWidth'(tag))) begin
+        next_remaining[tag] = '0;
+      end
+
+      next_wanted[tag] = next_remaining[tag] != '0 &&
+          next_in_flight[tag] < InFlightWidth'(ReadsInFlightMax);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wanted <= '0;
+      for (int unsigned tag = 0; tag < TagCount; tag++) begin
+        remaining[tag] <= '0;
+        in_flight[tag] <= '0;
+      end
+    end else begin
+      wanted <= next_wanted;
+      remaining <= next_remaining;
+      in_flight <= next_in_flight;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    steps <= next_steps;
+    sweep_levels <= next_sweep_levels;
+    for (int unsigned tag = 0; tag < TagCount; tag++) begin
+      if (plan_valid && plan_tag == TagWidth'(tag)) begin
+        plans[tag] <= plan;
+      end
+      if (plan_valid && plan_start && plan_tag == TagWidth'(tag)) begin
+        budgets[tag] <= plan_budget;
+      end else if (alloc_grant && alloc_tag == TagWidth'(tag) && budgets[tag] != '0) begin
+        budgets[tag] <= budgets[tag] - 1'b1;
+      end
+    end
+  end
+
+  // reads left to the request, with a grant of this cycle already taken off
+  assign budget_left = budgets[budget_tag] -
+      BudgetWidth'(alloc_grant && alloc_tag == budget_tag && budgets[budget_tag] != '0);
+
+  // pick
+  assign pick_tag = round_robin_pick(wanted, pointer);
+  assign pick_plan = plans[pick_tag];
+  assign pick_step = steps[pick_tag];
+  assign fcmd_reserved = fcmd_count + QueueCountWidth'(form_valid) + QueueCountWidth'(alloc_valid);
+  assign alloc_grant = alloc_valid && read_alloc.ready;
+  assign alloc_killed = kill_valid && kill_tag == alloc_tag && kill_gen == alloc_gen;
+  assign alloc_stopped = stop_valid && stop_tag == alloc_tag;
+  assign select = rst_n && wanted != '0 && (!alloc_valid || alloc_grant) &&
+      fcmd_reserved < QueueCountWidth'(FcmdDepth);
+
+  // offset step of the picked read from the centre, in DAC steps
+  always_comb begin
+    pick_index = '0;
+    pick_size  = '0;
+    if (pick_plan.kind == ReadKindSweep) begin
+      pick_index = IndexWidth'(pick_step) - IndexWidth'(sweep_steps >> 1);
+      pick_size  = sweep_step;
+    end else if (pick_plan.kind == ReadKindSoft && pick_plan.tier == TierSoft2) begin
+      pick_index = IndexWidth'(pick_step) - IndexWidth'(1);
+      pick_size  = soft2_step;
+    end else if (pick_plan.kind == ReadKindSoft) begin
+      pick_index = IndexWidth'(pick_step) - IndexWidth'(3);
+      pick_size  = soft3_step;
+    end
+    pick_delta = DeltaWidth'(pick_index) * $signed({1'b0, pick_size});
+  end
+
+  // read-ID request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_valid <= 1'b0;
+      pointer <= '0;
+    end else begin
+      if (select) begin
+        alloc_valid <= !(kill_valid && kill_tag == pick_tag && kill_gen == pick_plan.gen) &&
+            !(stop_valid && stop_tag == pick_tag);
+        pointer <= pick_tag + 1'b1;
+      end else if (alloc_grant || alloc_killed || alloc_stopped) begin
+        alloc_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select) begin
+      alloc_tag <= pick_tag;
+      alloc_gen <= pick_plan.gen;
+      alloc_kind <= pick_plan.kind;
+      alloc_tier <= pick_plan.tier;
+      alloc_aux.unit <= pick_plan.unit;
+      alloc_aux.level <= pick_plan.kind == ReadKindSweep ? sweep_levels[pick_tag] : pick_plan.level;
+      alloc_aux.step <= pick_step;
+      alloc_delta <= pick_delta;
+    end
+  end
+
+  assign read_alloc.valid = rst_n && alloc_valid;
+  assign read_alloc.tag = alloc_tag;
+  assign read_alloc.gen = alloc_gen;
+  assign read_alloc.kind = alloc_kind;
+  assign read_alloc.tier = alloc_tier;
+  assign read_alloc.aux = alloc_aux;
+
+  // A read granted in the cycle of its kill or of its tier's discard request may miss the
+  // tracker's own marking, so it is discarded once more when its command is formed.
+  assign alloc_discarded = discard_request_valid && discard_request_tag == alloc_tag &&
+      discard_request_gen == alloc_gen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      form_valid <= 1'b0;
+    end else begin
+      form_valid <= alloc_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_grant) begin
+      form_tag <= alloc_tag;
+      form_read_id <= read_alloc.read_id;
+      form_discard <= alloc_killed || alloc_discarded;
+      form_kind <= alloc_kind;
+      form_tier <= alloc_tier;
+      form_level <= alloc_aux.level;
+      form_delta <= alloc_delta;
+    end
+  end
+
+  // command forming
+  // The context fields stay put after a kill, and the tag reads busy until the command is
+  // queued, so a new request cannot overwrite them meanwhile.
+  always_comb begin
+    page_offsets_t centre;
+    centre = form_context.valley_valid ? form_context.valley : form_context.centre;
+    form_page = form_context.centre;
+    unique case (form_kind)
+      ReadKindSweep: begin
+        form_page[form_level] = offset_add(form_context.centre[form_level], form_delta);
+      end
+      ReadKindSoft: begin
+        for (int unsigned level = 0; level < PageLevelsMax; level++) begin
+          form_page[level] = offset_add(centre[level], form_delta);
+        end
+      end
+      default: begin
+        if (form_tier == TierRetry) begin
+          form_page = form_word;
+        end else if (form_tier == TierValley) begin
+          form_page = form_context.valley;
+        end
+      end
+    endcase
+
+    form_command = '0;
+    form_command.read_id = form_read_id;
+    form_command.die = form_context.die;
+    form_command.page_addr = form_context.page_addr;
+    form_command.cw_index = form_context.cw_index;
+    form_command.page_type = form_context.page_type;
+    form_command.offsets = spread_offsets(form_context.page_type, form_page);
+  end
+
+  assign read_alloc.discard_valid = rst_n && form_valid && form_discard;
+  assign read_alloc.discard_id = form_read_id;
+  assign read_alloc.discard_request_valid = rst_n && discard_request_valid;
+  assign read_alloc.discard_tag = discard_request_tag;
+  assign read_alloc.discard_gen = discard_request_gen;
+
+  assign fcmd_push_valid = form_valid;
+
+  tvn_fifo #(
+      .Width($bits(flash_cmd_t)),
+      .Depth(FcmdDepth)
+  ) u_fcmd_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(form_valid),
+      .push_ready(fcmd_push_ready),
+      .push_data(form_command),
+      .pop_valid(fcmd_valid),
+      .pop_ready(fcmd_ready),
+      .pop_data(fcmd),
+      .count(fcmd_count)
+  );
+
+  // tags with reads held here
+  always_comb begin
+    busy = '0;
+    for (int unsigned tag = 0; tag < TagCount; tag++) begin
+      if (remaining[tag] != '0) begin
+        busy[tag] = 1'b1;
+      end
+    end
+    if (alloc_valid) begin
+      busy[alloc_tag] = 1'b1;
+    end
+    if (form_valid) begin
+      busy[form_tag] = 1'b1;
+    end
+  end
+
+endmodule
