@@ -63,7 +63,8 @@ bind tvn_ctx_tracker tvn_ctx_tracker_checker u_checker (
 );
 
 bind tvn_seq tvn_seq_checker #(
-    .JobDepth(JobDepth)
+    .JobDepth(JobDepth),
+    .EnableTracker(EnableTracker)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -84,13 +85,43 @@ bind tvn_seq tvn_seq_checker #(
     .alloc_gen(read_alloc.gen),
     .alloc_kind(read_alloc.kind),
     .alloc_tier(read_alloc.tier),
+    .alloc_aux(read_alloc.aux),
+    .alloc_read_id(read_alloc.read_id),
     .discard_valid(read_alloc.discard_valid),
+    .discard_id(read_alloc.discard_id),
+    .discard_request_valid(read_alloc.discard_request_valid),
+    .discard_tag(read_alloc.discard_tag),
+    .discard_gen(read_alloc.discard_gen),
     .read_done_valid(read_done.valid),
     .read_done_ready(read_done.ready),
     .read_done_tag(read_done.tag),
     .read_done_gen(read_done.gen),
+    .read_done_read_id(read_done.read_id),
     .read_done_kind(read_done.kind),
     .read_done_result(read_done.result),
+    .soft_reserve_valid(soft_reserve.valid),
+    .soft_reserve_ready(soft_reserve.ready),
+    .soft_reserve_tag(soft_reserve.tag),
+    .soft_reserve_gen(soft_reserve.gen),
+    .soft_reserve_grant(soft_reserve.grant),
+    .soft_release_valid(soft_reserve.release_valid),
+    .soft_release_tag(soft_reserve.release_tag),
+    .soft_release_gen(soft_reserve.release_gen),
+    .sweep_reserve_valid(sweep.reserve_valid),
+    .sweep_reserve_ready(sweep.reserve_ready),
+    .sweep_reserve_tag(sweep.reserve_tag),
+    .sweep_reserve_gen(sweep.reserve_gen),
+    .sweep_reserve_page_type(sweep.reserve_page_type),
+    .sweep_reserve_centre(sweep.reserve_centre),
+    .sweep_reserve_grant(sweep.reserve_grant),
+    .sweep_result_valid(sweep.result_valid),
+    .sweep_result_ready(sweep.result_ready),
+    .sweep_result_tag(sweep.result_tag),
+    .sweep_result_gen(sweep.result_gen),
+    .sweep_release_valid(sweep.release_valid),
+    .sweep_release_tag(sweep.release_tag),
+    .sweep_release_gen(sweep.release_gen),
+    .history_write_valid(history.write_valid),
     .job_valid(job.valid),
     .job_ready(job.ready),
     .job(job.job),
@@ -111,7 +142,7 @@ bind tvn_seq tvn_seq_checker #(
     .fcmd_valid(fcmd_valid),
     .fcmd_ready(fcmd_ready),
     .fcmd(fcmd),
-    .fcmd_push_valid(form_valid),
+    .fcmd_push_valid(fcmd_push_valid),
     .fcmd_push_ready(fcmd_push_ready),
     .outcome_push_valid(outcome_push),
     .outcome_push_ready(outcome_push_ready),
@@ -320,6 +351,4 @@ bind tvn_top tvn_sched_checker #(
     .kill_gen(kill_sched.gen)
 );
 
-bind tvn_bf tvn_bf_checker #(
-    .Z(Z)
-) u_checker (.*);
+bind tvn_bf tvn_bf_checker #(.Z(Z)) u_checker (.*);
