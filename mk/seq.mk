@@ -2,6 +2,9 @@ LINT_FILES_SEQ := \
 	rtl/seq/tvn_seq_pkg.sv \
 	rtl/seq/tvn_seq_retry_table.sv \
 	rtl/seq/tvn_seq_job_queue.sv \
+	rtl/seq/tvn_seq_reserve.sv \
+	rtl/seq/tvn_seq_issue.sv \
+	rtl/seq/tvn_seq_ladder.sv \
 	rtl/seq/tvn_seq.sv
 
 CHECK_FILES_SEQ := rtl/seq/tvn_seq_checker.sv
@@ -15,6 +18,9 @@ SEQ_SIM_FILES := \
 	rtl/common/tvn_job_if.sv \
 	rtl/common/tvn_decode_result_if.sv \
 	rtl/common/tvn_crc_result_if.sv \
+	rtl/common/tvn_soft_reserve_if.sv \
+	rtl/common/tvn_sweep_if.sv \
+	rtl/common/tvn_history_if.sv \
 	rtl/common/tvn_kill_if.sv \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_table_if.sv \
@@ -26,20 +32,26 @@ SEQ_SIM_FILES := \
 
 SEQ_SEEDS := 1 2 3
 
+# one build with the read-level tracker, one without
+SEQ_BUILDS := tracker no_tracker
+SEQ_TRACKER_tracker := 1
+SEQ_TRACKER_no_tracker := 0
+
 TESTS += seq_unit
 
-$(BUILD)/seq/Vtb_seq: $(SEQ_SIM_FILES)
-	@mkdir -p $(BUILD)/seq
+$(BUILD)/seq/%/Vtb_seq: $(SEQ_SIM_FILES)
+	@mkdir -p $(BUILD)/seq/$*
 	verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
-		--x-assign unique --x-initial unique \
-		--top-module tb_seq --Mdir $(BUILD)/seq/obj -o ../Vtb_seq $(SEQ_SIM_FILES) \
-		> $(BUILD)/seq/build.log 2>&1 || { tail -n 40 $(BUILD)/seq/build.log; exit 1; }
+		--x-assign unique --x-initial unique -GEnableTracker=$(SEQ_TRACKER_$*) \
+		--top-module tb_seq --Mdir $(BUILD)/seq/$*/obj -o ../Vtb_seq $(SEQ_SIM_FILES) \
+		> $(BUILD)/seq/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/seq/$*/build.log; exit 1; }
 
 .PHONY: test-seq_unit
-test-seq_unit: $(BUILD)/seq/Vtb_seq
-	@for seed in $(SEQ_SEEDS); do \
-		$(BUILD)/seq/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-			> $(BUILD)/seq/seed$$seed.log 2>&1; \
-		cat $(BUILD)/seq/seed$$seed.log; \
-		grep -q "^PASS tb_seq" $(BUILD)/seq/seed$$seed.log || exit 1; \
-	done
+test-seq_unit: $(foreach build,$(SEQ_BUILDS),$(BUILD)/seq/$(build)/Vtb_seq)
+	@for build in $(SEQ_BUILDS); do for seed in $(SEQ_SEEDS); do \
+		log=$(BUILD)/seq/$$build/seed$$seed.log; \
+		$(BUILD)/seq/$$build/Vtb_seq +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+			> $$log 2>&1; \
+		cat $$log; \
+		grep -q "^PASS tb_seq" $$log || exit 1; \
+	done; done

@@ -1,12 +1,19 @@
-module tb_seq;
+module tb_seq #(
+    parameter bit EnableTracker = 1'b1
+);
   import tvn_pkg::*;
 
   localparam int unsigned Z = 64;
   localparam int Tags = 32;
   localparam int ReadIds = 32;
   localparam int Buffers = 4;
+  localparam int SoftBuffers = 2;
+  localparam int Slots = 2;
   localparam int TableWords = 56;
-  localparam int DrainLimit = 20000;
+  localparam int InFlightCap = 8;
+  localparam int DrainLimit = 40000;
+  localparam int DiscardLatency = 3;
+  localparam int SoftReleaseDelay = 8;
 
   // phases of a request as the reference sees it
   typedef enum int {
@@ -17,7 +24,11 @@ module tb_seq;
     PhDecoding,
     PhCrcWait,
     PhOutcomeWait,
-    PhDone
+    PhDone,
+    PhReserve,
+    PhGather,
+    PhValley,
+    PhFailing
   } phase_e;
 
   // where a kill landed, for coverage
@@ -35,8 +46,36 @@ module tb_seq;
     KillDecoding,
     KillCrcWait,
     KillOutcomeWait,
+    KillReserve,
+    KillGather,
+    KillValley,
+    KillSoftDecode,
     KillKinds
   } kill_kind_e;
+
+  // cases the run must reach
+  typedef enum int {
+    CaseOkHard,
+    CaseOkRetry,
+    CaseOkValley,
+    CaseOkSoft2,
+    CaseOkSoft3,
+    CaseSkipValley,
+    CaseSkipToFail,
+    CaseSoftFault,
+    CaseSoftFaultDiscards,
+    CaseSoft3AfterFault,
+    CaseSweepFault,
+    CaseSoftRefused,
+    CaseSweepRefused,
+    CaseInFlightCap,
+    CaseHistoryWrite,
+    CaseResultFirst,
+    CaseStaleMerge,
+    CaseDeadGrant,
+    CaseSaturated,
+    CaseKinds
+  } case_e;
 
   typedef struct {
     phase_e phase;
@@ -45,33 +84,48 @@ module tb_seq;
     longint kill_cycle;
     gen_t gen;
     request_t req;
-    int read_limit;
+    int budget_total;
     int reads;
-    int read_tier;
+    int tier;
+    int entry;
+    page_offsets_t centre;
+    page_offsets_t valley;
+    bit valley_valid;
+    bit result_taken;
+    int unit;
+    int tier_total;
+    int issued;
+    int answered;
+    longint fault_cycle;
+    longint release_due;
+    int release_buf;
+    longint centre_cycle;
     job_op_e expect_op;
     int expect_buf;
     status_e expect_status;
     tier_e expect_tier;
     longint decided_cycle;
     longint last_event_cycle;
-    int decode_owed;
   } request_state_t;
 
   typedef enum int {
     IdFree,
     IdAllocated,
-    IdSent,
-    IdReturning
+    IdSent
   } id_state_e;
 
   typedef struct {
     id_state_e state;
     tag_t tag;
     gen_t gen;
+    read_kind_e kind;
+    int tier;
+    read_aux_t aux;
     bit discard;
     bit expect_discard;
     longint alloc_cycle;
     flash_cmd_t expected;
+    bit checked;
     longint due;
   } read_id_state_t;
 
@@ -90,12 +144,31 @@ module tb_seq;
     longint free_due;
   } buffer_state_t;
 
+  // a soft buffer or sweep slot as its owning unit sees it
+  typedef struct {
+    bit held;
+    tag_t tag;
+    gen_t gen;
+    longint free_due;
+    int count;
+    int total;
+    longint result_due;
+    page_offsets_t result;
+  } unit_state_t;
+
   typedef struct {
     tag_t   tag;
     gen_t   gen;
     logic   pass;
+    logic   soft_job;
     longint due;
   } result_t;
+
+  typedef struct {
+    logic [DieWidth-1:0] die;
+    logic [PageTypeWidth-1:0] page_type;
+    page_offsets_t offsets;
+  } history_write_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -110,12 +183,16 @@ module tb_seq;
   tvn_job_if job ();
   tvn_decode_result_if decode_result ();
   tvn_crc_result_if crc_result ();
+  tvn_soft_reserve_if soft_reserve ();
+  tvn_sweep_if sweep ();
+  tvn_history_if history ();
   tvn_kill_if kill ();
   tvn_config_if config_bus ();
   tvn_table_if #(.AddrWidth(6)) retry_table ();
 
   tvn_seq #(
-      .Z(Z)
+      .Z(Z),
+      .EnableTracker(EnableTracker)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -126,6 +203,9 @@ module tb_seq;
       .job(job),
       .decode_result(decode_result),
       .crc_result(crc_result),
+      .soft_reserve(soft_reserve),
+      .sweep(sweep),
+      .history(history),
       .kill(kill),
       .config_bus(config_bus),
       .retry_table(retry_table),
@@ -140,6 +220,10 @@ module tb_seq;
   request_state_t requests[Tags];
   read_id_state_t ids[ReadIds];
   buffer_state_t buffers[Buffers];
+  unit_state_t soft_units[SoftBuffers];
+  unit_state_t slots[Slots];
+  level_offsets_t history_model[DieCount];
+  history_write_t history_expected[$];
   result_t decode_pending[$];
   result_t crc_pending[$];
   logic [31:0] table_model[TableWords];
@@ -149,25 +233,38 @@ module tb_seq;
   int errors = 0;
   int unsigned rng_state = 1;
   int kill_hits[KillKinds];
+  int case_hits[CaseKinds];
   int outcome_count[8];
+  int ok_by_tier[6];
   int job_count[4];
   int reads_total = 0;
   int starts_total = 0;
   int kills_total = 0;
   int ok_total = 0;
   int discards_total = 0;
-  int stale_releases = 0;
+  int history_writes = 0;
   int crc_first = 0;
   int max_reads_seen = 0;
+  int max_in_flight = 0;
+  bit soft_refused_now;
+  bit sweep_refused_now;
+  bit [Tags-1:0] soft_refused;
+  bit [Tags-1:0] sweep_refused;
 
   // stimulus controls, set by the test sequence
   bit traffic_on = 1'b0;
+  bit debug = 1'b0;
   int starts_left = 0;
   int kill_per_mille = 8;
   int fcmd_ready_pct = 80;
   int job_ready_pct = 75;
   int outcome_ready_pct = 80;
   int alloc_ready_pct = 80;
+  int reserve_ready_pct = 70;
+  int multi_fault_pct = 6;
+  int hard_pass_pct = 40;
+  int soft_pass_pct = 60;
+  int flash_latency = 60;
   int fail_bias = 0;
   int budget_mode = 0;
   int reset_request = 0;
@@ -247,6 +344,45 @@ module tb_seq;
     endcase
   endfunction
 
+  function automatic int level_count(input int page_type);
+    int count;
+    int levels[4];
+    page_levels(page_type, count, levels);
+    return count;
+  endfunction
+
+  function automatic level_offsets_t place(input int page_type, input page_offsets_t page);
+    level_offsets_t offsets;
+    int count;
+    int levels[4];
+    offsets = '0;
+    page_levels(page_type, count, levels);
+    for (int i = 0; i < count; i++) offsets[levels[i]-1] = page[i];
+    return offsets;
+  endfunction
+
+  function automatic page_offsets_t take(input int page_type, input level_offsets_t offsets);
+    page_offsets_t page;
+    int count;
+    int levels[4];
+    page = '0;
+    page_levels(page_type, count, levels);
+    for (int i = 0; i < count; i++) page[i] = offsets[levels[i]-1];
+    return page;
+  endfunction
+
+  function automatic offset_t saturate(input int value);
+    if (value > 127) begin
+      case_hits[CaseSaturated]++;
+      return offset_t'(127);
+    end
+    if (value < -128) begin
+      case_hits[CaseSaturated]++;
+      return offset_t'(-128);
+    end
+    return offset_t'(value);
+  endfunction
+
   // reset retry word: -4, 4, -8, 8, ... in every byte
   function automatic logic [31:0] reset_word(input int entry);
     int step;
@@ -262,52 +398,124 @@ module tb_seq;
     return value > 8 ? 8 : value;
   endfunction
 
-  function automatic int iter_limit();
-    int value;
-    value = int'(cfg_model.iter_hard);
+  function automatic int clamp_iter(input int value);
     if (value < 1) return 1;
     if (value > 20) return 20;
     return value;
   endfunction
 
-  function automatic flash_cmd_t expected_command(input int tag, input read_id_t read_id);
-    flash_cmd_t command;
+  function automatic int sweep_count();
+    int value;
+    value = int'(cfg_model.sweep_steps);
+    return value < 2 ? 2 : value;
+  endfunction
+
+  function automatic int tier_reads(input int tag);
+    case (requests[tag].tier)
+      2: return level_count(int'(requests[tag].req.page_type)) * sweep_count();
+      3: return 3;
+      default: return 7;
+    endcase
+  endfunction
+
+  // offsets and routing of the next read of a request, from the ladder of the specification
+  task automatic expected_read(input int tag, output read_kind_e kind, output read_aux_t aux,
+                               output page_offsets_t page);
+    int page_type;
     int count;
-    int levels[4];
-    int entry;
-    logic [31:0] word;
-    command = '0;
-    command.read_id = read_id;
-    command.die = requests[tag].req.die;
-    command.page_addr = requests[tag].req.page_addr;
-    command.cw_index = requests[tag].req.cw_index;
-    command.page_type = requests[tag].req.page_type;
-    if (requests[tag].reads > 0) begin
-      entry = requests[tag].reads - 1;
-      word  = table_model[8*int'(requests[tag].req.page_type)+entry];
-      page_levels(int'(requests[tag].req.page_type), count, levels);
-      for (int i = 0; i < count; i++) begin
-        command.offsets[levels[i]-1] = word[8*i+:8];
+    int index;
+    int centre_index;
+    int size;
+    page_offsets_t base;
+    page_type = int'(requests[tag].req.page_type);
+    count = level_count(page_type);
+    aux = '0;
+    page = '0;
+    if (requests[tag].phase == PhWaitRead) begin
+      kind = ReadKindHard;
+      case (requests[tag].tier)
+        0: page = requests[tag].centre;
+        1: page = table_model[8*page_type+requests[tag].entry];
+        default: page = requests[tag].valley;
+      endcase
+    end else if (requests[tag].tier == 2) begin
+      int level;
+      int step;
+      kind = ReadKindSweep;
+      index = requests[tag].issued;
+      level = index / sweep_count();
+      step = index % sweep_count();
+      aux.unit = SoftBufWidth'(requests[tag].unit);
+      aux.level = PageLevelWidth'(level);
+      aux.step = SweepStepWidth'(step);
+      page = requests[tag].centre;
+      page[level] = saturate(int'(requests[tag].centre[level]) +
+                             (step - sweep_count() / 2) * int'(cfg_model.sweep_step));
+    end else begin
+      kind = ReadKindSoft;
+      index = requests[tag].issued;
+      aux.unit = SoftBufWidth'(requests[tag].unit);
+      aux.level = PageLevelWidth'(requests[tag].tier == 4);
+      aux.step = SweepStepWidth'(index);
+      centre_index = requests[tag].tier == 3 ? 1 : 3;
+      size = requests[tag].tier == 3 ? int'(cfg_model.soft2_step) : int'(cfg_model.soft3_step);
+      base = requests[tag].valley_valid ? requests[tag].valley : requests[tag].centre;
+      for (int level = 0; level < count; level++) begin
+        page[level] = saturate(int'(base[level]) + (index - centre_index) * size);
       end
     end
-    return command;
-  endfunction
+  endtask
 
   function automatic bit live(input int tag, input gen_t gen);
     return requests[tag].started && !requests[tag].killed && requests[tag].gen == gen &&
         requests[tag].phase != PhDone;
   endfunction
 
-  // ladder of the specification after a failed attempt
-  task automatic failed_attempt(input int tag);
-    if (requests[tag].reads < requests[tag].read_limit) begin
+  function automatic int in_flight(input int tag);
+    int count;
+    count = 0;
+    for (int id = 0; id < ReadIds; id++) begin
+      if (ids[id].state != IdFree && !ids[id].discard && ids[id].tag == tag_t'(tag) &&
+          ids[id].gen == requests[tag].gen)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // next rung after a failed attempt, skipping what the budget cannot pay for
+  task automatic next_rung(input int tag);
+    int from;
+    int left;
+    int next_entry;
+    int valley_reads;
+    from = requests[tag].tier;
+    left = requests[tag].budget_total - requests[tag].reads;
+    next_entry = from == 0 ? 0 : requests[tag].entry + 1;
+    valley_reads = level_count(int'(requests[tag].req.page_type)) * sweep_count() + 1;
+    requests[tag].issued = 0;
+    requests[tag].answered = 0;
+    if (from <= 1 && left >= 1 && next_entry < entry_limit(int'(requests[tag].req.page_type))) begin
+      requests[tag].tier  = 1;
+      requests[tag].entry = next_entry;
       requests[tag].phase = PhWaitRead;
+    end else if (EnableTracker && from < 2 && left >= valley_reads) begin
+      requests[tag].tier  = 2;
+      requests[tag].phase = PhReserve;
+    end else if (from < 3 && left >= 3) begin
+      if (EnableTracker && from < 2) case_hits[CaseSkipValley]++;
+      requests[tag].tier  = 3;
+      requests[tag].phase = PhReserve;
+    end else if (from < 4 && left >= 7) begin
+      requests[tag].tier  = 4;
+      requests[tag].phase = PhReserve;
     end else begin
+      if (from < 3) case_hits[CaseSkipToFail]++;
       requests[tag].phase = PhOutcomeWait;
       requests[tag].expect_status = StatusUncorrectable;
       requests[tag].expect_tier = TierFail;
       requests[tag].decided_cycle = cycle;
     end
+    if (requests[tag].phase == PhReserve) requests[tag].tier_total = tier_reads(tag);
   endtask
 
   function automatic bit tag_drained(input int tag);
@@ -318,11 +526,18 @@ module tb_seq;
     for (int b = 0; b < Buffers; b++) begin
       if (buffers[b].state != BufFree && buffers[b].tag == tag_t'(tag)) return 1'b0;
     end
+    for (int b = 0; b < SoftBuffers; b++) begin
+      if (soft_units[b].held && soft_units[b].tag == tag_t'(tag)) return 1'b0;
+    end
+    for (int s = 0; s < Slots; s++) begin
+      if (slots[s].held && slots[s].tag == tag_t'(tag)) return 1'b0;
+    end
     foreach (decode_pending[i]) if (decode_pending[i].tag == tag_t'(tag)) return 1'b0;
     foreach (crc_pending[i]) if (crc_pending[i].tag == tag_t'(tag)) return 1'b0;
     if (decode_result.valid && decode_result.tag == tag_t'(tag)) return 1'b0;
     if (crc_result.valid && crc_result.tag == tag_t'(tag)) return 1'b0;
     if (read_done.valid && read_done.tag == tag_t'(tag)) return 1'b0;
+    if (sweep.result_valid && sweep.result_tag == tag_t'(tag)) return 1'b0;
     if (start.valid && start.req.tag == tag_t'(tag)) return 1'b0;
     return 1'b1;
   endfunction
@@ -330,12 +545,16 @@ module tb_seq;
   function automatic bit all_quiet();
     if (kill.busy != '0 || fcmd_valid || job.valid || outcome.valid || read_alloc.valid) return 0;
     if (start.valid || read_done.valid || decode_result.valid || crc_result.valid) return 0;
+    if (soft_reserve.valid || sweep.reserve_valid || sweep.result_valid) return 0;
     if (decode_pending.size() != 0 || crc_pending.size() != 0) return 0;
+    if (history_expected.size() != 0) return 0;
     for (int tag = 0; tag < Tags; tag++) begin
       if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone) return 0;
     end
     for (int id = 0; id < ReadIds; id++) if (ids[id].state != IdFree) return 0;
     for (int b = 0; b < Buffers; b++) if (buffers[b].state != BufFree) return 0;
+    for (int b = 0; b < SoftBuffers; b++) if (soft_units[b].held) return 0;
+    for (int s = 0; s < Slots; s++) if (slots[s].held) return 0;
     return 1;
   endfunction
 
@@ -350,11 +569,12 @@ module tb_seq;
     req.cw_index = CwIndexWidth'(pick(4));
     req.page_type = PageTypeWidth'(pick(7));
     req.wl_group = WlGroupWidth'(pick(8));
-    mode = budget_mode == 0 ? pick(4) : budget_mode - 1;
+    mode = budget_mode == 0 ? pick(5) : budget_mode - 1;
     case (mode)
       0: req.retry_budget = '0;
       1: req.retry_budget = RetryBudgetWidth'(1 + pick(3));
       2: req.retry_budget = RetryBudgetWidth'(40 + pick(24));
+      3: req.retry_budget = RetryBudgetWidth'(3 + pick(12));
       default: req.retry_budget = RetryBudgetWidth'(pick(64));
     endcase
     return req;
@@ -365,12 +585,19 @@ module tb_seq;
       requests[tag].phase = PhFree;
       requests[tag].started = 1'b0;
       requests[tag].killed = 1'b0;
-      requests[tag].decode_owed = 0;
+      requests[tag].centre_cycle = -1;
+      requests[tag].release_due = -1;
     end
     for (int id = 0; id < ReadIds; id++) ids[id].state = IdFree;
     for (int b = 0; b < Buffers; b++) buffers[b].state = BufFree;
+    for (int b = 0; b < SoftBuffers; b++) soft_units[b].held = 1'b0;
+    for (int s = 0; s < Slots; s++) slots[s].held = 1'b0;
+    for (int die = 0; die < DieCount; die++) history_model[die] = '0;
+    history_expected.delete();
     decode_pending.delete();
     crc_pending.delete();
+    soft_refused = '0;
+    sweep_refused = '0;
     job_first_offer = -1;
   endtask
 
@@ -402,9 +629,15 @@ module tb_seq;
         if (job.valid && job.job.tag == tag_t'(tag)) kill_hits[KillJobOffered]++;
         else kill_hits[KillWaitJob]++;
       end
-      PhDecoding: kill_hits[KillDecoding]++;
+      PhDecoding: begin
+        if (requests[tag].tier >= 3) kill_hits[KillSoftDecode]++;
+        else kill_hits[KillDecoding]++;
+      end
       PhCrcWait: kill_hits[KillCrcWait]++;
       PhOutcomeWait: kill_hits[KillOutcomeWait]++;
+      PhReserve: kill_hits[KillReserve]++;
+      PhGather, PhFailing: kill_hits[KillGather]++;
+      PhValley: kill_hits[KillValley]++;
       default: ;
     endcase
   endtask
@@ -415,7 +648,9 @@ module tb_seq;
 
     if (!rst_n) begin
       if (start.ready || read_done.ready || decode_result.ready || crc_result.ready ||
-          outcome.valid || read_alloc.valid || read_alloc.discard_valid || job.valid || fcmd_valid)
+          outcome.valid || read_alloc.valid || read_alloc.discard_valid || job.valid || fcmd_valid ||
+          read_alloc.discard_request_valid || soft_reserve.valid || soft_reserve.release_valid ||
+          sweep.reserve_valid || sweep.result_ready || sweep.release_valid || history.write_valid)
         fail("handshake open during reset");
       clear_model();
 
@@ -423,14 +658,18 @@ module tb_seq;
       start.valid <= 1'b1;
       start.req <= new_request(pick(Tags));
       read_done.valid <= 1'b1;
-      read_done.result <= read_result_e'(pick(5));
+      read_done.result <= read_result_e'(pick(7));
       decode_result.valid <= 1'b1;
       crc_result.valid <= 1'b1;
+      sweep.result_valid <= 1'b1;
       kill.valid <= chance(50);
       read_alloc.ready <= 1'b1;
+      soft_reserve.ready <= 1'b1;
+      sweep.reserve_ready <= 1'b1;
       fcmd_ready <= 1'b1;
       job.ready <= 1'b1;
       outcome.ready <= 1'b1;
+      history.lookup_offsets <= '0;
 
       if (reset_request > 1) begin
         reset_request <= reset_request - 1;
@@ -442,8 +681,11 @@ module tb_seq;
         read_done.valid <= 1'b0;
         decode_result.valid <= 1'b0;
         crc_result.valid <= 1'b0;
+        sweep.result_valid <= 1'b0;
         kill.valid <= 1'b0;
         read_alloc.ready <= 1'b0;
+        soft_reserve.ready <= 1'b0;
+        sweep.reserve_ready <= 1'b0;
         if (start_at_release) begin
           int tag;
           tag = pick(Tags);
@@ -458,144 +700,388 @@ module tb_seq;
     end
   end
 
-  task automatic environment_step();
-    bit   kill_now;
+  task automatic observe_kill();
+    int   tag;
     tag_t kill_tag_now;
     gen_t kill_gen_now;
-
-    // a kill driven last edge is in effect this cycle
-    kill_now = kill.valid;
+    if (!kill.valid) return;
     kill_tag_now = kill.tag;
     kill_gen_now = kill.gen;
-
-    if (cycle == release_cycle && start_at_release) begin
-      if (!(start.valid && start.ready)) fail("start not taken in the first cycle after reset");
-      first_cycle_checked = 1'b1;
-    end
-
-    // kill, applied before the transfers of its own cycle
-    if (kill_now) begin
-      int tag;
-      tag = int'(kill_tag_now);
-      if (requests[tag].started && requests[tag].gen == kill_gen_now && !requests[tag].killed &&
-          requests[tag].phase != PhDone) begin
-        record_kill_coverage(tag);
-        requests[tag].killed = 1'b1;
-        requests[tag].kill_cycle = cycle;
-        kills_total++;
-        for (int id = 0; id < ReadIds; id++) begin
-          if (ids[id].state != IdFree && ids[id].tag == kill_tag_now && ids[id].gen == kill_gen_now)
-            ids[id].discard = 1'b1;
-        end
-        // queued work of the generation may or may not be dropped by the other units
-        for (int i = decode_pending.size() - 1; i >= 0; i--) begin
-          if (decode_pending[i].tag == kill_tag_now && decode_pending[i].gen == kill_gen_now &&
-              chance(
-                  50
-              ))
-            decode_pending.delete(i);
-        end
-        for (int i = crc_pending.size() - 1; i >= 0; i--) begin
-          if (crc_pending[i].tag == kill_tag_now && crc_pending[i].gen == kill_gen_now && chance(
-                  50
-              ))
-            crc_pending.delete(i);
-        end
+    tag = int'(kill_tag_now);
+    if (requests[tag].started && requests[tag].gen == kill_gen_now && !requests[tag].killed &&
+        requests[tag].phase != PhDone) begin
+      record_kill_coverage(tag);
+      requests[tag].killed = 1'b1;
+      requests[tag].kill_cycle = cycle;
+      kills_total++;
+      for (int id = 0; id < ReadIds; id++) begin
+        if (ids[id].state != IdFree && ids[id].tag == kill_tag_now && ids[id].gen == kill_gen_now)
+          ids[id].discard = 1'b1;
+      end
+      // queued work of the generation may or may not be dropped by the other units
+      for (int i = decode_pending.size() - 1; i >= 0; i--) begin
+        if (decode_pending[i].tag == kill_tag_now && decode_pending[i].gen == kill_gen_now &&
+            chance(
+                50
+            ))
+          decode_pending.delete(i);
+      end
+      for (int i = crc_pending.size() - 1; i >= 0; i--) begin
+        if (crc_pending[i].tag == kill_tag_now && crc_pending[i].gen == kill_gen_now && chance(50))
+          crc_pending.delete(i);
       end
     end
-
-    // discard of a read granted in its kill cycle
-    if (read_alloc.discard_valid) begin
-      int id;
-      id = int'(read_alloc.discard_id);
-      if (!ids[id].expect_discard) fail($sformatf("unexpected discard of read ID %0d", id));
-      ids[id].expect_discard = 1'b0;
-      ids[id].discard = 1'b1;
-      discards_total++;
+    // the assembler and the tracker free what the generation holds on their own kill ports
+    for (int b = 0; b < SoftBuffers; b++) begin
+      if (soft_units[b].held && soft_units[b].tag == kill_tag_now &&
+          soft_units[b].gen == kill_gen_now)
+        soft_units[b].held = 1'b0;
     end
-    for (int id = 0; id < ReadIds; id++) begin
-      if (ids[id].expect_discard && cycle > ids[id].alloc_cycle + 1) begin
-        fail($sformatf("read ID %0d granted in its kill cycle was not discarded", id));
-        ids[id].expect_discard = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      if (slots[s].held && slots[s].tag == kill_tag_now && slots[s].gen == kill_gen_now)
+        slots[s].held = 1'b0;
+    end
+  endtask
+
+  // history of the read-level tracker: registered lookup, write after the lookup of its cycle
+  task automatic observe_history();
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (requests[tag].centre_cycle == cycle) begin
+        requests[tag].centre_cycle = -1;
+        if (history.lookup_die != requests[tag].req.die)
+          fail($sformatf(
+               "tag %0d history lookup of die %0d, request die %0d",
+               tag,
+               history.lookup_die,
+               requests[tag].req.die
+               ));
+        requests[tag].centre = EnableTracker ?
+            take(int'(requests[tag].req.page_type), history_model[requests[tag].req.die]) : '0;
       end
     end
+    history.lookup_offsets <= EnableTracker ? history_model[history.lookup_die] : '0;
 
-    // start
-    if (start.valid && start.ready) begin
-      int tag;
-      tag = int'(start.req.tag);
-      requests[tag].started = 1'b1;
-      requests[tag].killed = 1'b0;
-      requests[tag].gen = start.req.gen;
-      requests[tag].req = start.req;
-      requests[tag].reads = 0;
-      requests[tag].read_limit = 1 +
-          ((int'(start.req.retry_budget) < entry_limit(int'(start.req.page_type))) ?
-           int'(start.req.retry_budget) : entry_limit(int'(start.req.page_type)));
-      requests[tag].phase = PhWaitRead;
-      requests[tag].last_event_cycle = cycle;
-      requests[tag].decode_owed = 0;
-      starts_total++;
-    end
-
-    // read allocation
-    if (read_alloc.valid && read_alloc.ready) begin
-      int tag;
-      int id;
-      tag = int'(read_alloc.tag);
-      id  = int'(read_alloc.read_id);
-      if (ids[id].state != IdFree) fail("read ID granted twice");
-      if (read_alloc.kind != ReadKindHard) fail("read kind is not hard");
-      if (requests[tag].killed && requests[tag].gen == read_alloc.gen &&
-          cycle > requests[tag].kill_cycle) begin
-        fail($sformatf("read allocated for tag %0d after its kill", tag));
-      end else if (requests[tag].killed && requests[tag].gen == read_alloc.gen) begin
-        ids[id].expect_discard = 1'b1;
-        kill_hits[KillAllocCycle]++;
-      end else if (!live(tag, read_alloc.gen) || requests[tag].phase != PhWaitRead) begin
-        fail($sformatf("read allocated for tag %0d out of turn", tag));
+    if (history.write_valid) begin
+      history_write_t expected;
+      int count;
+      int levels[4];
+      history_writes++;
+      case_hits[CaseHistoryWrite]++;
+      if (history_expected.size() == 0) begin
+        fail($sformatf("history write to die %0d that no completion asked for", history.write_die));
+      end else begin
+        page_offsets_t written;
+        expected = history_expected.pop_front();
+        written = take(
+            int'(history.write_page_type),
+            place(
+                int'(history.write_page_type), history.write_offsets)
+        );
+        expected.offsets =
+            take(int'(expected.page_type), place(int'(expected.page_type), expected.offsets));
+        if (history.write_die != expected.die || history.write_page_type != expected.page_type ||
+            written != expected.offsets)
+          fail($sformatf(
+               "history write die %0d type %0d offsets %h, expected die %0d type %0d %h",
+               history.write_die,
+               history.write_page_type,
+               history.write_offsets,
+               expected.die,
+               expected.page_type,
+               expected.offsets
+               ));
       end
-      if (read_alloc.tier != (requests[tag].reads == 0 ? TierHard : TierRetry))
-        fail($sformatf("tag %0d read %0d has tier %0d", tag, requests[tag].reads, read_alloc.tier));
-      if (requests[tag].reads >= requests[tag].read_limit)
-        fail($sformatf("tag %0d exceeds its %0d reads", tag, requests[tag].read_limit));
-      ids[id].state = IdAllocated;
-      ids[id].tag = read_alloc.tag;
-      ids[id].gen = read_alloc.gen;
-      ids[id].discard = 1'b0;
-      ids[id].alloc_cycle = cycle;
-      ids[id].expected = expected_command(tag, read_id_t'(id));
-      requests[tag].read_tier = requests[tag].reads == 0 ? 0 : 1;
+      page_levels(int'(history.write_page_type), count, levels);
+      for (int i = 0; i < count; i++)
+      history_model[history.write_die][levels[i]-1] = history.write_offsets[i];
+    end
+  endtask
+
+  task automatic observe_alloc();
+    int tag;
+    int id;
+    read_kind_e kind;
+    read_aux_t aux;
+    page_offsets_t page;
+    flash_cmd_t command;
+    bit checked;
+    if (!(read_alloc.valid && read_alloc.ready)) return;
+    checked = 1'b1;
+    tag = int'(read_alloc.tag);
+    id = int'(read_alloc.read_id);
+    if (ids[id].state != IdFree) fail("read ID granted twice");
+    command = '0;
+    if (requests[tag].killed && requests[tag].gen == read_alloc.gen &&
+        cycle > requests[tag].kill_cycle) begin
+      fail($sformatf("read allocated for tag %0d after its kill", tag));
+    end else if (requests[tag].killed && requests[tag].gen == read_alloc.gen) begin
+      ids[id].expect_discard = 1'b1;
+      kill_hits[KillAllocCycle]++;
+      checked = 1'b0;
+    end else if (!live(
+            tag, read_alloc.gen
+        ) || !(requests[tag].phase == PhWaitRead ||
+               ((requests[tag].phase == PhGather || requests[tag].phase == PhFailing) &&
+                requests[tag].issued < requests[tag].tier_total))) begin
+      fail($sformatf("read allocated for tag %0d out of turn (phase %0d)", tag, requests[tag].phase
+           ));
+    end else begin
+      int flight;
+      expected_read(tag, kind, aux, page);
+      if (read_alloc.kind != kind || int'(read_alloc.tier) != requests[tag].tier ||
+          read_alloc.aux != aux)
+        fail($sformatf(
+             "tag %0d read %0d: kind %0d tier %0d aux %h, expected %0d %0d %h",
+             tag,
+             requests[tag].reads,
+             read_alloc.kind,
+             read_alloc.tier,
+             read_alloc.aux,
+             kind,
+             requests[tag].tier,
+             aux
+             ));
+      flight = in_flight(tag);
+      if (flight >= InFlightCap)
+        fail($sformatf("tag %0d has %0d reads in flight at a new allocation", tag, flight));
+      if (flight + 1 > max_in_flight) max_in_flight = flight + 1;
+      if (flight + 1 == InFlightCap) case_hits[CaseInFlightCap]++;
+      if (requests[tag].reads >= requests[tag].budget_total)
+        fail($sformatf("tag %0d exceeds its %0d reads", tag, requests[tag].budget_total));
+      command.read_id = read_id_t'(id);
+      command.die = requests[tag].req.die;
+      command.page_addr = requests[tag].req.page_addr;
+      command.cw_index = requests[tag].req.cw_index;
+      command.page_type = requests[tag].req.page_type;
+      command.offsets = place(int'(requests[tag].req.page_type), page);
+      if (requests[tag].phase == PhWaitRead) requests[tag].phase = PhReadIssued;
+      else requests[tag].issued++;
       requests[tag].reads++;
       if (requests[tag].reads > max_reads_seen) max_reads_seen = requests[tag].reads;
-      reads_total++;
-      if (!requests[tag].killed) requests[tag].phase = PhReadIssued;
     end
+    ids[id].state = IdAllocated;
+    ids[id].tag = read_alloc.tag;
+    ids[id].gen = read_alloc.gen;
+    ids[id].kind = read_alloc.kind;
+    ids[id].tier = int'(read_alloc.tier);
+    ids[id].aux = read_alloc.aux;
+    ids[id].discard = 1'b0;
+    ids[id].alloc_cycle = cycle;
+    ids[id].expected = command;
+    ids[id].checked = checked;
+    reads_total++;
+  endtask
 
-    // flash command
-    if (fcmd_valid && fcmd_ready) begin
-      int id;
-      id = int'(fcmd.read_id);
-      if (ids[id].state != IdAllocated)
-        fail($sformatf("flash command for read ID %0d not allocated", id));
-      else if (fcmd != ids[id].expected)
-        fail($sformatf(
-             "flash command for read ID %0d: got %h expected %h", id, fcmd, ids[id].expected));
-      ids[id].state = IdSent;
-      ids[id].due   = cycle + 20 + pick(60);
-    end
-
-    // read done
-    if (read_done.valid && read_done.ready) begin
-      int tag;
+  // releases of a failed tier, or of a grant that met its kill
+  task automatic observe_releases();
+    if (soft_reserve.release_valid) begin
       int b;
-      tag = int'(read_done.tag);
-      b   = int'(read_done.hard_buf);
+      int tag;
+      if (debug)
+        $display(
+            "cycle %0d: soft release %0d by tag %0d gen %0d",
+            cycle,
+            soft_reserve.release_buf,
+            soft_reserve.release_tag,
+            soft_reserve.release_gen
+        );
+      b   = int'(soft_reserve.release_buf);
+      tag = int'(soft_reserve.release_tag);
+      if (requests[tag].gen == soft_reserve.release_gen && requests[tag].release_due >= 0) begin
+        if (requests[tag].release_due != cycle || requests[tag].release_buf != b)
+          fail($sformatf(
+               "tag %0d released soft buffer %0d at cycle %0d, owed %0d at %0d",
+               tag,
+               b,
+               cycle,
+               requests[tag].release_buf,
+               requests[tag].release_due
+               ));
+        requests[tag].release_due = -1;
+      end else if (!(requests[tag].killed && requests[tag].gen == soft_reserve.release_gen)) begin
+        fail($sformatf("tag %0d released soft buffer %0d it was not done with", tag, b));
+      end
+      if (soft_units[b].held && soft_units[b].tag == soft_reserve.release_tag &&
+          soft_units[b].gen == soft_reserve.release_gen)
+        soft_units[b].held = 1'b0;
+    end
+    for (int t = 0; t < Tags; t++) begin
+      if (requests[t].release_due >= 0 && cycle > requests[t].release_due) begin
+        fail($sformatf("tag %0d soft buffer %0d never released", t, requests[t].release_buf));
+        requests[t].release_due = -1;
+      end
+    end
+    if (sweep.release_valid) begin
+      int s;
+      int tag;
+      s   = int'(sweep.release_slot);
+      tag = int'(sweep.release_tag);
+      if (live(
+              tag, sweep.release_gen
+          ) && !(requests[tag].phase == PhFailing && requests[tag].tier == 2 &&
+                 requests[tag].unit == s))
+        fail($sformatf("tag %0d released sweep slot %0d while using it", tag, s));
+      if (slots[s].held && slots[s].tag == sweep.release_tag && slots[s].gen == sweep.release_gen)
+        slots[s].held = 1'b0;
+    end
+  endtask
+
+  task automatic observe_discard_request();
+    int tag;
+    int marked;
+    if (read_alloc.discard_request_valid) begin
+      tag = int'(read_alloc.discard_tag);
+      marked = 0;
+      for (int id = 0; id < ReadIds; id++) begin
+        if (ids[id].state != IdFree && ids[id].tag == read_alloc.discard_tag &&
+            ids[id].gen == read_alloc.discard_gen && !ids[id].discard) begin
+          ids[id].discard = 1'b1;
+          marked++;
+        end
+      end
+      if (live(tag, read_alloc.discard_gen) && requests[tag].phase == PhFailing) begin
+        if (cycle != requests[tag].fault_cycle + DiscardLatency)
+          fail($sformatf(
+               "tag %0d discard request %0d cycles after its fault",
+               tag,
+               cycle - requests[tag].fault_cycle
+               ));
+        if (requests[tag].tier >= 3) begin
+          if (marked > 0) case_hits[CaseSoftFaultDiscards]++;
+          requests[tag].release_due = cycle + SoftReleaseDelay;
+          requests[tag].release_buf = requests[tag].unit;
+        end else if (slots[requests[tag].unit].held &&
+                     slots[requests[tag].unit].tag == tag_t'(tag) &&
+                     slots[requests[tag].unit].gen == requests[tag].gen) begin
+          fail($sformatf("tag %0d sweep slot not released with its discard", tag));
+        end
+        if (requests[tag].tier == 3) begin
+          next_rung(tag);
+          if (requests[tag].tier == 4) case_hits[CaseSoft3AfterFault]++;
+        end else begin
+          next_rung(tag);
+        end
+      end else if (!(requests[tag].killed && requests[tag].gen == read_alloc.discard_gen)) begin
+        fail($sformatf("discard request for tag %0d that has no failed tier", tag));
+      end
+    end
+    for (int t = 0; t < Tags; t++) begin
+      if (live(
+              t, requests[t].gen
+          ) && requests[t].phase == PhFailing &&
+              cycle > requests[t].fault_cycle + DiscardLatency) begin
+        fail($sformatf("tag %0d failed tier never discarded", t));
+        next_rung(t);
+      end
+    end
+  endtask
+
+  task automatic observe_reservations();
+    if (soft_reserve.valid && !soft_reserve.ready) soft_refused[soft_reserve.tag] = 1'b1;
+    if (sweep.reserve_valid && !sweep.reserve_ready) sweep_refused[sweep.reserve_tag] = 1'b1;
+
+    if (soft_reserve.valid && soft_reserve.ready) begin
+      int b;
+      int tag;
+      if (debug)
+        $display(
+            "cycle %0d: soft grant %0d to tag %0d gen %0d",
+            cycle,
+            soft_reserve.grant,
+            soft_reserve.tag,
+            soft_reserve.gen
+        );
+      b   = int'(soft_reserve.grant);
+      tag = int'(soft_reserve.tag);
+      if (soft_units[b].held) fail($sformatf("soft buffer %0d granted while held", b));
+      if (live(
+              tag, soft_reserve.gen
+          ) && requests[tag].phase == PhReserve && requests[tag].tier >= 3) begin
+        requests[tag].unit = b;
+        requests[tag].phase = PhGather;
+        requests[tag].issued = 0;
+        requests[tag].answered = 0;
+        if (soft_refused[tag]) case_hits[CaseSoftRefused]++;
+      end else if (requests[tag].killed && requests[tag].gen == soft_reserve.gen &&
+                   requests[tag].kill_cycle == cycle) begin
+        case_hits[CaseDeadGrant]++;
+      end else begin
+        fail($sformatf(
+             "soft buffer reserved for tag %0d out of turn (phase %0d tier %0d killed %0d)",
+             tag,
+             requests[tag].phase,
+             requests[tag].tier,
+             requests[tag].killed
+             ));
+      end
+      soft_refused[tag] = 1'b0;
+      soft_units[b].held = 1'b1;
+      soft_units[b].tag = soft_reserve.tag;
+      soft_units[b].gen = soft_reserve.gen;
+      soft_units[b].free_due = -1;
+    end
+
+    if (sweep.reserve_valid && sweep.reserve_ready) begin
+      int s;
+      int tag;
+      s   = int'(sweep.reserve_grant);
+      tag = int'(sweep.reserve_tag);
+      if (slots[s].held) fail($sformatf("sweep slot %0d granted while held", s));
+      if (live(
+              tag, sweep.reserve_gen
+          ) && requests[tag].phase == PhReserve && requests[tag].tier == 2) begin
+        if (sweep.reserve_page_type != requests[tag].req.page_type ||
+            sweep.reserve_centre != requests[tag].centre)
+          fail($sformatf(
+               "tag %0d sweep reserve type %0d centre %h, expected %0d %h",
+               tag,
+               sweep.reserve_page_type,
+               sweep.reserve_centre,
+               requests[tag].req.page_type,
+               requests[tag].centre
+               ));
+        requests[tag].unit = s;
+        requests[tag].phase = PhGather;
+        requests[tag].issued = 0;
+        requests[tag].answered = 0;
+        requests[tag].result_taken = 1'b0;
+        if (sweep_refused[tag]) case_hits[CaseSweepRefused]++;
+      end else if (requests[tag].killed && requests[tag].gen == sweep.reserve_gen &&
+                   requests[tag].kill_cycle == cycle) begin
+        case_hits[CaseDeadGrant]++;
+      end else begin
+        fail($sformatf(
+             "sweep slot reserved for tag %0d out of turn (phase %0d tier %0d killed %0d)",
+             tag,
+             requests[tag].phase,
+             requests[tag].tier,
+             requests[tag].killed
+             ));
+      end
+      sweep_refused[tag] = 1'b0;
+      slots[s].held = 1'b1;
+      slots[s].tag = sweep.reserve_tag;
+      slots[s].gen = sweep.reserve_gen;
+      slots[s].count = 0;
+      slots[s].total = level_count(int'(sweep.reserve_page_type)) * sweep_count();
+      slots[s].result_due = -1;
+    end
+  endtask
+
+  task automatic observe_read_done();
+    int tag;
+    int id;
+    if (!(read_done.valid && read_done.ready)) return;
+    tag = int'(read_done.tag);
+    id = int'(read_done.read_id);
+    requests[tag].last_event_cycle = cycle;
+    if (read_done.kind == ReadKindHard) begin
+      int b;
+      b = int'(read_done.hard_buf);
       if (read_done.result == ReadClean || read_done.result == ReadErrors) begin
         buffers[b].state = BufAtSeq;
         buffers[b].handover_cycle = cycle;
       end
-      requests[tag].last_event_cycle = cycle;
       if (live(tag, read_done.gen) && requests[tag].phase == PhReadIssued) begin
         case (read_done.result)
           ReadClean: begin
@@ -611,35 +1097,90 @@ module tb_seq;
           ReadErased: begin
             requests[tag].phase = PhOutcomeWait;
             requests[tag].expect_status = StatusErased;
-            requests[tag].expect_tier = tier_e'(requests[tag].read_tier);
+            requests[tag].expect_tier = tier_e'(requests[tag].tier);
             requests[tag].decided_cycle = cycle;
           end
-          default: failed_attempt(tag);
+          default: next_rung(tag);
         endcase
       end
-      read_done.valid <= 1'b0;
+    end else if (live(
+            tag, read_done.gen
+        ) && requests[tag].phase == PhGather && !ids[id].discard &&
+            ids[id].tier == requests[tag].tier) begin
+      if (read_done.result == ReadMerged || read_done.result == ReadSwept) begin
+        requests[tag].answered++;
+        if (requests[tag].answered == requests[tag].tier_total) begin
+          if (requests[tag].tier >= 3) begin
+            requests[tag].phase = PhWaitJob;
+            requests[tag].expect_op = JobSoft;
+          end else if (requests[tag].result_taken) begin
+            requests[tag].phase = PhWaitRead;
+          end else begin
+            requests[tag].phase = PhValley;
+          end
+        end
+      end else begin
+        requests[tag].phase = PhFailing;
+        requests[tag].fault_cycle = cycle;
+        if (requests[tag].tier == 2) case_hits[CaseSweepFault]++;
+        else case_hits[CaseSoftFault]++;
+      end
     end
+    ids[id].state = IdFree;
+    read_done.valid <= 1'b0;
+  endtask
 
-    // jobs
+  task automatic observe_job();
+    int tag;
     if (job.valid && job_first_offer < 0) job_first_offer = cycle;
-    if (job.valid && job.ready) begin
-      int tag;
+    if (!(job.valid && job.ready)) return;
+    tag = int'(job.job.tag);
+    job_count[job.job.op]++;
+    if (job.job.op == JobSoft) begin
       int b;
-      tag = int'(job.job.tag);
-      b   = int'(job.job.hard_buf);
-      job_count[job.job.op]++;
-      if (buffers[b].state != BufAtSeq || buffers[b].tag != job.job.tag || buffers[b].gen != job.job.gen)
+      int depth_tier;
+      b = int'(job.job.soft_buf);
+      depth_tier = requests[tag].tier;
+      if (live(tag, job.job.gen)) begin
+        if (requests[tag].phase != PhWaitJob || requests[tag].expect_op != JobSoft ||
+            requests[tag].unit != b)
+          fail($sformatf("tag %0d soft job on buffer %0d not expected", tag, b));
+        requests[tag].phase = PhDecoding;
+      end else if (!(requests[tag].killed && requests[tag].gen == job.job.gen)) begin
+        fail($sformatf("tag %0d soft job for a finished request", tag));
+      end
+      if (job.job.depth != (depth_tier == 3 ? DepthSoft2 : DepthSoft3) ||
+          int'(job.job.iter_limit) != clamp_iter(
+              depth_tier == 3 ? int'(cfg_model.iter_soft2) : int'(cfg_model.iter_soft3)
+          ) || job.job.page_type != requests[tag].req.page_type ||
+              job.job.wl_group != requests[tag].req.wl_group || job.job.seed != {
+              1'b1, requests[tag].req.page_addr, requests[tag].req.die, requests[tag].req.cw_index})
+        fail($sformatf("soft job fields of tag %0d", tag));
+      // the scheduler releases the buffer after its load
+      if (soft_units[b].held && soft_units[b].tag == job.job.tag && soft_units[b].gen == job.job.gen)
+        soft_units[b].free_due = cycle + 2 + pick(20);
+      begin
+        result_t result;
+        result.tag = job.job.tag;
+        result.gen = job.job.gen;
+        result.soft_job = 1'b1;
+        result.pass = chance(soft_pass_pct);
+        result.due = cycle + 10 + pick(60);
+        decode_pending.push_back(result);
+      end
+    end else begin
+      int b;
+      b = int'(job.job.hard_buf);
+      if (buffers[b].state != BufAtSeq || buffers[b].tag != job.job.tag ||
+          buffers[b].gen != job.job.gen)
         fail($sformatf("job for buffer %0d that the sequencer does not hold", b));
       if (job.job.op == JobRelease) begin
         if (live(
                 tag, job.job.gen
             ) && requests[tag].phase == PhWaitJob && requests[tag].expect_buf == b)
           fail($sformatf("tag %0d released a buffer it should decode", tag));
-        stale_releases++;
         buffers[b].state = BufAtSched;
         buffers[b].free_due = cycle + 1 + pick(4);
-      end else if (job.job.op == JobSoft) begin
-        fail("soft job");
       end else begin
         if (live(tag, job.job.gen)) begin
           if (requests[tag].phase != PhWaitJob || requests[tag].expect_op != job.job.op ||
@@ -659,47 +1200,68 @@ module tb_seq;
           fail("job seed");
         if (job.job.page_type != requests[tag].req.page_type ||
             job.job.wl_group != requests[tag].req.wl_group || job.job.depth != DepthHard ||
-            job.job.soft_buf != 1'b0 || int'(job.job.iter_limit) != iter_limit())
+            int'(job.job.iter_limit) != clamp_iter(
+                int'(cfg_model.iter_hard)
+            ))
           fail($sformatf("job fields of tag %0d", tag));
         buffers[b].state = BufAtSched;
         buffers[b].free_due = cycle + 5 + pick(30);
-        if (job.job.op == JobHard) begin
+        begin
           result_t result;
-          result.tag  = job.job.tag;
-          result.gen  = job.job.gen;
-          result.pass = chance(40 - fail_bias / 2);
-          result.due  = cycle + 3 + pick(40);
-          decode_pending.push_back(result);
-          if (requests[tag].gen == job.job.gen) requests[tag].decode_owed++;
-        end else begin
-          result_t result;
-          result.tag  = job.job.tag;
-          result.gen  = job.job.gen;
-          result.pass = chance(70 - fail_bias / 2);
-          result.due  = cycle + 8 + pick(40);
-          crc_pending.push_back(result);
+          result.tag = job.job.tag;
+          result.gen = job.job.gen;
+          result.soft_job = 1'b0;
+          if (job.job.op == JobHard) begin
+            result.pass = chance(hard_pass_pct - fail_bias / 2);
+            result.due  = cycle + 3 + pick(40);
+            decode_pending.push_back(result);
+          end else begin
+            result.pass = chance(70 - fail_bias / 2);
+            result.due  = cycle + 8 + pick(40);
+            crc_pending.push_back(result);
+          end
         end
       end
-      job_first_offer = -1;
     end
+    job_first_offer = -1;
+  endtask
 
-    // decode results
+  task automatic request_ok(input int tag);
+    int page_type;
+    requests[tag].phase = PhDone;
+    ok_total++;
+    ok_by_tier[requests[tag].tier]++;
+    case_hits[CaseOkHard+requests[tag].tier]++;
+    if (EnableTracker && requests[tag].tier > 0) begin
+      history_write_t expected;
+      page_type = int'(requests[tag].req.page_type);
+      expected.die = requests[tag].req.die;
+      expected.page_type = requests[tag].req.page_type;
+      case (requests[tag].tier)
+        1: expected.offsets = table_model[8*page_type+requests[tag].entry];
+        2: expected.offsets = requests[tag].valley;
+        default:
+        expected.offsets = requests[tag].valley_valid ? requests[tag].valley : requests[tag].centre;
+      endcase
+      history_expected.push_back(expected);
+    end
+  endtask
+
+  task automatic observe_results();
     if (decode_result.valid && decode_result.ready) begin
       int tag;
       tag = int'(decode_result.tag);
       requests[tag].last_event_cycle = cycle;
-      if (requests[tag].gen == decode_result.gen) requests[tag].decode_owed--;
       if (live(tag, decode_result.gen) && requests[tag].phase == PhDecoding) begin
         if (decode_result.success) begin
           requests[tag].phase = PhCrcWait;
         end else begin
-          failed_attempt(tag);
+          next_rung(tag);
         end
       end
       decode_result.valid <= 1'b0;
     end
 
-    // crc results
     if (crc_result.valid && crc_result.ready) begin
       int tag;
       tag = int'(crc_result.tag);
@@ -708,17 +1270,35 @@ module tb_seq;
               tag, crc_result.gen
           ) && (requests[tag].phase == PhCrcWait || requests[tag].phase == PhDecoding)) begin
         if (requests[tag].phase == PhDecoding) crc_first++;
-        if (crc_result.pass) begin
-          requests[tag].phase = PhDone;
-          ok_total++;
-        end else begin
-          failed_attempt(tag);
-        end
+        if (crc_result.pass) request_ok(tag);
+        else next_rung(tag);
       end
       crc_result.valid <= 1'b0;
     end
 
-    // outcomes
+    if (sweep.result_valid && sweep.result_ready) begin
+      int s;
+      int tag;
+      s = int'(sweep.result_slot);
+      tag = int'(sweep.result_tag);
+      requests[tag].last_event_cycle = cycle;
+      if (live(tag, sweep.result_gen)) begin
+        if (requests[tag].tier != 2 || requests[tag].unit != s ||
+            !(requests[tag].phase == PhGather || requests[tag].phase == PhValley)) begin
+          fail($sformatf("tag %0d sweep result in phase %0d", tag, requests[tag].phase));
+        end else begin
+          requests[tag].valley = sweep.result_offsets;
+          requests[tag].valley_valid = 1'b1;
+          requests[tag].result_taken = 1'b1;
+          if (requests[tag].phase == PhGather) case_hits[CaseResultFirst]++;
+          else requests[tag].phase = PhWaitRead;
+        end
+      end
+      if (slots[s].held && slots[s].tag == sweep.result_tag && slots[s].gen == sweep.result_gen)
+        slots[s].held = 1'b0;
+      sweep.result_valid <= 1'b0;
+    end
+
     if (outcome.valid && outcome.ready) begin
       int tag;
       tag = int'(outcome.tag);
@@ -733,14 +1313,6 @@ module tb_seq;
                outcome.tier,
                requests[tag].phase
                ));
-        if (outcome.status == StatusUncorrectable &&
-            requests[tag].reads != requests[tag].read_limit)
-          fail($sformatf(
-               "tag %0d uncorrectable after %0d of %0d reads",
-               tag,
-               requests[tag].reads,
-               requests[tag].read_limit
-               ));
         requests[tag].phase = PhDone;
       end else if (requests[tag].killed && requests[tag].gen == outcome.gen) begin
         if (requests[tag].phase != PhOutcomeWait ||
@@ -751,11 +1323,87 @@ module tb_seq;
         fail($sformatf("tag %0d outcome for no request", tag));
       end
     end
+  endtask
 
-    // buffers return to the pool
+  task automatic environment_step();
+    if (cycle == release_cycle && start_at_release) begin
+      if (!(start.valid && start.ready)) fail("start not taken in the first cycle after reset");
+      first_cycle_checked = 1'b1;
+    end
+
+    // a kill applies before the transfers of its own cycle
+    observe_kill();
+    observe_history();
+
+    // discard of a read granted in its kill cycle
+    if (read_alloc.discard_valid) begin
+      int id;
+      id = int'(read_alloc.discard_id);
+      if (!ids[id].expect_discard) fail($sformatf("unexpected discard of read ID %0d", id));
+      ids[id].expect_discard = 1'b0;
+      ids[id].discard = 1'b1;
+      discards_total++;
+    end
+    for (int id = 0; id < ReadIds; id++) begin
+      if (ids[id].expect_discard && cycle > ids[id].alloc_cycle + 1) begin
+        fail($sformatf("read ID %0d granted in its kill cycle was not discarded", id));
+        ids[id].expect_discard = 1'b0;
+      end
+    end
+
+    if (start.valid && start.ready) begin
+      int tag;
+      tag = int'(start.req.tag);
+      requests[tag].started = 1'b1;
+      requests[tag].killed = 1'b0;
+      requests[tag].gen = start.req.gen;
+      requests[tag].req = start.req;
+      requests[tag].reads = 0;
+      requests[tag].budget_total = 1 + int'(start.req.retry_budget);
+      requests[tag].tier = 0;
+      requests[tag].entry = 0;
+      requests[tag].centre = '0;
+      requests[tag].valley = '0;
+      requests[tag].valley_valid = 1'b0;
+      requests[tag].result_taken = 1'b0;
+      requests[tag].issued = 0;
+      requests[tag].answered = 0;
+      requests[tag].centre_cycle = cycle + 1;
+      requests[tag].release_due = -1;
+      requests[tag].phase = PhWaitRead;
+      requests[tag].last_event_cycle = cycle;
+      starts_total++;
+    end
+
+    observe_alloc();
+    observe_releases();
+    observe_discard_request();
+    observe_reservations();
+
+    if (fcmd_valid && fcmd_ready) begin
+      int id;
+      id = int'(fcmd.read_id);
+      if (ids[id].state != IdAllocated)
+        fail($sformatf("flash command for read ID %0d not allocated", id));
+      else if (ids[id].checked && fcmd != ids[id].expected)
+        fail($sformatf(
+             "flash command for read ID %0d: got %h expected %h", id, fcmd, ids[id].expected));
+      ids[id].state = IdSent;
+      ids[id].due   = cycle + flash_latency / 3 + pick(flash_latency);
+    end
+
+    observe_read_done();
+    observe_job();
+    observe_results();
+
+    // buffers return to their pools
     for (int b = 0; b < Buffers; b++) begin
       if (buffers[b].state == BufAtSched && cycle >= buffers[b].free_due)
         buffers[b].state = BufFree;
+    end
+    for (int b = 0; b < SoftBuffers; b++) begin
+      if (soft_units[b].held && soft_units[b].free_due >= 0 && cycle >= soft_units[b].free_due)
+        soft_units[b].held = 1'b0;
     end
 
     drive_next();
@@ -769,6 +1417,7 @@ module tb_seq;
     offer_kill  = 1'b0;
     offer_tag   = '0;
     offer_gen   = '0;
+
     // flash side: bursts come back as read done events
     if (!read_done.valid || (read_done.valid && read_done.ready)) begin
       int chosen;
@@ -781,28 +1430,46 @@ module tb_seq;
         read_result_e result;
         int roll;
         int free_buffer;
+        bit send;
         tag  = int'(ids[chosen].tag);
         roll = pick(100);
-        if (roll < 15 - fail_bias / 8) result = ReadClean;
-        else if (roll < 60) result = ReadErrors;
-        else if (roll < 64) result = ReadErased;
-        else if (roll < 82) result = ReadFault;
-        else result = ReadBadLength;
+        send = 1'b1;
+        if (ids[chosen].kind == ReadKindHard) begin
+          if (roll < 15 - fail_bias / 8) result = ReadClean;
+          else if (roll < 60) result = ReadErrors;
+          else if (roll < 64) result = ReadErased;
+          else if (roll < 82) result = ReadFault;
+          else result = ReadBadLength;
+        end else begin
+          if (roll < multi_fault_pct / 2) result = ReadFault;
+          else if (roll < multi_fault_pct) result = ReadBadLength;
+          else result = ids[chosen].kind == ReadKindSoft ? ReadMerged : ReadSwept;
+        end
         free_buffer = -1;
         for (int b = 0; b < Buffers; b++)
         if (free_buffer < 0 && buffers[b].state == BufFree) free_buffer = b;
         if (ids[chosen].discard) begin
-          ids[chosen].state = IdFree;
+          // a burst discarded after its first beat still ends at the sequencer
+          if (ids[chosen].kind != ReadKindHard && chance(30)) begin
+            result = ids[chosen].kind == ReadKindSoft ? ReadMerged : ReadSwept;
+            if (ids[chosen].kind == ReadKindSoft) case_hits[CaseStaleMerge]++;
+          end else begin
+            send = 1'b0;
+            ids[chosen].state = IdFree;
+          end
         end else if ((result == ReadClean || result == ReadErrors) && free_buffer < 0) begin
+          send = 1'b0;
           ids[chosen].due = cycle + 4;
-        end else begin
+        end
+        if (send) begin
           offered_now[tag]  = 1'b1;
-          ids[chosen].state = IdFree;
+          ids[chosen].state = IdAllocated;
           read_done.valid <= 1'b1;
           read_done.tag <= ids[chosen].tag;
           read_done.gen <= ids[chosen].gen;
           read_done.read_id <= read_id_t'(chosen);
-          read_done.kind <= ReadKindHard;
+          read_done.kind <= ids[chosen].kind;
+          read_done.aux <= ids[chosen].aux;
           read_done.result <= result;
           read_done.zero_count <= CountWidth'(next_random());
           read_done.syndrome_weight <= CountWidth'(next_random());
@@ -813,6 +1480,16 @@ module tb_seq;
             buffers[free_buffer].gen   = ids[chosen].gen;
           end else begin
             read_done.hard_buf <= hard_buf_t'(pick(Buffers));
+          end
+          // the tracker counts the figures of a good sweep burst of its owner
+          if (result == ReadSwept && !ids[chosen].discard) begin
+            int s;
+            s = int'(ids[chosen].aux.unit);
+            if (slots[s].held && slots[s].tag == ids[chosen].tag &&
+                slots[s].gen == ids[chosen].gen) begin
+              slots[s].count++;
+              if (slots[s].count == slots[s].total) slots[s].result_due = cycle + pick(8);
+            end
           end
           // now and then a kill lands in the cycle the event is first offered
           if (traffic_on && chance(3) && live(tag, ids[chosen].gen)) begin
@@ -838,7 +1515,7 @@ module tb_seq;
           decode_result.tag <= decode_pending[i].tag;
           decode_result.gen <= decode_pending[i].gen;
           decode_result.success <= decode_pending[i].pass;
-          decode_result.soft_job <= 1'b0;
+          decode_result.soft_job <= decode_pending[i].soft_job;
           decode_result.iterations <= IterWidth'(1 + pick(20));
           // the output unit reports the crc of a success, sometimes before the decode result is taken
           if (decode_pending[i].pass) begin
@@ -863,6 +1540,30 @@ module tb_seq;
           crc_result.gen   <= crc_pending[i].gen;
           crc_result.pass  <= crc_pending[i].pass;
           crc_pending.delete(i);
+          break;
+        end
+      end
+    end
+    // valley result once every figure of the slot is in, random offsets on the page levels
+    if (!sweep.result_valid || sweep.result_ready) begin
+      sweep.result_valid <= 1'b0;
+      for (int s = 0; s < Slots; s++) begin
+        if (slots[s].held && slots[s].result_due >= 0 && cycle >= slots[s].result_due) begin
+          page_offsets_t offsets;
+          offsets = '0;
+          for (
+              int level = 0;
+              level < level_count(int'(requests[slots[s].tag].req.page_type));
+              level++
+          )
+          offsets[level] = offset_t'(next_random());
+          slots[s].result_due = -1;
+          offered_now[slots[s].tag] = 1'b1;
+          sweep.result_valid <= 1'b1;
+          sweep.result_slot <= sweep_slot_t'(s);
+          sweep.result_tag <= slots[s].tag;
+          sweep.result_gen <= slots[s].gen;
+          sweep.result_offsets <= offsets;
           break;
         end
       end
@@ -892,6 +1593,11 @@ module tb_seq;
       kill.tag   <= read_alloc.tag;
       kill.gen   <= read_alloc.gen;
       alloc_kill = 1'b1;
+    end else if (traffic_on && (soft_reserve.valid || sweep.reserve_valid) && chance(4)) begin
+      // a reservation meets its kill, granted or not
+      kill.valid <= 1'b1;
+      kill.tag   <= soft_reserve.valid ? soft_reserve.tag : sweep.reserve_tag;
+      kill.gen   <= soft_reserve.valid ? soft_reserve.gen : sweep.reserve_gen;
     end else if (traffic_on && job.valid && !job.ready && job.job.op != JobRelease && live(
             int'(job.job.tag), job.job.gen
         ) && chance(
@@ -901,6 +1607,30 @@ module tb_seq;
       kill.valid <= 1'b1;
       kill.tag   <= job.job.tag;
       kill.gen   <= job.job.gen;
+    end else if (traffic_on && chance(3)) begin
+      // kill a request in a phase of the sweep or soft tiers, the short ones first
+      int chosen;
+      chosen = -1;
+      for (int tag = 0; tag < Tags; tag++) begin
+        if (chosen < 0 && live(
+                tag, requests[tag].gen
+            ) && (requests[tag].phase == PhValley ||
+                  (requests[tag].phase == PhDecoding && requests[tag].tier >= 3)))
+          chosen = tag;
+      end
+      if (chosen < 0) begin
+        int tag;
+        tag = pick(Tags);
+        if (live(
+                tag, requests[tag].gen
+            ) && (requests[tag].phase == PhReserve || requests[tag].phase == PhGather))
+          chosen = tag;
+      end
+      if (chosen >= 0) begin
+        kill.valid <= 1'b1;
+        kill.tag   <= tag_t'(chosen);
+        kill.gen   <= requests[chosen].gen;
+      end
     end else if (traffic_on && chance(2)) begin
       // kill an event that has just been taken
       for (int tag = 0; tag < Tags; tag++) begin
@@ -918,7 +1648,9 @@ module tb_seq;
   endtask
 
   task automatic drive_readies(input bit force_alloc);
-    int free_ids[$];
+    int free_ids  [$];
+    int free_soft;
+    int free_slot;
     for (int id = 0; id < ReadIds; id++) if (ids[id].state == IdFree) free_ids.push_back(id);
     if (free_ids.size() > 0 && (force_alloc || chance(alloc_ready_pct))) begin
       read_alloc.ready   <= 1'b1;
@@ -930,6 +1662,16 @@ module tb_seq;
     fcmd_ready <= chance(fcmd_ready_pct);
     job.ready <= chance(job_ready_pct);
     outcome.ready <= chance(outcome_ready_pct);
+
+    // lowest free buffer or slot first
+    free_soft = -1;
+    for (int b = SoftBuffers - 1; b >= 0; b--) if (!soft_units[b].held) free_soft = b;
+    free_slot = -1;
+    for (int s = Slots - 1; s >= 0; s--) if (!slots[s].held) free_slot = s;
+    soft_reserve.ready  <= free_soft >= 0 && chance(reserve_ready_pct);
+    soft_reserve.grant  <= soft_buf_t'(free_soft < 0 ? 0 : free_soft);
+    sweep.reserve_ready <= free_slot >= 0 && chance(reserve_ready_pct);
+    sweep.reserve_grant <= sweep_slot_t'(free_slot < 0 ? 0 : free_slot);
   endtask
 
   task automatic drive_start();
@@ -980,10 +1722,26 @@ module tb_seq;
     $display("  retry table readback (%s): 64 words, %0d mismatches", label, mismatches);
   endtask
 
-  task automatic set_config(input int entries[7], input int iter_hard);
+  task automatic set_config(input int entries[7], input int iter_hard, input int sweep_steps,
+                            input int sweep_step, input int soft2_step, input int soft3_step);
     for (int p = 0; p < 7; p++) cfg_model.retry_entries[p] = RetryEntryWidth'(entries[p]);
     cfg_model.iter_hard = IterWidth'(iter_hard);
+    cfg_model.iter_soft2 = IterWidth'(pick(26));
+    cfg_model.iter_soft3 = IterWidth'(pick(26));
+    cfg_model.sweep_steps = SweepStepWidth'(sweep_steps);
+    cfg_model.sweep_step = StepSizeWidth'(sweep_step);
+    cfg_model.soft2_step = StepSizeWidth'(soft2_step);
+    cfg_model.soft3_step = StepSizeWidth'(soft3_step);
+    cfg_model.sweep_margin = CountWidth'(next_random());
     config_bus.cfg <= cfg_model;
+  endtask
+
+  // offsets the tracker kept from earlier traffic, random in every die
+  task automatic history_fill();
+    for (int die = 0; die < DieCount; die++) begin
+      for (int level = 0; level < ReadLevels; level++)
+      history_model[die][level] = offset_t'(next_random());
+    end
   endtask
 
   task automatic drain(input string label);
@@ -1000,38 +1758,37 @@ module tb_seq;
         if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone ||
             kill.busy[tag])
           $display(
-              "  tag %0d stuck in phase %0d after %0d reads, killed %0d, gen %0d, state %0d gen %0d wanted %0d alloc %0d/%0d",
+              "  tag %0d stuck in phase %0d tier %0d after %0d reads (%0d of %0d issued, %0d answered), killed %0d, state %0d",
               tag,
               requests[tag].phase,
+              requests[tag].tier,
               requests[tag].reads,
+              requests[tag].issued,
+              requests[tag].tier_total,
+              requests[tag].answered,
               requests[tag].killed,
-              requests[tag].gen,
-              dut.contexts[tag].state,
-              dut.contexts[tag].gen,
-              dut.issue_wanted[tag],
-              dut.alloc_valid,
-              dut.alloc_tag
+              dut.contexts[tag].state
           );
       end
     end
   endtask
 
-  task automatic run_phase(input string label, input int count, input int entries[7],
-                           input int iter_hard, input int budgets, input int bias);
+  task automatic run_phase(input string label, input int count, input int budgets, input int bias);
     int reads_before;
     int starts_before;
-    reads_before  = reads_total;
+    int ok_before;
+    reads_before = reads_total;
     starts_before = starts_total;
-    set_config(entries, iter_hard);
+    ok_before = ok_total;
     budget_mode = budgets;
-    fail_bias   = bias;
+    fail_bias = bias;
     starts_left = count;
     @(posedge clk);
     traffic_on = 1'b1;
     while (starts_left > 0) @(posedge clk);
     drain(label);
-    $display("  %s: %0d requests, %0d reads, entries %p, iter %0d", label,
-             starts_total - starts_before, reads_total - reads_before, entries, iter_hard);
+    $display("  %s: %0d requests, %0d reads, %0d OK", label, starts_total - starts_before,
+             reads_total - reads_before, ok_total - ok_before);
   endtask
 
   task automatic reset_pulse(input int cycles, input bit start_after);
@@ -1047,9 +1804,10 @@ module tb_seq;
     int seed;
     int entries[7];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
     rng_state = 32'(seed) * 32'h9E3779B9 + 1;
     if (rng_state == 0) rng_state = 1;
-    $display("tb_seq: seed %0d", seed);
+    $display("tb_seq: seed %0d, tracker %0d", seed, EnableTracker);
 
     for (int index = 0; index < TableWords; index++) table_model[index] = reset_word(index % 8);
     cfg_model = '0;
@@ -1063,51 +1821,95 @@ module tb_seq;
     read_done.valid = 1'b0;
     decode_result.valid = 1'b0;
     crc_result.valid = 1'b0;
+    sweep.result_valid = 1'b0;
     kill.valid = 1'b0;
     fcmd_ready = 1'b0;
     job.ready = 1'b0;
     outcome.ready = 1'b0;
     read_alloc.ready = 1'b0;
     read_alloc.read_id = '0;
+    soft_reserve.ready = 1'b0;
+    soft_reserve.grant = '0;
+    sweep.reserve_ready = 1'b0;
+    sweep.reserve_grant = '0;
+    history.lookup_offsets = '0;
     clear_model();
 
     // power-on reset, then the reset contents of the table
     reset_pulse(4, 1'b0);
     table_check("after power-on reset");
 
-    // ladder phases
+    // table retry as before, soft tiers out of reach of most budgets
     entries = '{4, 4, 4, 4, 4, 4, 4};
-    run_phase("reset table, default entries", 300, entries, 16, 0, 0);
+    set_config(entries, 16, 3, 4, 4, 2);
+    run_phase("reset table, default entries", 300, 1, 0);
 
-    entries = '{0, 1, 2, 3, 8, 9, 15};
-    run_phase("entries 0 to 8 and above", 300, entries, 0, 0, 40);
+    // short retry, so that the ladder climbs to the sweep and the soft tiers
+    history_fill();
+    entries = '{0, 1, 1, 2, 0, 1, 2};
+    hard_pass_pct = 20;
+    set_config(entries, 12, 3, 4, 5, 3);
+    run_phase("ladder to the soft tiers", 300, 0, 30);
+
+    // budgets that fit some tiers only
+    entries = '{0, 0, 1, 0, 0, 1, 0};
+    hard_pass_pct = 10;
+    set_config(entries, 8, 4, 6, 15, 15);
+    run_phase("tiers skipped by budget", 300, 4, 40);
+
+    // long sweeps against slow flash, at the in-flight cap
+    history_fill();
+    flash_latency = 240;
+    set_config(entries, 8, 15, 15, 3, 2);
+    run_phase("long sweeps, slow flash", 120, 3, 40);
+    flash_latency   = 60;
+
+    // faults in the tiers of several reads
+    multi_fault_pct = 30;
+    set_config(entries, 20, 2, 3, 8, 8);
+    run_phase("faults in multi-read tiers", 300, 3, 40);
+    multi_fault_pct = 6;
+
+    // reservations refused most of the time
+    reserve_ready_pct = 8;
+    soft_pass_pct = 30;
+    set_config(entries, 20, 0, 9, 7, 1);
+    run_phase("reservations refused", 200, 3, 40);
+    reserve_ready_pct = 70;
+    soft_pass_pct = 60;
 
     for (int index = 0; index < TableWords; index++) table_write(index, next_random());
     table_write(60, 32'hDEADBEEF);
     table_check("after random writes");
     entries = '{8, 7, 6, 5, 4, 3, 2};
-    run_phase("random table, budget 0", 200, entries, 25, 1, 40);
-    run_phase("random table, small budgets", 300, entries, 63, 2, 60);
-    run_phase("random table, large budgets", 300, entries, 5, 3, 80);
+    hard_pass_pct = 40;
+    set_config(entries, 25, 5, 2, 4, 4);
+    run_phase("random table, budget 0", 200, 1, 40);
+    run_phase("random table, small budgets", 300, 2, 60);
+    run_phase("random table, large budgets", 300, 3, 80);
 
     // backpressure on every output
     fcmd_ready_pct = 20;
     job_ready_pct = 25;
     outcome_ready_pct = 20;
     alloc_ready_pct = 30;
+    reserve_ready_pct = 30;
     kill_per_mille = 20;
-    entries = '{8, 8, 8, 8, 8, 8, 8};
-    run_phase("backpressure, kills", 300, entries, 20, 0, 60);
+    multi_fault_pct = 12;
+    entries = '{2, 2, 2, 2, 2, 2, 2};
+    set_config(entries, 20, 3, 5, 6, 3);
+    run_phase("backpressure, kills", 400, 0, 60);
     fcmd_ready_pct = 80;
     job_ready_pct = 75;
     outcome_ready_pct = 80;
     alloc_ready_pct = 80;
+    reserve_ready_pct = 70;
     kill_per_mille = 8;
+    multi_fault_pct = 6;
 
     // reset in mid-traffic, with a start in the first cycle after it
-    set_config(entries, 20);
     starts_left = 1000;
-    traffic_on  = 1'b1;
+    traffic_on = 1'b1;
     repeat (400) @(posedge clk);
     reset_pulse(3, 1'b1);
     starts_left = 0;
@@ -1115,28 +1917,43 @@ module tb_seq;
     for (int index = 0; index < TableWords; index++) table_model[index] = reset_word(index % 8);
     drain("after mid-traffic reset");
     table_check("after mid-traffic reset");
-    entries = '{5, 5, 5, 5, 5, 5, 5};
-    run_phase("after mid-traffic reset", 200, entries, 12, 0, 30);
+    entries = '{1, 1, 1, 1, 1, 1, 1};
+    set_config(entries, 12, 3, 4, 4, 2);
+    run_phase("after mid-traffic reset", 200, 0, 30);
 
     // summary
     $display("  starts %0d, reads %0d, OK %0d, erased %0d, uncorrectable %0d, killed %0d",
              starts_total, reads_total, ok_total, outcome_count[StatusErased],
              outcome_count[StatusUncorrectable], kills_total);
+    $display("  OK by tier: %0d %0d %0d %0d %0d; history writes %0d", ok_by_tier[0], ok_by_tier[1],
+             ok_by_tier[2], ok_by_tier[3], ok_by_tier[4], history_writes);
     $display(
-        "  jobs: release %0d, bypass %0d, hard %0d; discards %0d; crc before decode result %0d; longest ladder %0d reads",
-        job_count[JobRelease], job_count[JobBypass], job_count[JobHard], discards_total, crc_first,
-        max_reads_seen);
-    $display(
-        "  kills by state: start pipe %0d, wait read %0d, alloc offered %0d, alloc cycle %0d, read queued %0d, read in flight %0d, read done offered %0d, event pipe %0d, wait job %0d, job offered %0d, decoding %0d, crc wait %0d, outcome wait %0d",
-        kill_hits[KillStartPipe], kill_hits[KillWaitRead], kill_hits[KillAllocOffered],
-        kill_hits[KillAllocCycle], kill_hits[KillReadQueued], kill_hits[KillReadFlight],
-        kill_hits[KillReadDoneOffered], kill_hits[KillEventPipe], kill_hits[KillWaitJob],
-        kill_hits[KillJobOffered], kill_hits[KillDecoding], kill_hits[KillCrcWait],
-        kill_hits[KillOutcomeWait]);
+        "  jobs: release %0d, bypass %0d, hard %0d, soft %0d; discards %0d; crc before decode result %0d; longest ladder %0d reads; most in flight %0d",
+        job_count[JobRelease], job_count[JobBypass], job_count[JobHard], job_count[JobSoft],
+        discards_total, crc_first, max_reads_seen, max_in_flight);
+    $write("  kills by state:");
+    for (int kind = 0; kind < KillKinds; kind++) $write(" %0d", kill_hits[kind]);
+    $write("\n  cases:");
+    for (int kind = 0; kind < CaseKinds; kind++) $write(" %0d", case_hits[kind]);
+    $write("\n");
     for (int kind = 0; kind < KillKinds; kind++) begin
-      if (kill_hits[kind] == 0) fail($sformatf("no kill landed in state %0d", kind));
+      if (kill_hits[kind] == 0 && !(kind == KillValley && !EnableTracker))
+        fail($sformatf("no kill landed in state %0d", kind));
     end
-    if (max_reads_seen < 9) fail("no ladder reached 9 reads");
+    for (int kind = 0; kind < CaseKinds; kind++) begin
+      bit tracker_case;
+      bit needs_sweep;
+      tracker_case = kind == CaseOkValley || kind == CaseSkipValley || kind == CaseSweepFault ||
+          kind == CaseSweepRefused || kind == CaseResultFirst || kind == CaseHistoryWrite;
+      // only a sweep has more than 7 reads, and only history offsets reach saturation
+      needs_sweep = kind == CaseInFlightCap || kind == CaseSaturated;
+      if ((EnableTracker || !(tracker_case || needs_sweep)) && case_hits[kind] == 0)
+        fail($sformatf("case %0d never reached", kind));
+      if (!EnableTracker && tracker_case && case_hits[kind] != 0)
+        fail($sformatf("case %0d reached without the tracker", kind));
+    end
+    if (max_in_flight != (EnableTracker ? InFlightCap : 7))
+      fail($sformatf("most reads in flight %0d", max_in_flight));
     if (outcome_count[StatusErased] == 0 || outcome_count[StatusUncorrectable] == 0 || ok_total == 0)
       fail("an outcome kind was never reached");
 
@@ -1146,7 +1963,7 @@ module tb_seq;
   end
 
   initial begin
-    #50_000_000;
+    #100_000_000;
     $display("FAIL tb_seq: simulation timeout");
     $finish;
   end

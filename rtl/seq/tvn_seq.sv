@@ -36,6 +36,8 @@ module tvn_seq
   localparam int unsigned OutcomeDepth = 4;
   localparam int unsigned FcmdDepth = 4;
   localparam int unsigned QueueCountWidth = 3;
+  localparam int unsigned SoftReleaseDelay = 8;
+  localparam int unsigned SoftReleaseStages = SoftReleaseDelay + 1;
 
   localparam logic [SourceWidth-1:0] SourceStart = 3'd0;
   localparam logic [SourceWidth-1:0] SourceReadDone = 3'd1;
@@ -44,6 +46,12 @@ module tvn_seq
   localparam logic [SourceWidth-1:0] SourceSoftGrant = 3'd4;
   localparam logic [SourceWidth-1:0] SourceSweepGrant = 3'd5;
   localparam logic [SourceWidth-1:0] SourceSweepResult = 3'd6;
+
+  typedef struct packed {
+    soft_buf_t buffer;
+    tag_t tag;
+    gen_t gen;
+  } soft_release_t;
 
   context_t contexts[TagCount];
 
@@ -100,6 +108,10 @@ module tvn_seq
   logic sweep_want_valid;
   tag_t want_tag;
   logic discard_request_valid;
+  logic [SoftReleaseStages-1:0] soft_release_pending;
+  soft_release_t soft_release_line[SoftReleaseStages];
+  logic sweep_release_valid;
+  logic history_write_valid;
   tag_t discard_request_tag;
   gen_t discard_request_gen;
 
@@ -346,18 +358,16 @@ module tvn_seq
       soft_want_valid <= 1'b0;
       sweep_want_valid <= 1'b0;
       discard_request_valid <= 1'b0;
-      soft_reserve.release_valid <= 1'b0;
-      sweep.release_valid <= 1'b0;
-      history.write_valid <= 1'b0;
+      sweep_release_valid <= 1'b0;
+      history_write_valid <= 1'b0;
     end else begin
       plan_valid <= plan_load;
       answer_valid <= answer;
       soft_want_valid <= soft_want && !stage2_dead;
       sweep_want_valid <= sweep_want && !stage2_dead;
       discard_request_valid <= tier_failed;
-      soft_reserve.release_valid <= soft_release;
-      sweep.release_valid <= sweep_release;
-      history.write_valid <= history_write;
+      sweep_release_valid <= sweep_release;
+      history_write_valid <= history_write;
     end
   end
 
@@ -371,10 +381,6 @@ module tvn_seq
       want_tag <= stage2_event.tag;
       discard_request_tag <= stage2_event.tag;
       discard_request_gen <= stage2_event.gen;
-      soft_reserve.release_buf <= stage2_event.kind == EventSoftGrant ? stage2_event.unit :
-          stage2_context.unit;
-      soft_reserve.release_tag <= stage2_event.tag;
-      soft_reserve.release_gen <= stage2_event.gen;
       sweep.release_slot <= SweepSlotWidth'(stage2_event.kind == EventSweepGrant ?
           stage2_event.unit : stage2_context.unit);
       sweep.release_tag <= stage2_event.tag;
@@ -384,6 +390,35 @@ module tvn_seq
       history.write_offsets <= history_offsets;
     end
   end
+
+  // soft buffer release
+  // The release trails the discard request of its tier by SoftReleaseDelay cycles. A burst
+  // whose first beat was routed before the discard mark landed has by then written a beat
+  // into the buffer, so the assembler holds the release until that burst's last beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_release_pending <= '0;
+    end else begin
+      soft_release_pending <= {soft_release_pending[SoftReleaseStages-2:0], soft_release};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    soft_release_line[0].buffer <= stage2_event.kind == EventSoftGrant ? stage2_event.unit :
+        stage2_context.unit;
+    soft_release_line[0].tag <= stage2_event.tag;
+    soft_release_line[0].gen <= stage2_event.gen;
+    for (int unsigned index = 1; index < SoftReleaseStages; index++) begin
+      soft_release_line[index] <= soft_release_line[index-1];
+    end
+  end
+
+  assign soft_reserve.release_valid = rst_n && soft_release_pending[SoftReleaseStages-1];
+  assign soft_reserve.release_buf = soft_release_line[SoftReleaseStages-1].buffer;
+  assign soft_reserve.release_tag = soft_release_line[SoftReleaseStages-1].tag;
+  assign soft_reserve.release_gen = soft_release_line[SoftReleaseStages-1].gen;
+  assign sweep.release_valid = rst_n && sweep_release_valid;
+  assign history.write_valid = rst_n && history_write_valid;
 
   // retry table with a port for the flash command and one for the history
   tvn_seq_retry_table u_retry_table (
@@ -450,7 +485,7 @@ module tvn_seq
       .kill_mask(kill_mask),
       .pick_tag(soft_pick_tag),
       .pick_gen(contexts[soft_pick_tag].gen),
-      .request_valid(soft_reserve.valid),
+      .request_offered(soft_reserve.valid),
       .request_ready(soft_reserve.ready),
       .request_tag(soft_reserve.tag),
       .request_gen(soft_reserve.gen),
@@ -478,7 +513,7 @@ module tvn_seq
         .kill_mask(kill_mask),
         .pick_tag(sweep_pick_tag),
         .pick_gen(contexts[sweep_pick_tag].gen),
-        .request_valid(sweep.reserve_valid),
+        .request_offered(sweep.reserve_valid),
         .request_ready(sweep.reserve_ready),
         .request_tag(sweep.reserve_tag),
         .request_gen(sweep.reserve_gen),
@@ -569,6 +604,11 @@ module tvn_seq
     end
     if (soft_want_valid || sweep_want_valid) begin
       kill.busy[want_tag] = 1'b1;
+    end
+    for (int unsigned index = 0; index < SoftReleaseStages; index++) begin
+      if (soft_release_pending[index]) begin
+        kill.busy[soft_release_line[index].tag] = 1'b1;
+      end
     end
   end
 

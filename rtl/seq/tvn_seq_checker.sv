@@ -49,6 +49,7 @@ module tvn_seq_checker
     input gen_t soft_reserve_gen,
     input soft_buf_t soft_reserve_grant,
     input logic soft_release_valid,
+    input soft_buf_t soft_release_buf,
     input tag_t soft_release_tag,
     input gen_t soft_release_gen,
 
@@ -189,26 +190,30 @@ module tvn_seq_checker
         outcome_sent[outcome_tag] <= 1'b1;
       end
 
-      // soft buffer and sweep slot held by the ladder
-      if (soft_reserve_fire) begin
-        soft_held[soft_reserve_tag] <= 1'b1;
-        soft_unit[soft_reserve_tag] <= soft_reserve_grant;
-      end
+      // soft buffer and sweep slot held by the ladder, a grant after a release of the cycle
       if (job_valid && job_ready && job.op == JobSoft) begin
         soft_held[job.tag] <= 1'b0;
       end
-      if (soft_release_valid) begin
+      if (soft_release_valid && soft_unit[soft_release_tag] == soft_release_buf) begin
         soft_held[soft_release_tag] <= 1'b0;
-      end
-      if (sweep_reserve_fire) begin
-        sweep_held[sweep_reserve_tag] <= 1'b1;
-        sweep_unit[sweep_reserve_tag] <= sweep_reserve_grant;
       end
       if (sweep_result_fire && current_gen[sweep_result_tag] == sweep_result_gen) begin
         sweep_held[sweep_result_tag] <= 1'b0;
       end
       if (sweep_release_valid) begin
         sweep_held[sweep_release_tag] <= 1'b0;
+      end
+      if (discard_request_valid && current_gen[discard_tag] == discard_gen) begin
+        soft_held[discard_tag]  <= 1'b0;
+        sweep_held[discard_tag] <= 1'b0;
+      end
+      if (soft_reserve_fire) begin
+        soft_held[soft_reserve_tag] <= 1'b1;
+        soft_unit[soft_reserve_tag] <= soft_reserve_grant;
+      end
+      if (sweep_reserve_fire) begin
+        sweep_held[sweep_reserve_tag] <= 1'b1;
+        sweep_unit[sweep_reserve_tag] <= sweep_reserve_grant;
       end
 
       if (kill_valid && current_gen[kill_tag] == kill_gen) begin
@@ -378,7 +383,15 @@ module tvn_seq_checker
   soft_read_into_held_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_fire && alloc_current && alloc_kind == ReadKindSoft |-> soft_held[alloc_tag] &&
-      soft_unit[alloc_tag] == alloc_aux.unit);
+      soft_unit[alloc_tag] == alloc_aux.unit)
+  else
+    $error(
+        "tag %0d soft read into buffer %0d, held %0d buffer %0d",
+        alloc_tag,
+        alloc_aux.unit,
+        soft_held[alloc_tag],
+        soft_unit[alloc_tag]
+    );
 
   sweep_read_into_held_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -108,7 +108,7 @@ module tvn_seq_ladder
     plan_entry.gen = stage2_event.gen;
     plan_entry.kind = ReadKindHard;
     plan_entry.tier = stage2_context.tier;
-    plan_entry.unit = stage2_context.unit;
+    plan_entry.unit = '0;
     soft_want = 1'b0;
     sweep_want = 1'b0;
     soft_release = 1'b0;

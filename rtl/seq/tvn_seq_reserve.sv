@@ -18,7 +18,7 @@ module tvn_seq_reserve
     output tag_t pick_tag,
     input  gen_t pick_gen,
 
-    output logic request_valid,
+    output logic request_offered,
     input logic request_ready,
     output tag_t request_tag,
     output gen_t request_gen,
@@ -34,13 +34,15 @@ module tvn_seq_reserve
 );
 
   logic [TagCount-1:0] wanted;
+  logic request_valid;
   logic [TagWidth-1:0] pointer;
   logic select;
   logic request_fire;
   logic request_killed;
 
   assign pick_tag = round_robin_pick(wanted, pointer);
-  assign request_fire = request_valid && request_ready;
+  assign request_offered = rst_n && request_valid;
+  assign request_fire = request_offered && request_ready;
   assign request_killed = kill_valid && kill_tag == request_tag && kill_gen == request_gen;
 
   // A request stays on offer until granted, so a refused tag keeps its turn. The next pick
@@ -51,8 +53,8 @@ module tvn_seq_reserve
     if (!rst_n) begin
       wanted <= '0;
     end else begin
-      wanted <= wanted & ~kill_mask & ~(select ? TagCount'(1) << pick_tag : '0) |
-          (want_valid ? TagCount'(1) << want_tag : '0);
+      wanted <= (wanted | (want_valid ? TagCount'(1) << want_tag : '0)) & ~kill_mask &
+          ~(select ? TagCount'(1) << pick_tag : '0);
     end
   end
 

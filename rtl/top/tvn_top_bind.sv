@@ -105,6 +105,7 @@ bind tvn_seq tvn_seq_checker #(
     .soft_reserve_gen(soft_reserve.gen),
     .soft_reserve_grant(soft_reserve.grant),
     .soft_release_valid(soft_reserve.release_valid),
+    .soft_release_buf(soft_reserve.release_buf),
     .soft_release_tag(soft_reserve.release_tag),
     .soft_release_gen(soft_reserve.release_gen),
     .sweep_reserve_valid(sweep.reserve_valid),
