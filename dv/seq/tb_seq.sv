@@ -99,7 +99,6 @@ module tb_seq #(
     longint fault_cycle;
     longint release_due;
     int release_buf;
-    longint centre_cycle;
     job_op_e expect_op;
     int expect_buf;
     status_e expect_status;
@@ -223,6 +222,7 @@ module tb_seq #(
   unit_state_t soft_units[SoftBuffers];
   unit_state_t slots[Slots];
   level_offsets_t history_model[DieCount];
+  level_offsets_t lookup_seen;
   history_write_t history_expected[$];
   result_t decode_pending[$];
   result_t crc_pending[$];
@@ -585,7 +585,6 @@ module tb_seq #(
       requests[tag].phase = PhFree;
       requests[tag].started = 1'b0;
       requests[tag].killed = 1'b0;
-      requests[tag].centre_cycle = -1;
       requests[tag].release_due = -1;
     end
     for (int id = 0; id < ReadIds; id++) ids[id].state = IdFree;
@@ -745,20 +744,8 @@ module tb_seq #(
 
   // history of the read-level tracker: registered lookup, write after the lookup of its cycle
   task automatic observe_history();
-    for (int tag = 0; tag < Tags; tag++) begin
-      if (requests[tag].centre_cycle == cycle) begin
-        requests[tag].centre_cycle = -1;
-        if (history.lookup_die != requests[tag].req.die)
-          fail($sformatf(
-               "tag %0d history lookup of die %0d, request die %0d",
-               tag,
-               history.lookup_die,
-               requests[tag].req.die
-               ));
-        requests[tag].centre = EnableTracker ?
-            take(int'(requests[tag].req.page_type), history_model[requests[tag].req.die]) : '0;
-      end
-    end
+    // the answer the command of a read granted now is formed with
+    lookup_seen = EnableTracker ? history_model[history.lookup_die] : '0;
     history.lookup_offsets <= EnableTracker ? history_model[history.lookup_die] : '0;
 
     if (history.write_valid) begin
@@ -827,6 +814,16 @@ module tb_seq #(
            ));
     end else begin
       int flight;
+      if (requests[tag].phase == PhWaitRead && requests[tag].tier == 0) begin
+        if (history.lookup_die != requests[tag].req.die)
+          fail($sformatf(
+               "tag %0d history lookup of die %0d, request die %0d",
+               tag,
+               history.lookup_die,
+               requests[tag].req.die
+               ));
+        requests[tag].centre = take(int'(requests[tag].req.page_type), lookup_seen);
+      end
       expected_read(tag, kind, aux, page);
       if (read_alloc.kind != kind || int'(read_alloc.tier) != requests[tag].tier ||
           read_alloc.aux != aux)
@@ -1368,7 +1365,6 @@ module tb_seq #(
       requests[tag].result_taken = 1'b0;
       requests[tag].issued = 0;
       requests[tag].answered = 0;
-      requests[tag].centre_cycle = cycle + 1;
       requests[tag].release_due = -1;
       requests[tag].phase = PhWaitRead;
       requests[tag].last_event_cycle = cycle;

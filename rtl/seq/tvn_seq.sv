@@ -54,6 +54,11 @@ module tvn_seq
   } soft_release_t;
 
   context_t contexts[TagCount];
+  page_offsets_t centres[TagCount];
+  tag_t lookup_tag;
+  page_offsets_t lookup_page;
+  logic centre_valid;
+  page_offsets_t centre_page;
 
   logic kill_valid;
   logic [TagCount-1:0] kill_mask;
@@ -265,7 +270,7 @@ module tvn_seq
     end
   end
 
-  // stage 1, context read and history lookup
+  // stage 1, context read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
@@ -280,8 +285,6 @@ module tvn_seq
       stage1_killed <= kill_hits(granted_event.tag, granted_event.gen);
     end
   end
-
-  assign history.lookup_die = stage1_event.req.die;
 
   // stage 2, decision and write-back
   always_ff @(posedge clk) begin
@@ -314,7 +317,7 @@ module tvn_seq
       .stage2_current(stage2_current),
       .cfg(config_bus.cfg),
       .budget_left(budget_left),
-      .lookup_offsets(history.lookup_offsets),
+      .centre(centres[stage2_event.tag]),
       .history_word(history_word),
       .sweep_steps(sweep_steps),
       .context_write(context_write),
@@ -431,6 +434,18 @@ module tvn_seq
       .history_word(history_word)
   );
 
+  // history lookup for tier 0 reads, and the centre they leave for later tiers
+  assign history.lookup_die = contexts[lookup_tag].die;
+  assign lookup_page = EnableTracker ? gather_offsets(
+      contexts[form_tag].page_type, history.lookup_offsets
+  ) : '0;
+
+  always_ff @(posedge clk) begin
+    if (centre_valid) begin
+      centres[form_tag] <= centre_page;
+    end
+  end
+
   // read issue
   tvn_seq_issue #(
       .FcmdDepth(FcmdDepth)
@@ -460,9 +475,14 @@ module tvn_seq
       .soft2_step(config_bus.cfg.soft2_step),
       .soft3_step(config_bus.cfg.soft3_step),
       .read_alloc(read_alloc),
+      .lookup_tag(lookup_tag),
+      .lookup_page(lookup_page),
       .form_tag(form_tag),
       .form_context(contexts[form_tag]),
       .form_word(form_word),
+      .form_centre(centres[form_tag]),
+      .centre_valid(centre_valid),
+      .centre_page(centre_page),
       .fcmd_push_valid(fcmd_push_valid),
       .fcmd_push_ready(fcmd_push_ready),
       .fcmd_valid(fcmd_valid),
@@ -527,7 +547,7 @@ module tvn_seq
     );
 
     assign sweep.reserve_page_type = contexts[sweep.reserve_tag].page_type;
-    assign sweep.reserve_centre = contexts[sweep.reserve_tag].centre;
+    assign sweep.reserve_centre = centres[sweep.reserve_tag];
   end else begin : g_no_sweep
     // verilator lint_off UNUSEDSIGNAL
     logic unused_sweep;

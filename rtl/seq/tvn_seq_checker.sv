@@ -423,10 +423,12 @@ module tvn_seq_checker
       current_gen[job.tag] == job.gen |-> soft_held[job.tag] && soft_unit[job.tag] == job.soft_buf &&
       (job.depth == DepthSoft2 || job.depth == DepthSoft3));
 
-  no_tracker_traffic_without_tracker :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !EnableTracker |-> !sweep_reserve_valid && !sweep_release_valid && !history_write_valid &&
-      !(alloc_valid && alloc_tier == TierValley));
+  if (!EnableTracker) begin : g_no_tracker
+    no_tracker_traffic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !sweep_reserve_valid && !sweep_release_valid && !history_write_valid &&
+        !(alloc_valid && alloc_tier == TierValley));
+  end
 
   offsets_on_page_levels :
   assert property (@(posedge clk) disable iff (!rst_n) fcmd_valid |-> !offsets_outside_levels);

@@ -38,12 +38,18 @@ module tvn_seq_issue
 
     tvn_read_alloc_if.seq read_alloc,
 
+    output tag_t lookup_tag,
+    input page_offsets_t lookup_page,
+
     output tag_t form_tag,
     // verilator lint_off UNUSEDSIGNAL
     // the command takes the request fields and offsets of the context only
     input context_t form_context,
     // verilator lint_on UNUSEDSIGNAL
     input logic [ApbDataWidth-1:0] form_word,
+    input page_offsets_t form_centre,
+    output logic centre_valid,
+    output page_offsets_t centre_page,
 
     output logic fcmd_push_valid,
     output logic fcmd_push_ready,
@@ -274,16 +280,20 @@ module tvn_seq_issue
     end
   end
 
+  // The history is looked up for the read on offer, so its answer reaches the command
+  // forming stage of a granted read, and every write before the grant is seen.
+  assign lookup_tag = alloc_tag;
+
   // command forming
   // The context fields stay put after a kill, and the tag reads busy until the command is
   // queued, so a new request cannot overwrite them meanwhile.
   always_comb begin
     page_offsets_t centre;
-    centre = form_context.valley_valid ? form_context.valley : form_context.centre;
-    form_page = form_context.centre;
+    centre = form_context.valley_valid ? form_context.valley : form_centre;
+    form_page = form_centre;
     unique case (form_kind)
       ReadKindSweep: begin
-        form_page[form_level] = offset_add(form_context.centre[form_level], form_delta);
+        form_page[form_level] = offset_add(form_centre[form_level], form_delta);
       end
       ReadKindSoft: begin
         for (int unsigned level = 0; level < PageLevelsMax; level++) begin
@@ -291,7 +301,9 @@ module tvn_seq_issue
         end
       end
       default: begin
-        if (form_tier == TierRetry) begin
+        if (form_tier == TierHard) begin
+          form_page = lookup_page;
+        end else if (form_tier == TierRetry) begin
           form_page = form_word;
         end else if (form_tier == TierValley) begin
           form_page = form_context.valley;
@@ -307,6 +319,10 @@ module tvn_seq_issue
     form_command.page_type = form_context.page_type;
     form_command.offsets = spread_offsets(form_context.page_type, form_page);
   end
+
+  // the tier 0 offsets become the centre of the later tiers
+  assign centre_valid = form_valid && form_kind == ReadKindHard && form_tier == TierHard;
+  assign centre_page = lookup_page;
 
   assign read_alloc.discard_valid = rst_n && form_valid && form_discard;
   assign read_alloc.discard_id = form_read_id;

@@ -15,7 +15,7 @@ module tvn_seq_ladder
     input config_t cfg,
     // verilator lint_on UNUSEDSIGNAL
     input logic [BudgetWidth-1:0] budget_left,
-    input level_offsets_t lookup_offsets,
+    input page_offsets_t centre,
     input logic [ApbDataWidth-1:0] history_word,
     output logic [SweepStepWidth-1:0] sweep_steps,
 
@@ -140,8 +140,6 @@ module tvn_seq_ladder
             next_context.entry = '0;
             next_context.answered = '0;
             next_context.unit = '0;
-            next_context.centre = EnableTracker ?
-                gather_offsets(stage2_event.req.page_type, lookup_offsets) : '0;
             next_context.valley_valid = 1'b0;
             plan_load = 1'b1;
             plan_entry.tier = TierHard;
@@ -358,8 +356,7 @@ module tvn_seq_ladder
     unique case (stage2_context.tier)
       TierRetry: history_offsets = history_word;
       TierValley: history_offsets = stage2_context.valley;
-      default:
-      history_offsets = stage2_context.valley_valid ? stage2_context.valley : stage2_context.centre;
+      default: history_offsets = stage2_context.valley_valid ? stage2_context.valley : centre;
     endcase
   end
 

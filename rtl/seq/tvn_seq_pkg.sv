@@ -60,7 +60,6 @@ package tvn_seq_pkg;
     logic [EntryIndexWidth-1:0] entry;
     logic [TierReadsWidth-1:0] answered;
     logic [SoftBufWidth-1:0] unit;
-    page_offsets_t centre;
     page_offsets_t valley;
     logic valley_valid;
   } context_t;
