@@ -39,6 +39,9 @@ rtl/ctx/tvn_ctx_tracker.sv
 rtl/ctx/tvn_ctx.sv
 rtl/seq/tvn_seq_job_queue.sv
 rtl/seq/tvn_seq_retry_table.sv
+rtl/seq/tvn_seq_reserve.sv
+rtl/seq/tvn_seq_issue.sv
+rtl/seq/tvn_seq_ladder.sv
 rtl/seq/tvn_seq.sv
 rtl/syn/tvn_syn.sv
 rtl/bf/tvn_bf_rotator.sv
