@@ -1860,6 +1860,13 @@ module tb_seq #(
     run_phase("long sweeps, slow flash", 120, 3, 40);
     flash_latency   = 60;
 
+    // no retry entries and budgets that pay for a sweep, so valley reads get decoded
+    history_fill();
+    entries = '{0, 0, 0, 0, 0, 0, 0};
+    hard_pass_pct = 45;
+    set_config(entries, 10, 3, 7, 5, 4);
+    run_phase("valley reads", 200, 3, 20);
+
     // faults in the tiers of several reads
     multi_fault_pct = 30;
     set_config(entries, 20, 2, 3, 8, 8);

@@ -398,12 +398,10 @@ module tvn_seq_checker
       alloc_fire && alloc_current && alloc_kind == ReadKindSweep |-> sweep_held[alloc_tag] &&
       sweep_unit[alloc_tag] == sweep_slot_t'(alloc_aux.unit));
 
-  // a read granted with the discard request of its tier is discarded on its own
-  granted_in_discard_cycle_discarded :
+  // the tier is stopped a cycle before its discard request, so no read of it is granted after
+  no_read_in_discard_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_fire && alloc_discarded |=> discard_valid && discard_id == $past(
-      alloc_read_id
-  ));
+      discard_request_valid |-> !(alloc_valid && alloc_discarded));
 
   no_read_after_discard_request :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -101,7 +101,6 @@ module tvn_seq_issue
   logic alloc_grant;
   logic alloc_killed;
   logic alloc_stopped;
-  logic alloc_discarded;
 
   logic form_valid;
   read_id_t form_read_id;
@@ -249,16 +248,11 @@ module tvn_seq_issue
   end
 
   assign read_alloc.valid = rst_n && alloc_valid;
-  assign read_alloc.tag = alloc_tag;
-  assign read_alloc.gen = alloc_gen;
-  assign read_alloc.kind = alloc_kind;
-  assign read_alloc.tier = alloc_tier;
-  assign read_alloc.aux = alloc_aux;
-
-  // A read granted in the cycle of its kill or of its tier's discard request may miss the
-  // tracker's own marking, so it is discarded once more when its command is formed.
-  assign alloc_discarded = discard_request_valid && discard_request_tag == alloc_tag &&
-      discard_request_gen == alloc_gen;
+  assign read_alloc.tag   = alloc_tag;
+  assign read_alloc.gen   = alloc_gen;
+  assign read_alloc.kind  = alloc_kind;
+  assign read_alloc.tier  = alloc_tier;
+  assign read_alloc.aux   = alloc_aux;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -268,11 +262,13 @@ module tvn_seq_issue
     end
   end
 
+  // A read granted in the cycle of its kill may miss the tracker's own discard, so it is
+  // discarded once more when its command is formed.
   always_ff @(posedge clk) begin
     if (alloc_grant) begin
       form_tag <= alloc_tag;
       form_read_id <= read_alloc.read_id;
-      form_discard <= alloc_killed || alloc_discarded;
+      form_discard <= alloc_killed;
       form_kind <= alloc_kind;
       form_tier <= alloc_tier;
       form_level <= alloc_aux.level;
