@@ -994,6 +994,9 @@ module tb_seq #(
       if (live(
               tag, soft_reserve.gen
           ) && requests[tag].phase == PhReserve && requests[tag].tier >= 3) begin
+        if (int'(soft_reserve.tier) != requests[tag].tier)
+          fail($sformatf("soft reservation of tag %0d names tier %0d in tier %0d", tag,
+                         soft_reserve.tier, requests[tag].tier));
         requests[tag].unit = b;
         requests[tag].phase = PhGather;
         requests[tag].issued = 0;

@@ -416,6 +416,10 @@ module tvn_seq
     end
   end
 
+  // the tier names the reservation, so that a late burst of a failed tier is
+  // never merged into the buffer of the next one
+  assign soft_reserve.tier = contexts[soft_reserve.tag].tier;
+
   assign soft_reserve.release_valid = rst_n && soft_release_pending[SoftReleaseStages-1];
   assign soft_reserve.release_buf = soft_release_line[SoftReleaseStages-1].buffer;
   assign soft_reserve.release_tag = soft_release_line[SoftReleaseStages-1].tag;
