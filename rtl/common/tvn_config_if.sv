@@ -8,5 +8,5 @@ interface tvn_config_if;
 
   modport regs(output cfg, input idle, input busy_count);
   modport ctx(input cfg, output idle, output busy_count);
-  modport unit(input cfg);
+  modport unit(input cfg, input idle);
 endinterface
