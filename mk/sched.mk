@@ -21,7 +21,11 @@ LINT_FILES_SCHED := \
 	rtl/common/tvn_ms_ctrl_if.sv \
 	rtl/common/tvn_source_if.sv \
 	rtl/common/tvn_kill_if.sv \
+	rtl/common/tvn_soft_read_if.sv \
+	rtl/common/tvn_stats_if.sv \
+	rtl/common/tvn_config_if.sv \
 	rtl/sched/tvn_sched_reader.sv \
+	rtl/sched/tvn_sched_soft_queue.sv \
 	rtl/sched/tvn_sched.sv \
 	rtl/sched/tvn_sched_checker.sv
 
@@ -53,7 +57,8 @@ test-fifo_unit:
 
 SCHED_TB_FILES := $(LINT_FILES_COMMON) $(SIM_FILES_MACROS) $(LINT_FILES_SCHED) \
 	rtl/bf/tvn_bf_rotator.sv rtl/bf/tvn_bf_popcount.sv rtl/bf/tvn_bf_core.sv rtl/bf/tvn_bf.sv \
-	rtl/bf/tvn_bf_checker.sv dv/model/tvn_model_dpi_pkg.sv dv/sched/tb_sched.sv
+	rtl/bf/tvn_bf_checker.sv rtl/sched/tvn_sched_bind.sv dv/model/tvn_model_dpi_pkg.sv \
+	dv/sched/tb_sched.sv
 
 # the testbench links the C model in every variant, and only the bit-flipping ones call it
 SCHED_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c

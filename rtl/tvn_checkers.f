@@ -7,6 +7,7 @@ rtl/ms/tvn_ms_checker.sv
 rtl/out/tvn_out_checker.sv
 rtl/regs/tvn_regs_checker.sv
 rtl/sched/tvn_sched_checker.sv
+rtl/sched/tvn_sched_bind.sv
 rtl/seq/tvn_seq_checker.sv
 rtl/syn/tvn_syn_checker.sv
 rtl/top/tvn_top_bind.sv

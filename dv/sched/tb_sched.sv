@@ -13,16 +13,18 @@ module tb_sched;
   localparam int unsigned Words = (Z + 31) / 32;
   localparam int unsigned N = Cols * Z;
   localparam int unsigned K = InfoCols * Z;
-  localparam int unsigned PassCap = 8;
+  localparam int unsigned CellsWidth = Z * SoftCountWidth;
 
-  // a kill up to this many cycles before the first column may meet a load already begun
-  localparam int unsigned PickWindow = 2;
+  // pass-cap register values by traffic phase, raw, including out-of-range ones
+  localparam int PassCapValues[8] = '{8, 3, 0, 1, 15, 5, 2, 9};
+
+  // a hard job may wait this long for its start while the load port is idle
+  localparam int unsigned HardWaitLimit = 3;
 
   typedef enum {
     RefFree,
     RefHeld,
-    RefJob,
-    RefKilled
+    RefJob
   } ref_buf_e;
 
   typedef enum {
@@ -45,14 +47,24 @@ module tb_sched;
     bit flip_success;
     int flip_passes;
     int flip_corrected;
+    bit is_soft;
+    int fill;
   } job_rec_t;
 
   typedef struct {
     tag_t tag;
     gen_t gen;
+    logic is_soft;
     logic success;
     logic [IterWidth-1:0] iterations;
   } result_t;
+
+  typedef enum {
+    CoreFree,
+    CoreLoading,
+    CoreDecoding,
+    CoreOffering
+  } core_state_e;
 
   logic clk = 0;
   logic rst_n;
@@ -64,7 +76,12 @@ module tb_sched;
   tvn_map_if #(.Z(Z)) map ();
   tvn_ms_ctrl_if ms_ctrl ();
   tvn_source_if #(.Z(Z)) bypass ();
+  tvn_soft_read_if #(.Z(Z)) soft_read ();
+  tvn_stats_if stats ();
+  tvn_config_if config_bus ();
   tvn_kill_if kill ();
+
+  assign config_bus.idle = idle;
 
   always #5 clk = ~clk;
 
@@ -90,65 +107,13 @@ module tb_sched;
       .map(map),
       .ms_ctrl(ms_ctrl),
       .bypass(bypass),
+      .soft_read(soft_read),
+      .stats(stats),
+      .config_bus(config_bus),
       .kill(kill)
   );
 
-  bind tvn_fifo tvn_fifo_checker #(
-      .Width(Width),
-      .Depth(Depth)
-  ) u_checker (.*);
-
   bind tvn_bf tvn_bf_checker #(.Z(Z)) u_checker (.*);
-
-  bind tvn_sched tvn_sched_checker #(
-      .Z(Z)
-  ) u_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .idle(tb_sched.idle),
-      .is_free(is_free),
-      .free_event(free_event),
-      .alloc_fire(alloc_fire),
-      .alloc_buf(hard_buf.alloc_buf),
-      .free_valid(hard_buf.free_valid),
-      .free_buf(hard_buf.free_buf),
-      .write_valid(hard_buf.write_valid),
-      .write_buf(hard_buf.write_buf),
-      .job_valid(job.valid),
-      .job_ready(job.ready),
-      .job_op(job.job.op),
-      .job_buf(job.job.hard_buf),
-      .held(held),
-      .load_read_en(load_read_en),
-      .load_buf(load_buf),
-      .bypass_read_en(bypass_read_en),
-      .bypass_buf(bypass_buf),
-      .map_valid(map.valid),
-      .map_ready(map.ready),
-      .map_col(map.col),
-      .map_cells(map.cells),
-      .slot_free_hard(ms_ctrl.slot_free[0]),
-      .load_active(load_active),
-      .start_valid(ms_ctrl.start_valid),
-      .start_ready(ms_ctrl.start_ready),
-      .start_tag(ms_ctrl.start_tag),
-      .start_gen(ms_ctrl.start_gen),
-      .result_valid(decode_result.valid),
-      .result_ready(decode_result.ready),
-      .result_tag(decode_result.tag),
-      .result_gen(decode_result.gen),
-      .header_valid(bypass.header_valid),
-      .header_ready(bypass.header_ready),
-      .header(bypass.header),
-      .data_valid(bypass.data_valid),
-      .data_ready(bypass.data_ready),
-      .data(bypass.data),
-      .data_last(bypass.data_last),
-      .bypass_col(bypass_col),
-      .kill_valid(kill.valid),
-      .kill_tag(kill.tag),
-      .kill_gen(kill.gen)
-  );
 
   // bit-flipping handshakes, observed for timing only
   logic flip_start_fire;
@@ -159,7 +124,7 @@ module tb_sched;
   gen_t flip_result_gen;
   logic flip_result_success;
   logic flip_result_killed;
-  logic [3:0] flip_result_passes;
+  logic [BfPassWidth-1:0] flip_result_passes;
   logic [CorrCountWidth-1:0] flip_result_corrected;
 
   if (EnableBitFlip) begin : g_flip_probe
@@ -202,18 +167,31 @@ module tb_sched;
   int count_flip_failure;
   int count_flip_killed;
   int count_flip_zero;
+  int count_flip_capped;
 
   // reference state
   logic [Z-1:0] contents[Buffers][Cols];
   ref_buf_e ref_buf[Buffers];
-  int ref_job[Buffers];
   job_rec_t jobs[int];
   int hard_order[$];
+  int soft_order[$];
   int bypass_order[$];
   result_t expected_results[$];
   gen_t next_gen[TagCount];
   bit tag_live[TagCount];
   int handed[$];
+
+  // soft buffers as the assembler holds them
+  bit soft_owned[SoftBufCount];
+  tag_t soft_owner_tag[SoftBufCount];
+  gen_t soft_owner_gen[SoftBufCount];
+  int soft_fill[SoftBufCount];
+  logic [CellsWidth-1:0] soft_cells[SoftBufCount][Cols];
+  bit soft_pipe_valid[SoftReadLatency];
+  logic [CellsWidth-1:0] soft_pipe_cells[SoftReadLatency];
+  int soft_read_col;
+  bit release_due;
+  int release_id;
 
   // syndrome-unit side
   bit filling;
@@ -225,18 +203,25 @@ module tb_sched;
   // streams in progress
   int load_id;
   int load_col;
-  longint load_first_valid;
+  bit load_started;
   int bypass_id;
   int bypass_col;
   int header_index;
 
-  // core model
-  bit core_busy;
-  int core_id;
+  // core model, one entry per slot
+  core_state_e core_state[2];
+  int core_job[2];
+  bit core_killed[2];
+  int core_delay[2];
+  int core_block[2];
   bit core_offer;
-  int core_delay;
-  bit core_drop_result;
-  int core_block;
+  int core_offer_slot;
+
+  // statistics events due in the next cycle
+  bit bf_event_due;
+  int bf_event_passes;
+  bit ms_event_due;
+  int ms_event_iterations;
 
   longint cycle;
   int errors;
@@ -244,22 +229,40 @@ module tb_sched;
   int count_syn_free;
   int count_bypass;
   int count_hard;
+  int count_soft;
   int count_starts;
+  int count_soft_starts;
+  int count_soft_releases;
+  int count_soft_cut;
   int count_results;
-  int count_dropped_results;
+  int count_soft_results;
   int count_columns;
+  int count_soft_columns;
   int count_busy_checks;
   int count_resets;
+  int count_hard_during_soft_decode;
+  int count_hard_after_soft_load;
+  int count_bf_events;
+  int count_ms_events;
+  int count_killed_loads;
+  int count_killed_soft_loads;
   int kills_by_phase[7];
   int oldest_live;
   int kills_stale;
   int count_submit_kills;
+  int hard_wait;
+  bit hard_eligible_before;
+  bit hard_queued_during_soft_load;
   bit after_reset;
+  int pass_cap_raw;
+  int pass_cap_clamped;
+  bit [BfPassCapMax:1] caps_seen;
 
   // traffic knobs, changed by phase
   int ready_percent;
   int kill_permille;
   int job_percent;
+  int soft_percent;
   bit draining;
 
   task automatic fail(input string what);
@@ -271,6 +274,12 @@ module tb_sched;
     logic [Words*32-1:0] word;
     for (int i = 0; i < Words; i++) word[i*32+:32] = $urandom;
     return word[Z-1:0];
+  endfunction
+
+  function automatic logic [CellsWidth-1:0] random_cells();
+    logic [CellsWidth-1:0] cells;
+    for (int lane = 0; lane < Z; lane++) cells[lane*SoftCountWidth+:SoftCountWidth] = 3'($urandom);
+    return cells;
   endfunction
 
   // a clean, lightly or heavily corrupted codeword, or two parity errors in one lane
@@ -304,7 +313,8 @@ module tb_sched;
       end
     end
 
-    expected_success[b] = tvn_model_bf_decode(hard, PassCap, decision, passes) != 0;
+    // the model clamps the raw register value on its own
+    expected_success[b] = tvn_model_bf_decode(hard, pass_cap_raw, decision, passes) != 0;
     expected_passes[b] = passes;
     expected_corrected[b] = 0;
     for (int n = 0; n < N; n++) expected_corrected[b] += int'(decision[n] != hard[n]);
@@ -323,36 +333,61 @@ module tb_sched;
     return cells;
   endfunction
 
-  task automatic reset_reference();
-    for (int b = 0; b < Buffers; b++) begin
-      ref_buf[b] = RefFree;
-      ref_job[b] = -1;
+  function automatic bit hits(input int id);
+    return kill.valid && kill.tag == jobs[id].job.tag && kill.gen == jobs[id].job.gen;
+  endfunction
+
+  function automatic void remove_from(ref int order[$], input int id);
+    foreach (order[i]) begin
+      if (order[i] == id) begin
+        order.delete(i);
+        return;
+      end
     end
+  endfunction
+
+  task automatic reset_reference();
+    for (int b = 0; b < Buffers; b++) ref_buf[b] = RefFree;
     jobs.delete();
     hard_order.delete();
+    soft_order.delete();
     bypass_order.delete();
     expected_results.delete();
     handed.delete();
     for (int t = 0; t < TagCount; t++) tag_live[t] = 0;
+    for (int u = 0; u < SoftBufCount; u++) soft_owned[u] = 0;
+    for (int i = 0; i < SoftReadLatency; i++) soft_pipe_valid[i] = 0;
+    for (int s = 0; s < 2; s++) begin
+      core_state[s] = CoreFree;
+      core_job[s]   = -1;
+      core_block[s] = 0;
+    end
+    core_offer = 0;
+    release_due = 0;
+    bf_event_due = 0;
+    ms_event_due = 0;
     filling = 0;
     load_id = -1;
+    load_started = 0;
     bypass_id = -1;
-    core_busy = 0;
-    core_offer = 0;
-    core_block = 0;
+    hard_wait = 0;
+    hard_eligible_before = 0;
+    hard_queued_during_soft_load = 0;
   endtask
 
-  // drop killed hard jobs that can no longer have begun
-  task automatic retire_killed_hard();
-    while (hard_order.size() != 0 && jobs[hard_order[0]].killed &&
-           cycle - jobs[hard_order[0]].kill_cycle > PickWindow) begin
-      int id = hard_order.pop_front();
-      if (ref_buf[jobs[id].job.hard_buf] == RefKilled && ref_job[jobs[id].job.hard_buf] == id) begin
-        ref_buf[jobs[id].job.hard_buf] = RefFree;
-      end
-      jobs[id].phase = PhaseDone;
-    end
+  task automatic free_slot(input int s);
+    core_state[s] = CoreFree;
+    core_job[s]   = -1;
+    core_block[s] = chance(10) ? $urandom_range(20, 400) : $urandom_range(0, 3);
   endtask
+
+  // a live hard job waits in the queue that the scheduler loads from
+  function automatic bit hard_job_eligible();
+    foreach (hard_order[i]) begin
+      if (!jobs[hard_order[i]].killed && !hits(hard_order[i])) return 1;
+    end
+    return 0;
+  endfunction
 
   // drive inputs at the falling edge, then score the transfers of the next rising edge
   task automatic step();
@@ -364,7 +399,9 @@ module tb_sched;
     bit decode_fire;
     bit header_fire;
     bit data_fire;
+    bit soft_req_fire;
     bit kill_now;
+    bit hard_eligible;
     int kill_id;
 
     @(negedge clk);
@@ -401,6 +438,8 @@ module tb_sched;
     end
 
     if (!(job.valid && !job.ready)) begin
+      int free_soft = -1;
+      for (int u = SoftBufCount - 1; u >= 0; u--) if (!soft_owned[u]) free_soft = u;
       job.valid = 0;
       if (handed.size() != 0 && chance(job_percent)) begin
         int pick = $urandom_range(0, handed.size() - 1);
@@ -415,7 +454,24 @@ module tb_sched;
         job.job.tag = tag_t'(tag);
         job.job.gen = next_gen[tag];
         job.job.hard_buf = hard_buf_t'(b);
+        job.job.soft_buf = soft_buf_t'($urandom);
         job.job.depth = DepthHard;
+        job.job.page_type = 3'($urandom_range(0, 6));
+        job.job.wl_group = 3'($urandom);
+        job.job.seed = $urandom;
+        job.job.iter_limit = 6'($urandom_range(1, IterCap));
+      end else if (free_soft >= 0 && !draining && submitted < Jobs && chance(soft_percent)) begin
+        // the merged buffer of a soft tier, owned from its reserve on
+        int tag;
+        do tag = $urandom_range(0, TagCount - 1); while (tag_live[tag]);
+        job.valid = 1;
+        job.job = '0;
+        job.job.op = JobSoft;
+        job.job.tag = tag_t'(tag);
+        job.job.gen = next_gen[tag];
+        job.job.hard_buf = hard_buf_t'($urandom);
+        job.job.soft_buf = soft_buf_t'(free_soft);
+        job.job.depth = chance(50) ? DepthSoft2 : DepthSoft3;
         job.job.page_type = 3'($urandom_range(0, 6));
         job.job.wl_group = 3'($urandom);
         job.job.seed = $urandom;
@@ -429,13 +485,22 @@ module tb_sched;
     begin
       int live[$];
       int rare[$];
+      int streaming[$];
       for (int id = oldest_live; id < submitted; id++) begin
         if (!jobs[id].killed && jobs[id].phase != PhaseDone) live.push_back(id);
         if (!jobs[id].killed && jobs[id].phase inside {PhaseHeader, PhaseStart}) rare.push_back(id);
+        if (!jobs[id].killed && jobs[id].is_soft && jobs[id].phase == PhaseStream) begin
+          streaming.push_back(id);
+        end
       end
-      // short stages get kills of their own
+      // short stages get kills of their own, and soft loads one in four or so
       if (rare.size() != 0 && kill_permille != 0 && chance(6)) begin
         kill_id = rare[$urandom_range(0, rare.size()-1)];
+        kill.valid = 1;
+        kill.tag = jobs[kill_id].job.tag;
+        kill.gen = jobs[kill_id].job.gen;
+      end else if (streaming.size() != 0 && kill_permille != 0 && $urandom_range(0, 999) < 4) begin
+        kill_id = streaming[0];
         kill.valid = 1;
         kill.tag = jobs[kill_id].job.tag;
         kill.gen = jobs[kill_id].job.gen;
@@ -464,20 +529,34 @@ module tb_sched;
     bypass.header_ready = chance(ready_percent);
     bypass.data_ready = chance(ready_percent);
     decode_result.ready = chance(ready_percent);
-    ms_ctrl.start_ready = chance(ready_percent);
+    soft_read.req_ready = chance((ready_percent + 100) / 2);
 
-    // core model
-    if (core_block > 0) core_block--;
-    else if (chance(1)) core_block = $urandom_range(20, 400);
-    ms_ctrl.slot_free = {1'b1, !core_busy && core_block == 0};
-    if (core_busy && !core_offer && core_id >= 0) begin
-      if (core_delay > 0) core_delay--;
-      else begin
+    // assembler answers a column read exactly SoftReadLatency cycles after it is taken
+    soft_read.rsp_valid = soft_pipe_valid[SoftReadLatency-1];
+    soft_read.rsp_cells = soft_pipe_valid[SoftReadLatency-1] ?
+        soft_pipe_cells[SoftReadLatency-1] : random_cells();
+
+    // core model, slot H and slot S; a slot shows free only after its readout time
+    for (int s = 0; s < 2; s++) begin
+      if (core_block[s] > 0) core_block[s]--;
+      if (core_state[s] == CoreDecoding && core_delay[s] > 0) core_delay[s]--;
+    end
+    ms_ctrl.slot_free = {
+      core_state[1] == CoreFree && core_block[1] == 0,
+      core_state[0] == CoreFree && core_block[0] == 0
+    };
+    ms_ctrl.start_ready = ms_ctrl.slot_free[ms_ctrl.start_slot] && chance(ready_percent);
+    if (!core_offer) begin
+      for (int s = 1; s >= 0; s--) begin
+        if (core_state[s] == CoreDecoding && core_delay[s] == 0) core_offer_slot = s;
+      end
+      if (core_state[core_offer_slot] == CoreDecoding && core_delay[core_offer_slot] == 0) begin
+        int id = core_job[core_offer_slot];
         core_offer = 1;
-        ms_ctrl.result_valid = 1;
-        ms_ctrl.result_slot = 0;
-        ms_ctrl.result_tag = jobs[core_id].job.tag;
-        ms_ctrl.result_gen = jobs[core_id].job.gen;
+        core_state[core_offer_slot] = CoreOffering;
+        ms_ctrl.result_slot = core_offer_slot[0];
+        ms_ctrl.result_tag = jobs[id].job.tag;
+        ms_ctrl.result_gen = jobs[id].job.gen;
         ms_ctrl.result_success = 1'($urandom);
         ms_ctrl.result_iterations = 6'($urandom_range(1, IterCap));
       end
@@ -495,8 +574,8 @@ module tb_sched;
     decode_fire = decode_result.valid && decode_result.ready;
     header_fire = bypass.header_valid && bypass.header_ready;
     data_fire = bypass.data_valid && bypass.data_ready;
+    soft_req_fire = soft_read.req_valid && soft_read.req_ready;
 
-    if (load_id < 0) retire_killed_hard();
     begin
       bit any_free = 0;
       for (int b = 0; b < Buffers; b++) if (ref_buf[b] == RefFree) any_free = 1;
@@ -504,21 +583,8 @@ module tb_sched;
     end
     if (after_reset && !alloc_fire) fail("allocation refused in the first cycle after reset");
     after_reset = 0;
-    if (alloc_fire) begin
-      int b = hard_buf.alloc_buf;
-      if (ref_buf[b] == RefKilled) begin
-        // the killed job never began, so its buffer was freed at the kill
-        int id = ref_job[b];
-        foreach (hard_order[i]) begin
-          if (hard_order[i] == id) begin
-            hard_order.delete(i);
-            break;
-          end
-        end
-        jobs[id].phase = PhaseDone;
-      end else if (ref_buf[b] != RefFree) begin
-        fail($sformatf("buffer %0d allocated while in use", b));
-      end
+    if (alloc_fire && ref_buf[hard_buf.alloc_buf] != RefFree) begin
+      fail($sformatf("buffer %0d allocated while in use", hard_buf.alloc_buf));
     end
     if (job.valid && !job.ready) fail("job refused");
 
@@ -532,80 +598,189 @@ module tb_sched;
     end
     if (idle && kill.busy != '0) fail("busy while idle");
 
-    // hard load
-    if (map.valid) begin
+    // statistics events of the last cycle's handshakes
+    if (stats.bf_valid != bf_event_due) fail("bit-flipping statistics event");
+    else if (bf_event_due && stats.bf_passes != BfPassWidth'(bf_event_passes)) begin
+      fail("bit-flipping statistics passes");
+    end
+    if (stats.ms_valid != ms_event_due) fail("min-sum statistics event");
+    else if (ms_event_due && stats.ms_iterations != IterWidth'(ms_event_iterations)) begin
+      fail("min-sum statistics iterations");
+    end
+    count_bf_events += int'(stats.bf_valid);
+    count_ms_events += int'(stats.ms_valid);
+    bf_event_due = flip_result_fire && !flip_result_killed;
+    bf_event_passes = flip_result_passes;
+    ms_event_due = result_fire;
+    ms_event_iterations = ms_ctrl.result_iterations;
+
+    // hard jobs never wait behind soft ones
+    hard_eligible = hard_job_eligible() && ms_ctrl.slot_free[0];
+    if (ms_ctrl.start_valid && !load_started && ms_ctrl.start_slot && hard_eligible_before &&
+        load_id < 0) begin
+      fail("soft load started ahead of a waiting hard job");
+    end
+    if (hard_eligible && load_id < 0 && !ms_ctrl.start_valid) begin
+      hard_wait++;
+      if (hard_wait > HardWaitLimit) fail("hard job waits while the load port is idle");
+    end else begin
+      hard_wait = 0;
+    end
+    if (hard_job_eligible() && load_id >= 0 && jobs[load_id].is_soft)
+      hard_queued_during_soft_load = 1;
+
+    // start, offered before the first column
+    if (ms_ctrl.start_valid) begin
       if (load_id < 0) begin
-        retire_killed_hard();
-        if (hard_order.size() == 0) begin
-          fail("load without a queued hard job");
+        if ((ms_ctrl.start_slot ? soft_order.size() : hard_order.size()) == 0) begin
+          fail("start without a queued job");
         end else begin
-          load_id = hard_order.pop_front();
-          load_col = 0;
-          load_first_valid = cycle;
-          if (jobs[load_id].killed && cycle - jobs[load_id].kill_cycle > PickWindow) begin
-            fail("load of a job killed while queued");
+          if (ms_ctrl.start_slot) begin
+            load_id = soft_order.pop_front();
+          end else begin
+            load_id = hard_order.pop_front();
+            if (hard_queued_during_soft_load) count_hard_after_soft_load++;
           end
-          ref_buf[jobs[load_id].job.hard_buf] = RefJob;
-          jobs[load_id].phase = PhaseStream;
+          hard_queued_during_soft_load = 0;
+          jobs[load_id].phase = PhaseStart;
+          load_col = 0;
+          load_started = 0;
+          soft_read_col = 0;
         end
       end
       if (load_id >= 0) begin
-        if (map.col != 7'(load_col))
-          fail($sformatf("map column %0d, expected %0d", map.col, load_col));
-        if (map.last != (load_col == Cols - 1)) fail("map last misplaced");
-        if (map.slot != 0 || map.depth != DepthHard) fail("map slot or depth");
-        if (map.page_type != jobs[load_id].job.page_type || map.wl_group != jobs[load_id].job.wl_group) begin
-          fail("map page type or wordline group");
-        end
-        if (map.cells !== hard_cells(contents[jobs[load_id].job.hard_buf][load_col])) begin
-          fail($sformatf("map cells differ at column %0d", load_col));
-        end
-      end
-    end
-    if (map_fire && load_id >= 0) begin
-      count_columns++;
-      load_col++;
-      if (load_col == Cols) begin
-        ref_buf[jobs[load_id].job.hard_buf] = RefFree;
-        jobs[load_id].phase = PhaseStart;
-      end
-    end
-
-    if (ms_ctrl.start_valid) begin
-      if (load_id < 0 || jobs[load_id].phase != PhaseStart) begin
-        fail("start before a complete load");
-      end else begin
         job_t expected = jobs[load_id].job;
-        if (ms_ctrl.start_slot != 0 || ms_ctrl.start_tag != expected.tag ||
+        if (jobs[load_id].killed || hits(load_id)) fail("start of a killed job");
+        if (load_started) fail("second start for one load");
+        if (ms_ctrl.start_slot != jobs[load_id].is_soft || ms_ctrl.start_tag != expected.tag ||
             ms_ctrl.start_gen != expected.gen || ms_ctrl.start_seed != expected.seed ||
             ms_ctrl.start_limit != expected.iter_limit) begin
           fail("start fields");
         end
+        if (!ms_ctrl.slot_free[ms_ctrl.start_slot]) fail("start toward a busy slot");
       end
     end
     if (start_fire && load_id >= 0) begin
-      count_starts++;
-      core_busy = 1;
-      core_id = load_id;
-      core_delay = $urandom_range(2, 60);
-      // the core only hears kills from its start on
-      core_drop_result = jobs[load_id].killed;
-      jobs[load_id].phase = PhaseCore;
-      load_id = -1;
+      int s = int'(jobs[load_id].is_soft);
+      load_started = 1;
+      jobs[load_id].phase = PhaseStream;
+      if (s == 0 && core_state[1] inside {CoreDecoding, CoreOffering})
+        count_hard_during_soft_decode++;
+      if (s == 1) count_soft_starts++;
+      else count_starts++;
+      core_state[s] = CoreLoading;
+      core_job[s] = load_id;
+      core_killed[s] = 0;
+    end
+
+    // soft column reads
+    if (soft_read.req_valid) begin
+      if (load_id < 0 || !jobs[load_id].is_soft || !load_started) begin
+        fail("soft read outside a soft load");
+      end else if (soft_read.req_buf != jobs[load_id].job.soft_buf ||
+                   soft_read.req_col != 7'(soft_read_col)) begin
+        fail($sformatf(
+             "soft read of buffer %0d column %0d, expected %0d column %0d",
+             soft_read.req_buf,
+             soft_read.req_col,
+             jobs[load_id].job.soft_buf,
+             soft_read_col
+             ));
+      end
+    end
+    for (int i = SoftReadLatency - 1; i > 0; i--) begin
+      soft_pipe_valid[i] = soft_pipe_valid[i-1];
+      soft_pipe_cells[i] = soft_pipe_cells[i-1];
+    end
+    soft_pipe_valid[0] = soft_req_fire;
+    if (soft_req_fire) begin
+      soft_pipe_cells[0] = soft_cells[soft_read.req_buf][soft_read.req_col];
+      soft_read_col++;
+    end
+
+    // load columns toward the mapper
+    if (map.valid) begin
+      if (load_id < 0 || !load_started) begin
+        fail("load column before its start");
+      end else begin
+        job_rec_t loaded = jobs[load_id];
+        logic [CellsWidth-1:0] expected_cells;
+        bit check_cells = 1;
+        if (map.col != 7'(load_col))
+          fail($sformatf("map column %0d, expected %0d", map.col, load_col));
+        if (map.last != (load_col == Cols - 1)) fail("map last misplaced");
+        if (map.slot != loaded.is_soft ||
+            map.depth != (loaded.is_soft ? loaded.job.depth : DepthHard)) begin
+          fail("map slot or depth");
+        end
+        if (map.page_type != loaded.job.page_type || map.wl_group != loaded.job.wl_group) begin
+          fail("map page type or wordline group");
+        end
+        if (loaded.is_soft) begin
+          // a killed job's buffer may already hold the next owner's reads
+          check_cells = loaded.fill == soft_fill[loaded.job.soft_buf];
+          expected_cells = soft_cells[loaded.job.soft_buf][load_col];
+        end else begin
+          expected_cells = hard_cells(contents[loaded.job.hard_buf][load_col]);
+        end
+        if (check_cells && map.cells !== expected_cells) begin
+          fail($sformatf("map cells differ at column %0d", load_col));
+        end
+      end
+    end
+    if (release_due) begin
+      job_rec_t released = jobs[release_id];
+      if (!soft_read.release_valid) begin
+        fail("soft buffer not released after its load");
+      end else if (soft_read.release_buf != released.job.soft_buf ||
+                   soft_read.release_tag != released.job.tag ||
+                   soft_read.release_gen != released.job.gen) begin
+        fail("soft release fields");
+      end
+      if (soft_owned[released.job.soft_buf] &&
+          soft_owner_tag[released.job.soft_buf] == released.job.tag &&
+          soft_owner_gen[released.job.soft_buf] == released.job.gen) begin
+        soft_owned[released.job.soft_buf] = 0;
+      end
+      count_soft_releases++;
+      release_due = 0;
+    end else if (soft_read.release_valid) begin
+      fail("soft release without a finished load");
+    end
+    if (map_fire && load_id >= 0 && load_started) begin
+      int s = int'(jobs[load_id].is_soft);
+      if (s == 1) count_soft_columns++;
+      else count_columns++;
+      load_col++;
+      if (load_col == Cols) begin
+        if (s == 0) ref_buf[jobs[load_id].job.hard_buf] = RefFree;
+        if (s == 1) begin
+          release_due = 1;
+          release_id  = load_id;
+        end
+        if (core_killed[s]) begin
+          free_slot(s);
+          jobs[load_id].phase = PhaseDone;
+          if (s == 1) count_killed_soft_loads++;
+          else count_killed_loads++;
+        end else begin
+          core_state[s] = CoreDecoding;
+          core_delay[s] = s == 1 ? $urandom_range(30, 600) : $urandom_range(2, 60);
+          jobs[load_id].phase = PhaseCore;
+        end
+        load_id = -1;
+        load_started = 0;
+      end
     end
 
     // core result and its forwarding
     if (result_fire) begin
-      if (core_drop_result) begin
-        count_dropped_results++;
-      end else begin
-        expected_results.push_back('{ms_ctrl.result_tag, ms_ctrl.result_gen, ms_ctrl.result_success,
-                                   ms_ctrl.result_iterations});
-      end
-      jobs[core_id].phase = PhaseDone;
+      int s = core_offer_slot;
+      expected_results.push_back('{ms_ctrl.result_tag, ms_ctrl.result_gen, ms_ctrl.result_slot,
+                                 ms_ctrl.result_success, ms_ctrl.result_iterations});
+      jobs[core_job[s]].phase = PhaseDone;
       core_offer = 0;
-      core_busy = 0;
-      core_id = -1;
+      free_slot(s);
     end
     if (decode_fire) begin
       if (expected_results.size() == 0) begin
@@ -613,9 +788,11 @@ module tb_sched;
       end else begin
         result_t expected = expected_results.pop_front();
         count_results++;
+        if (decode_result.soft_job) count_soft_results++;
         if (decode_result.tag != expected.tag || decode_result.gen != expected.gen ||
             decode_result.success != expected.success ||
-            decode_result.iterations != expected.iterations || decode_result.soft_job != 0) begin
+            decode_result.iterations != expected.iterations ||
+            decode_result.soft_job != expected.is_soft) begin
           fail("decode result fields");
         end
       end
@@ -650,8 +827,9 @@ module tb_sched;
       end else begin
         int b = jobs[flip_id].job.hard_buf;
         if (jobs[flip_id].killed) fail("bit-flipping result of a killed job");
+        if (flip_result_passes > BfPassWidth'(pass_cap_clamped)) fail("bit flipping past its cap");
         if (flip_result_success != expected_success[b] ||
-            (expected_success[b] && (flip_result_passes != 4'(expected_passes[b]) ||
+            (expected_success[b] && (flip_result_passes != BfPassWidth'(expected_passes[b]) ||
              flip_result_corrected != CorrCountWidth'(expected_corrected[b])))) begin
           fail($sformatf(
                "bit-flipping result success %0d/%0d passes %0d/%0d corrected %0d/%0d",
@@ -663,6 +841,10 @@ module tb_sched;
                expected_corrected[b]
                ));
         end
+        if (!expected_success[b] && expected_passes[b] == pass_cap_clamped) begin
+          count_flip_capped++;
+          caps_seen[pass_cap_clamped] = 1;
+        end
         jobs[flip_id].phase = PhaseQueued;
         if (expected_success[b]) begin
           int position = 0;
@@ -671,7 +853,7 @@ module tb_sched;
           jobs[flip_id].flip_success = 1;
           jobs[flip_id].flip_passes = expected_passes[b];
           jobs[flip_id].flip_corrected = expected_corrected[b];
-          expected_results.push_back('{jobs[flip_id].job.tag, jobs[flip_id].job.gen, 1'b1,
+          expected_results.push_back('{jobs[flip_id].job.tag, jobs[flip_id].job.gen, 1'b0, 1'b1,
                                      IterWidth'(expected_passes[b])});
           while (position < bypass_order.size() && bypass_order[position] < flip_id) position++;
           bypass_order.insert(position, flip_id);
@@ -745,6 +927,11 @@ module tb_sched;
     // kills
     if (kill.valid) begin
       bit matched = 0;
+      for (int u = 0; u < SoftBufCount; u++) begin
+        if (soft_owned[u] && soft_owner_tag[u] == kill.tag && soft_owner_gen[u] == kill.gen) begin
+          soft_owned[u] = 0;
+        end
+      end
       for (int id = oldest_live; id < submitted; id++) begin
         if (jobs[id].job.tag == kill.tag && jobs[id].job.gen == kill.gen && !jobs[id].killed &&
             jobs[id].phase != PhaseDone) begin
@@ -752,20 +939,22 @@ module tb_sched;
           kills_by_phase[int'(jobs[id].phase)]++;
           jobs[id].killed = 1;
           jobs[id].kill_cycle = cycle;
-          if (jobs[id].phase inside {PhaseQueued, PhaseHeader}) begin
-            int b = jobs[id].job.hard_buf;
-            if (jobs[id].job.op == JobBypass || jobs[id].flip_success ||
-                (EnableBitFlip && !jobs[id].hard_queued)) begin
-              ref_buf[b] = RefFree;
-              jobs[id].phase = PhaseDone;
-            end else begin
-              ref_buf[b] = RefKilled;
-            end
-          end
-          if (jobs[id].phase == PhaseCore && core_id == id && !core_offer) begin
-            core_busy = 0;
-            core_id = -1;
+          if (jobs[id].phase inside {PhaseQueued, PhaseHeader, PhaseStart}) begin
+            // a queued or offered job is dropped at once
+            if (jobs[id].phase == PhaseStart && start_fire) fail("start taken in its kill cycle");
+            if (!jobs[id].is_soft) ref_buf[jobs[id].job.hard_buf] = RefFree;
+            remove_from(hard_order, id);
+            remove_from(soft_order, id);
+            remove_from(bypass_order, id);
+            if (load_id == id) load_id = -1;
             jobs[id].phase = PhaseDone;
+          end
+          for (int s = 0; s < 2; s++) begin
+            if (core_job[s] == id && core_state[s] == CoreLoading) core_killed[s] = 1;
+            if (core_job[s] == id && core_state[s] == CoreDecoding) begin
+              free_slot(s);
+              jobs[id].phase = PhaseDone;
+            end
           end
         end
       end
@@ -777,7 +966,6 @@ module tb_sched;
       int b = hard_buf.alloc_buf;
       if (EnableBitFlip) make_read(b);
       ref_buf[b] = RefHeld;
-      ref_job[b] = -1;
       filling = 1;
       fill_buf = b;
       fill_col = 0;
@@ -802,6 +990,7 @@ module tb_sched;
     if (job_fire) begin
       int id = submitted++;
       int b = job.job.hard_buf;
+      bit killed_now = kill.valid && kill.tag == job.job.tag && kill.gen == job.job.gen;
       jobs[id] = '{
           job: job.job,
           phase: PhaseQueued,
@@ -811,7 +1000,9 @@ module tb_sched;
           hard_queued: !EnableBitFlip && job.job.op == JobHard,
           flip_success: 0,
           flip_passes: 0,
-          flip_corrected: 0
+          flip_corrected: 0,
+          is_soft: job.job.op == JobSoft,
+          fill: 0
       };
       next_gen[job.job.tag]++;
       case (job.job.op)
@@ -822,22 +1013,34 @@ module tb_sched;
         end
         JobBypass: begin
           ref_buf[b] = RefJob;
-          ref_job[b] = id;
           bypass_order.push_back(id);
           count_bypass++;
         end
+        JobSoft: begin
+          int u = job.job.soft_buf;
+          soft_fill[u]++;
+          jobs[id].fill = soft_fill[u];
+          for (int c = 0; c < Cols; c++) soft_cells[u][c] = random_cells();
+          soft_owned[u] = !killed_now;
+          soft_owner_tag[u] = job.job.tag;
+          soft_owner_gen[u] = job.job.gen;
+          soft_order.push_back(id);
+          count_soft++;
+        end
         default: begin
           ref_buf[b] = RefJob;
-          ref_job[b] = id;
           if (!EnableBitFlip) hard_order.push_back(id);
           count_hard++;
         end
       endcase
-      if (kill.valid && kill.tag == job.job.tag && kill.gen == job.job.gen) begin
+      if (killed_now) begin
         jobs[id].killed = 1;
         jobs[id].kill_cycle = cycle;
         if (job.job.op != JobRelease) begin
-          ref_buf[b] = RefFree;
+          if (job.job.op != JobSoft) ref_buf[b] = RefFree;
+          remove_from(hard_order, id);
+          remove_from(soft_order, id);
+          remove_from(bypass_order, id);
           jobs[id].phase = PhaseDone;
         end
       end
@@ -849,9 +1052,15 @@ module tb_sched;
     for (int id = oldest_live; id < submitted; id++) begin
       if (jobs[id].phase != PhaseDone) tag_live[jobs[id].job.tag] = 1;
     end
+    for (int u = 0; u < SoftBufCount; u++) if (soft_owned[u]) tag_live[soft_owner_tag[u]] = 1;
+    if (release_due) tag_live[jobs[release_id].job.tag] = 1;
+
+    // what the scheduler sees in the next cycle
+    hard_eligible_before = hard_eligible;
   endtask
 
   task automatic apply_reset(input int cycles);
+    if (release_due || (load_id >= 0 && load_started && jobs[load_id].is_soft)) count_soft_cut++;
     rst_n = 0;
     hard_buf.alloc_valid = 0;
     hard_buf.write_valid = 0;
@@ -861,11 +1070,15 @@ module tb_sched;
     kill.valid = 0;
     ms_ctrl.result_valid = 0;
     ms_ctrl.slot_free = 2'b11;
+    ms_ctrl.start_ready = 0;
+    soft_read.req_ready = 0;
+    soft_read.rsp_valid = 0;
     repeat (cycles) begin
       @(negedge clk);
       #1;
       if (hard_buf.alloc_ready || job.ready || ms_ctrl.result_ready || map.valid ||
-          ms_ctrl.start_valid || bypass.header_valid || bypass.data_valid || decode_result.valid) begin
+          ms_ctrl.start_valid || bypass.header_valid || bypass.data_valid || decode_result.valid ||
+          soft_read.req_valid || soft_read.release_valid || stats.bf_valid || stats.ms_valid) begin
         fail("port active during reset");
       end
     end
@@ -876,13 +1089,18 @@ module tb_sched;
     count_resets++;
   endtask
 
+  function automatic bit all_done();
+    for (int id = oldest_live; id < submitted; id++) if (jobs[id].phase != PhaseDone) return 0;
+    return 1;
+  endfunction
+
   task automatic drain();
     int guard = 0;
     draining = 1;
     kill_permille = 0;
     ready_percent = 100;
     job_percent = 100;
-    while ((filling || handed.size() != 0 || !all_done() ||
+    while ((filling || handed.size() != 0 || !all_done() || release_due ||
             expected_results.size() != 0) && guard < 20000) begin
       step();
       guard++;
@@ -891,24 +1109,32 @@ module tb_sched;
     idle = 1;
     repeat (8) step();
     if (!hard_buf.alloc_ready) fail("no buffer free after drain");
+    for (int u = 0; u < SoftBufCount; u++) if (soft_owned[u]) fail("soft buffer never released");
     idle = 0;
     draining = 0;
   endtask
 
-  function automatic bit all_done();
-    for (int id = oldest_live; id < submitted; id++) if (jobs[id].phase != PhaseDone) return 0;
-    return 1;
-  endfunction
+  // the register changes only while the block is idle
+  task automatic set_pass_cap(input int value);
+    pass_cap_raw = value;
+    pass_cap_clamped = value < 1 ? 1 : value > BfPassCapMax ? BfPassCapMax : value;
+    config_bus.cfg.bf_pass_cap = BfPassWidth'(value);
+  endtask
 
   initial begin
     int failures;
+    int traffic_phase;
     tvn_model_init(Z);
     errors = 0;
     cycle = 0;
     submitted = 0;
     idle = 0;
     draining = 0;
+    config_bus.cfg = '0;
+    set_pass_cap(PassCapValues[0]);
+    caps_seen = '0;
     for (int t = 0; t < TagCount; t++) next_gen[t] = gen_t'($urandom);
+    for (int u = 0; u < SoftBufCount; u++) soft_fill[u] = 0;
     oldest_live = 0;
     foreach (kills_by_phase[p]) kills_by_phase[p] = 0;
     kills_stale = 0;
@@ -916,12 +1142,19 @@ module tb_sched;
     ready_percent = 70;
     kill_permille = 3;
     job_percent = 40;
+    soft_percent = 2;
+    traffic_phase = 0;
 
     apply_reset(4);
 
-    // phases: mixed, heavy backpressure, many kills, free flow
+    // phases: mixed, heavy backpressure, many kills, free flow, each with its own pass cap
     while (submitted < Jobs) begin
-      case ((submitted * 8 / Jobs) % 4)
+      if (submitted * 8 / Jobs != traffic_phase) begin
+        drain();
+        traffic_phase = submitted * 8 / Jobs;
+        set_pass_cap(PassCapValues[traffic_phase]);
+      end
+      case (traffic_phase % 4)
         0: begin
           ready_percent = 70;
           kill_permille = 3;
@@ -939,30 +1172,42 @@ module tb_sched;
           kill_permille = 1;
         end
       endcase
+      job_percent = 40;
       step();
-      if (submitted == Jobs / 2 && count_resets == 1) begin
+      if (submitted == Jobs / 2 + Jobs / 16 && count_resets == 1) begin
         // reset in mid-traffic, then traffic again from the first cycle
         apply_reset(3);
       end
     end
     drain();
 
-    $display("sched_unit Z=%0d: %0d hard, %0d bypass, %0d release jobs, %0d syndrome-unit frees",
-             Z, count_hard, count_bypass, count_release, count_syn_free);
-    $display("sched_unit: %0d columns checked, %0d starts, %0d results forwarded, %0d dropped",
-             count_columns, count_starts, count_results, count_dropped_results);
-    $display("sched_unit: kills queued %0d, header %0d, load %0d, start %0d, core %0d, stale %0d",
-             kills_by_phase[PhaseQueued], kills_by_phase[PhaseHeader], kills_by_phase[PhaseStream],
-             kills_by_phase[PhaseStart], kills_by_phase[PhaseCore], kills_stale);
+    $display(
+        "sched_unit Z=%0d: %0d hard, %0d bypass, %0d soft, %0d release jobs, %0d syndrome-unit frees",
+        Z, count_hard, count_bypass, count_soft, count_release, count_syn_free);
+    $display("sched_unit: %0d hard and %0d soft columns checked, %0d hard and %0d soft starts",
+             count_columns, count_soft_columns, count_starts, count_soft_starts);
+    $display("sched_unit: %0d results forwarded (%0d soft), %0d soft releases", count_results,
+             count_soft_results, count_soft_releases);
+    $display("sched_unit: %0d hard loads during a soft decode, %0d right after a soft load",
+             count_hard_during_soft_decode, count_hard_after_soft_load);
+    $display("sched_unit: killed loads run to their last column, %0d hard and %0d soft",
+             count_killed_loads, count_killed_soft_loads);
+    $display("sched_unit: kills queued %0d, header %0d, start %0d, load %0d, core %0d, stale %0d",
+             kills_by_phase[PhaseQueued], kills_by_phase[PhaseHeader], kills_by_phase[PhaseStart],
+             kills_by_phase[PhaseStream], kills_by_phase[PhaseCore], kills_stale);
     $display("sched_unit: %0d jobs killed in their submission cycle", count_submit_kills);
+    $display("sched_unit: %0d bit-flipping and %0d min-sum statistics events", count_bf_events,
+             count_ms_events);
     if (EnableBitFlip) begin
       $display(
-          "sched_unit: bit flipping %0d successes (%0d with a clean read), %0d failures, %0d killed",
-          count_flip_success, count_flip_zero, count_flip_failure, count_flip_killed);
+          "sched_unit: bit flipping %0d successes (%0d with a clean read), %0d failures (%0d at the cap), %0d killed",
+          count_flip_success, count_flip_zero, count_flip_failure, count_flip_capped,
+          count_flip_killed);
+      $display("sched_unit: failures at pass caps %b (bit p for cap p)", caps_seen);
       $display(
           "sched_unit: bit-flipping results, decode results, bypass headers and data checked against tvn_model_bf_decode");
       if (count_flip_success < Jobs / 10 || count_flip_zero < 5 || count_flip_failure < Jobs / 40 ||
-          count_flip_killed < 5) begin
+          count_flip_killed < 5 || !caps_seen[1] || !caps_seen[BfPassCapMax] || caps_seen == '0) begin
         $display("sched_unit: bit-flipping coverage short");
         errors++;
       end
@@ -970,10 +1215,25 @@ module tb_sched;
     $display("sched_unit: %0d busy checks, %0d resets, %0d cycles, %0d errors", count_busy_checks,
              count_resets, cycle, errors);
     failures = errors;
-    if (count_hard < Jobs / 4 || count_bypass < Jobs / 5 || count_release < Jobs / 20) failures++;
+    if (count_hard < Jobs / 4 || count_bypass < Jobs / 5 || count_release < Jobs / 20 ||
+        count_soft < Jobs / 40) begin
+      $display("sched_unit: job mix short");
+      failures++;
+    end
+    if (count_soft_releases + count_soft_cut != count_soft_starts) begin
+      $display("sched_unit: %0d soft loads, %0d releases, %0d cut by reset", count_soft_starts,
+               count_soft_releases, count_soft_cut);
+      failures++;
+    end
+    if (count_hard_during_soft_decode < 5 || count_hard_after_soft_load < 2 ||
+        count_soft_results < 5) begin
+      $display("sched_unit: soft coverage short");
+      failures++;
+    end
     if (kills_by_phase[PhaseQueued] < 5 || kills_by_phase[PhaseHeader] < 2 ||
         kills_by_phase[PhaseStream] < 5 || kills_by_phase[PhaseStart] < 2 ||
-        kills_by_phase[PhaseCore] < 5 || count_submit_kills < 5) begin
+        kills_by_phase[PhaseCore] < 5 || count_submit_kills < 5 || count_killed_loads < 2 ||
+        count_killed_soft_loads < 2) begin
       $display("sched_unit: kill coverage short");
       failures++;
     end

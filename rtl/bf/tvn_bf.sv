@@ -9,6 +9,7 @@ module tvn_bf #(
     input tvn_pkg::tag_t start_tag,
     input tvn_pkg::gen_t start_gen,
     input tvn_pkg::hard_buf_t start_buf,
+    input logic [tvn_pkg::BfPassWidth-1:0] pass_cap,
 
     output logic syndrome_read_en,
     output logic [$clog2(tvn_code_pkg::BaseRows)-1:0] syndrome_read_row,
@@ -49,7 +50,6 @@ module tvn_bf #(
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned ColWidth = $clog2(Cols);
   localparam int unsigned Sets = 2;
-  localparam int unsigned PassCap = 8;
   localparam int unsigned SolveWeight = 8;
   localparam int unsigned WeightWidth = $clog2(Rows * Z + 1);
   localparam int unsigned FlipCountWidth = $clog2(Z + 1);
@@ -88,6 +88,7 @@ module tvn_bf #(
   tag_t job_tag;
   gen_t job_gen;
   hard_buf_t job_buf;
+  logic [BfPassWidth-1:0] job_pass_cap;
   logic job_set;
   logic [Sets-1:0] held;
 
@@ -183,7 +184,7 @@ module tvn_bf #(
   // end of pass
   assign stalled = pass > 4'd1 && (!pass_flipped ||
       (weight <= WeightWidth'(SolveWeight) && weight >= weight_prev));
-  assign finish = (stalled && escape_used && !escape) || pass == 4'(PassCap);
+  assign finish = (stalled && escape_used && !escape) || pass == job_pass_cap;
 
   // control
   always_ff @(posedge clk) begin
@@ -312,6 +313,7 @@ module tvn_bf #(
       job_gen <= start_gen;
       job_buf <= start_buf;
       job_set <= held[0];
+      job_pass_cap <= pass_cap;
     end
   end
 

@@ -10,6 +10,9 @@ module tvn_sched #(
     tvn_map_if.source map,
     tvn_ms_ctrl_if.sched ms_ctrl,
     tvn_source_if.source bypass,
+    tvn_soft_read_if.sched soft_read,
+    tvn_stats_if.sched stats,
+    tvn_config_if.unit config_bus,
     tvn_kill_if.unit kill
 );
   import tvn_pkg::*;
@@ -22,7 +25,10 @@ module tvn_sched #(
   localparam int unsigned InfoColWidth = $clog2(InfoCols);
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned FlipSets = 2;
-  localparam int unsigned PassWidth = 4;
+  localparam int unsigned PassWidth = BfPassWidth;
+  localparam int unsigned SoftRecordWidth = $bits(
+      depth_e
+  ) + PageTypeWidth + WlGroupWidth + 32 + IterWidth;
 
   typedef enum logic [2:0] {
     BufFree = 3'd0,
@@ -37,8 +43,8 @@ module tvn_sched #(
 
   typedef enum logic [1:0] {
     LoadIdle   = 2'd0,
-    LoadStream = 2'd1,
-    LoadStart  = 2'd2
+    LoadStart  = 2'd1,
+    LoadStream = 2'd2
   } load_state_e;
 
   typedef enum logic [1:0] {
@@ -72,23 +78,55 @@ module tvn_sched #(
 
   logic alloc_fire;
   logic job_fire;
+  logic hard_job_fire;
+  logic soft_job_fire;
   logic job_killed;
+  logic hard_go;
+  logic hard_waiting;
+  logic soft_go;
   logic load_pick;
+  logic load_pick_soft;
   logic bypass_pick;
   hard_buf_t hard_pick_buf;
   hard_buf_t bypass_pick_buf;
   hard_buf_t flip_pick_buf;
 
   load_state_e load_state;
+  logic load_soft;
   hard_buf_t load_buf;
+  soft_buf_t load_soft_buf;
+  depth_e load_depth;
   record_t load_record;
-  logic load_killed;
+  logic load_kill;
+  logic load_abort;
   logic load_read_en;
+  logic load_read_valid;
   logic [ColWidth-1:0] load_read_col;
   logic [Z-1:0] load_read_data;
+  logic load_out_valid;
   logic [Z-1:0] load_data;
+  logic [ColWidth-1:0] load_out_col;
+  logic load_out_last;
   logic load_last_fire;
   logic start_fire;
+
+  // soft jobs and their column reads from the assembler
+  logic soft_pick_valid;
+  soft_buf_t soft_pick_buf;
+  tag_t soft_pick_tag;
+  gen_t soft_pick_gen;
+  logic [SoftRecordWidth-1:0] soft_pick_record;
+  logic [TagCount-1:0] soft_busy;
+  logic soft_out_valid;
+  logic [Z*SoftCountWidth-1:0] soft_data;
+  logic [ColWidth-1:0] soft_out_col;
+  logic soft_out_last;
+  logic soft_release_valid;
+  soft_buf_t soft_release_buf;
+  tag_t soft_release_tag;
+  gen_t soft_release_gen;
+
+  logic [PassWidth-1:0] pass_cap;
 
   bypass_state_e bypass_state;
   hard_buf_t bypass_buf;
@@ -98,6 +136,7 @@ module tvn_sched #(
   logic bypass_withdraw;
   logic bypass_header_fire;
   logic bypass_read_en;
+  logic bypass_read_valid;
   logic [InfoColWidth-1:0] bypass_read_col;
   logic [Z-1:0] bypass_read_data;
   logic bypass_last_fire;
@@ -151,10 +190,13 @@ module tvn_sched #(
   logic [Buffers-1:0] free_event;
   logic load_active;
   logic [InfoColWidth-1:0] bypass_col;
+  logic [SoftBufCount-1:0] soft_queued;
+  logic [Buffers-1:0] flipping;
+  logic load_streaming;
   // verilator lint_on UNUSEDSIGNAL
 
+  logic ms_result_fire;
   logic result_valid;
-  logic result_drop;
   tag_t result_tag;
   gen_t result_gen;
   logic result_soft;
@@ -169,6 +211,7 @@ module tvn_sched #(
       hard_queued[b] = state[b] == BufHardQueued;
       bypass_queued[b] = state[b] == BufBypassQueued;
       flip_queued[b] = state[b] == BufFlipQueued;
+      flipping[b] = state[b] == BufFlipping;
       kill_hit[b] = kill.valid && record[b].tag == kill.tag && record[b].gen == kill.gen;
     end
   end
@@ -189,6 +232,8 @@ module tvn_sched #(
   // job intake
   assign job.ready = rst_n;
   assign job_fire = job.valid && job.ready;
+  assign hard_job_fire = job_fire && job.job.op != JobSoft;
+  assign soft_job_fire = job_fire && job.job.op == JobSoft;
   assign job_killed = kill.valid && job.job.tag == kill.tag && job.job.gen == kill.gen;
 
   // oldest job of each queue
@@ -218,8 +263,13 @@ module tvn_sched #(
     end
   end
 
-  assign load_pick = load_state == LoadIdle && |hard_oldest && !kill_hit[hard_pick_buf] &&
-      ms_ctrl.slot_free[0];
+  // A soft load is held back while any live hard job waits for slot H, even in a cycle when
+  // the oldest hard job is killed, because a soft load would then block the map port for 72 columns.
+  assign hard_go = |hard_oldest && !kill_hit[hard_pick_buf] && ms_ctrl.slot_free[0];
+  assign hard_waiting = |(hard_queued & ~kill_hit) && ms_ctrl.slot_free[0];
+  assign soft_go = soft_pick_valid && ms_ctrl.slot_free[1] && !hard_waiting;
+  assign load_pick = load_state == LoadIdle && (hard_go || soft_go);
+  assign load_pick_soft = !hard_go;
   assign bypass_pick = bypass_state == BypassIdle && |bypass_oldest && !kill_hit[bypass_pick_buf];
 
   // the decoder ignores a kill in its start cycle, so a killed job is never started
@@ -240,7 +290,7 @@ module tvn_sched #(
           BufHeld: begin
             if (hard_buf.free_valid && hard_buf.free_buf == hard_buf_t'(b)) begin
               state[b] <= BufFree;
-            end else if (job_fire && job.job.hard_buf == hard_buf_t'(b)) begin
+            end else if (hard_job_fire && job.job.hard_buf == hard_buf_t'(b)) begin
               case (job.job.op)
                 JobRelease: state[b] <= BufFree;
                 JobBypass: state[b] <= job_killed ? BufFree : BufBypassQueued;
@@ -254,14 +304,16 @@ module tvn_sched #(
           end
           BufHardQueued: begin
             if (kill_hit[b]) state[b] <= BufFree;
-            else if (load_pick && hard_pick_buf == hard_buf_t'(b)) state[b] <= BufLoading;
+            else if (load_pick && !load_pick_soft && hard_pick_buf == hard_buf_t'(b)) begin
+              state[b] <= BufLoading;
+            end
           end
           BufBypassQueued: begin
             if (kill_hit[b]) state[b] <= BufFree;
             else if (bypass_pick && bypass_pick_buf == hard_buf_t'(b)) state[b] <= BufBypassing;
           end
           BufLoading: begin
-            if (load_last_fire) state[b] <= BufFree;
+            if (load_last_fire || load_abort) state[b] <= BufFree;
           end
           BufBypassing: begin
             if (bypass_withdraw || bypass_last_fire) state[b] <= BufFree;
@@ -287,7 +339,7 @@ module tvn_sched #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       older <= '0;
-    end else if (job_fire) begin
+    end else if (hard_job_fire) begin
       for (int other = 0; other < Buffers; other++) begin
         older[job.job.hard_buf][other] <= 1'b0;
         older[other][job.job.hard_buf] <= 1'b1;
@@ -302,7 +354,7 @@ module tvn_sched #(
       flip_passes[flip_buf] <= flip_result_passes;
       flip_corrected[flip_buf] <= flip_result_corrected;
     end
-    if (job_fire) begin
+    if (hard_job_fire) begin
       flip_ok[job.job.hard_buf] <= 1'b0;
       record[job.job.hard_buf] <= '{
           tag: job.job.tag,
@@ -322,7 +374,7 @@ module tvn_sched #(
       case (state[b])
         BufHeld: begin
           free_event[b] = (hard_buf.free_valid && hard_buf.free_buf == hard_buf_t'(b)) ||
-              (job_fire && job.job.hard_buf == hard_buf_t'(b) &&
+              (hard_job_fire && job.job.hard_buf == hard_buf_t'(b) &&
                (job.job.op == JobRelease || ((job.job.op == JobBypass || job.job.op == JobHard) &&
                 job_killed)));
         end
@@ -330,7 +382,7 @@ module tvn_sched #(
         BufFlipping: begin
           free_event[b] = flip_result_fire && flip_result_killed && flip_buf == hard_buf_t'(b);
         end
-        BufLoading: free_event[b] = load_last_fire;
+        BufLoading: free_event[b] = load_last_fire || load_abort;
         BufBypassing: free_event[b] = bypass_withdraw || bypass_last_fire;
         default: free_event[b] = 1'b0;
       endcase
@@ -424,6 +476,19 @@ module tvn_sched #(
 
   assign mask_read_en = bypass_read_en && bypass_flip;
 
+  // pass cap, clamped to 1..8
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_cap <= PassWidth'(BfPassCapMax);
+    end else if (config_bus.cfg.bf_pass_cap == '0) begin
+      pass_cap <= PassWidth'(1);
+    end else if (config_bus.cfg.bf_pass_cap > PassWidth'(BfPassCapMax)) begin
+      pass_cap <= PassWidth'(BfPassCapMax);
+    end else begin
+      pass_cap <= config_bus.cfg.bf_pass_cap;
+    end
+  end
+
   if (EnableBitFlip) begin : g_bit_flip
     // verilator lint_off UNUSEDSIGNAL
     logic result_solved;
@@ -440,6 +505,7 @@ module tvn_sched #(
         .start_tag(record[flip_pick_buf].tag),
         .start_gen(record[flip_pick_buf].gen),
         .start_buf(flip_pick_buf),
+        .pass_cap(pass_cap),
         .syndrome_read_en(flip_syndrome_read_en),
         .syndrome_read_row(flip_syndrome_read_row),
         .syndrome_read_data(flip_syndrome_read_data),
@@ -471,7 +537,7 @@ module tvn_sched #(
     logic unused_flip;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_flip = ^{flip_syndrome_read_data, mask_read_en};
+    assign unused_flip = ^{flip_syndrome_read_data, mask_read_en, pass_cap};
     assign flip_start_ready = 1'b0;
     assign flip_syndrome_read_en = 1'b0;
     assign flip_syndrome_read_row = '0;
@@ -488,81 +554,172 @@ module tvn_sched #(
     assign flip_busy_tag = '0;
   end
 
-  // hard load toward slot 0
+  // loads: start first, then the 72 columns
+  assign load_kill  = kill.valid && kill.tag == load_record.tag && kill.gen == load_record.gen;
+  assign load_abort = load_state == LoadStart && load_kill;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      load_state  <= LoadIdle;
-      load_killed <= 1'b0;
+      load_state <= LoadIdle;
     end else begin
       case (load_state)
         LoadIdle: begin
-          if (load_pick) begin
-            load_state  <= LoadStream;
-            load_killed <= 1'b0;
-          end
-        end
-        LoadStream: begin
-          if (load_last_fire) load_state <= LoadStart;
+          if (load_pick) load_state <= LoadStart;
         end
         LoadStart: begin
-          if (start_fire) load_state <= LoadIdle;
+          if (load_abort) load_state <= LoadIdle;
+          else if (start_fire) load_state <= LoadStream;
+        end
+        LoadStream: begin
+          if (load_last_fire) load_state <= LoadIdle;
         end
         default: load_state <= LoadIdle;
       endcase
-      if (load_state != LoadIdle && kill.valid && kill.tag == load_record.tag &&
-          kill.gen == load_record.gen) begin
-        load_killed <= 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (load_pick) begin
-      load_buf <= hard_pick_buf;
-      load_record <= record[hard_pick_buf];
+      load_soft <= load_pick_soft;
+      if (load_pick_soft) begin
+        load_soft_buf <= soft_pick_buf;
+        {load_depth, load_record.page_type, load_record.wl_group, load_record.seed,
+         load_record.iter_limit} <= soft_pick_record;
+        load_record.tag <= soft_pick_tag;
+        load_record.gen <= soft_pick_gen;
+      end else begin
+        load_buf <= hard_pick_buf;
+        load_depth <= DepthHard;
+        load_record <= record[hard_pick_buf];
+      end
     end
   end
 
-  tvn_sched_reader #(
-      .Width  (Z),
-      .Columns(Cols)
-  ) u_load_reader (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(load_pick),
-      .read_en(load_read_en),
-      .read_col(load_read_col),
-      .read_data(load_read_data),
-      .out_valid(map.valid),
-      .out_ready(map.ready),
-      .out_data(load_data),
-      .out_col(map.col),
-      .out_last(map.last)
-  );
-
-  assign load_active = load_state != LoadIdle;
-  assign load_last_fire = map.valid && map.ready && map.last;
-
-  assign map.slot = 1'b0;
-  assign map.depth = DepthHard;
-  assign map.page_type = load_record.page_type;
-  assign map.wl_group = load_record.wl_group;
-
-  always_comb begin
-    map.cells = '0;
-    for (int lane = 0; lane < Z; lane++) begin
-      map.cells[lane*SoftCountWidth] = load_data[lane];
-    end
-  end
-
-  // a load that was killed still starts, so the core sees a complete job
-  assign ms_ctrl.start_valid = load_state == LoadStart;
-  assign ms_ctrl.start_slot = 1'b0;
+  // the start is withdrawn in a kill cycle, so the core never starts a killed job
+  assign ms_ctrl.start_valid = load_state == LoadStart && !load_kill;
+  assign ms_ctrl.start_slot = load_soft;
   assign ms_ctrl.start_tag = load_record.tag;
   assign ms_ctrl.start_gen = load_record.gen;
   assign ms_ctrl.start_seed = load_record.seed;
   assign ms_ctrl.start_limit = load_record.iter_limit;
   assign start_fire = ms_ctrl.start_valid && ms_ctrl.start_ready;
+
+  // hard columns from the codeword store
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_read_valid <= 1'b0;
+    else load_read_valid <= load_read_en;
+  end
+
+  tvn_sched_reader #(
+      .Width  (Z),
+      .Columns(Cols),
+      .Latency(1)
+  ) u_load_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start_fire && !load_soft),
+      .read_en(load_read_en),
+      .read_ready(1'b1),
+      .read_col(load_read_col),
+      .read_valid(load_read_valid),
+      .read_data(load_read_data),
+      .out_valid(load_out_valid),
+      .out_ready(map.ready && !load_soft),
+      .out_data(load_data),
+      .out_col(load_out_col),
+      .out_last(load_out_last)
+  );
+
+  // soft columns from the assembler
+  tvn_sched_soft_queue #(
+      .RecordWidth(SoftRecordWidth)
+  ) u_soft_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(soft_job_fire && !job_killed),
+      .push_buf(job.job.soft_buf),
+      .push_tag(job.job.tag),
+      .push_gen(job.job.gen),
+      .push_record({
+        job.job.depth, job.job.page_type, job.job.wl_group, job.job.seed, job.job.iter_limit
+      }),
+      .kill_valid(kill.valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .pick_valid(soft_pick_valid),
+      .take(load_pick && load_pick_soft),
+      .pick_buf(soft_pick_buf),
+      .pick_tag(soft_pick_tag),
+      .pick_gen(soft_pick_gen),
+      .pick_record(soft_pick_record),
+      .queued(soft_queued),
+      .busy(soft_busy)
+  );
+
+  tvn_sched_reader #(
+      .Width  (Z * SoftCountWidth),
+      .Columns(Cols),
+      .Latency(SoftReadLatency)
+  ) u_soft_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start_fire && load_soft),
+      .read_en(soft_read.req_valid),
+      .read_ready(soft_read.req_ready),
+      .read_col(soft_read.req_col),
+      .read_valid(soft_read.rsp_valid),
+      .read_data(soft_read.rsp_cells),
+      .out_valid(soft_out_valid),
+      .out_ready(map.ready && load_soft),
+      .out_data(soft_data),
+      .out_col(soft_out_col),
+      .out_last(soft_out_last)
+  );
+
+  assign soft_read.req_buf = load_soft_buf;
+
+  // a killed soft load still releases, and the assembler ignores a release from a stale owner
+  always_ff @(posedge clk) begin
+    if (!rst_n) soft_release_valid <= 1'b0;
+    else soft_release_valid <= load_last_fire && load_soft;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_last_fire) begin
+      soft_release_buf <= load_soft_buf;
+      soft_release_tag <= load_record.tag;
+      soft_release_gen <= load_record.gen;
+    end
+  end
+
+  assign soft_read.release_valid = soft_release_valid;
+  assign soft_read.release_buf = soft_release_buf;
+  assign soft_read.release_tag = soft_release_tag;
+  assign soft_read.release_gen = soft_release_gen;
+
+  // toward the mapper
+  assign load_active = load_state != LoadIdle;
+  assign load_streaming = load_state == LoadStream;
+  assign map.valid = load_soft ? soft_out_valid : load_out_valid;
+  assign map.col = load_soft ? soft_out_col : load_out_col;
+  assign map.last = load_soft ? soft_out_last : load_out_last;
+  assign load_last_fire = map.valid && map.ready && map.last;
+
+  assign map.slot = load_soft;
+  assign map.depth = load_depth;
+  assign map.page_type = load_record.page_type;
+  assign map.wl_group = load_record.wl_group;
+
+  always_comb begin
+    map.cells = '0;
+    if (load_soft) begin
+      map.cells = soft_data;
+    end else begin
+      for (int lane = 0; lane < Z; lane++) begin
+        map.cells[lane*SoftCountWidth] = load_data[lane];
+      end
+    end
+  end
 
   // bypass source
   assign bypass_withdraw = bypass_state == BypassHeader && kill.valid &&
@@ -610,15 +767,23 @@ module tvn_sched #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) bypass_read_valid <= 1'b0;
+    else bypass_read_valid <= bypass_read_en;
+  end
+
   tvn_sched_reader #(
       .Width  (Z),
-      .Columns(InfoCols)
+      .Columns(InfoCols),
+      .Latency(1)
   ) u_bypass_reader (
       .clk(clk),
       .rst_n(rst_n),
       .start(bypass_header_fire),
       .read_en(bypass_read_en),
+      .read_ready(1'b1),
       .read_col(bypass_read_col),
+      .read_valid(bypass_read_valid),
       .read_data(bypass_read_data),
       .out_valid(bypass.data_valid),
       .out_ready(bypass.data_ready),
@@ -631,15 +796,13 @@ module tvn_sched #(
   assign bypass_last_fire = bypass.data_valid && bypass.data_ready && bypass.data_last;
 
   // decode results, registered toward the sequencer
-  // a kill that lands during a load is unseen by the core, and that job's result is dropped here
-  assign result_drop = !ms_ctrl.result_slot && load_killed && ms_ctrl.result_tag == load_record.tag && ms_ctrl.result_gen == load_record.gen;
   assign ms_ctrl.result_ready = rst_n && !result_valid && !flip_report;
+  assign ms_result_fire = ms_ctrl.result_valid && ms_ctrl.result_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
-    end else if ((ms_ctrl.result_valid && ms_ctrl.result_ready && !result_drop) ||
-                 flip_report_fire) begin
+    end else if (ms_result_fire || flip_report_fire) begin
       result_valid <= 1'b1;
     end else if (decode_result.ready) begin
       result_valid <= 1'b0;
@@ -653,7 +816,7 @@ module tvn_sched #(
       result_soft <= 1'b0;
       result_success <= 1'b1;
       result_iterations <= IterWidth'(flip_result_passes);
-    end else if (ms_ctrl.result_valid && ms_ctrl.result_ready) begin
+    end else if (ms_result_fire) begin
       result_tag <= ms_ctrl.result_tag;
       result_gen <= ms_ctrl.result_gen;
       result_soft <= ms_ctrl.result_slot;
@@ -669,6 +832,22 @@ module tvn_sched #(
   assign decode_result.success = result_success;
   assign decode_result.iterations = result_iterations;
 
+  // statistics events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stats.bf_valid <= 1'b0;
+      stats.ms_valid <= 1'b0;
+    end else begin
+      stats.bf_valid <= flip_result_fire && !flip_result_killed;
+      stats.ms_valid <= ms_result_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stats.bf_passes <= flip_result_passes;
+    stats.ms_iterations <= ms_ctrl.result_iterations;
+  end
+
   // tags with work here
   always_comb begin
     kill.busy = '0;
@@ -676,6 +855,8 @@ module tvn_sched #(
       if (!is_free[b] && state[b] != BufHeld) kill.busy[record[b].tag] = 1'b1;
     end
     if (load_state != LoadIdle) kill.busy[load_record.tag] = 1'b1;
+    if (soft_release_valid) kill.busy[soft_release_tag] = 1'b1;
+    kill.busy = kill.busy | soft_busy;
     if (bypass_state != BypassIdle) kill.busy[bypass_tag] = 1'b1;
     if (result_valid) kill.busy[result_tag] = 1'b1;
     if (flip_busy) kill.busy[flip_busy_tag] = 1'b1;

@@ -1,8 +1,3 @@
-bind tvn_fifo tvn_fifo_checker #(
-    .Width(Width),
-    .Depth(Depth)
-) u_checker (.*);
-
 bind tvn_ctx tvn_ctx_checker u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -267,57 +262,6 @@ bind tvn_regs tvn_regs_checker u_regs_checker (
     .irq_events(irq_events),
     .irq_status(irq_status),
     .irq_enable(irq_enable)
-);
-
-// the scheduler checker sits at the top, where the block's idle flag is
-bind tvn_top tvn_sched_checker #(
-    .Z(Z)
-) u_sched_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .idle(config_bus.idle),
-    .is_free(u_sched.is_free),
-    .free_event(u_sched.free_event),
-    .alloc_fire(u_sched.alloc_fire),
-    .alloc_buf(hard_buf.alloc_buf),
-    .free_valid(hard_buf.free_valid),
-    .free_buf(hard_buf.free_buf),
-    .write_valid(hard_buf.write_valid),
-    .write_buf(hard_buf.write_buf),
-    .job_valid(job.valid),
-    .job_ready(job.ready),
-    .job_op(job.job.op),
-    .job_buf(job.job.hard_buf),
-    .held(u_sched.held),
-    .load_read_en(u_sched.load_read_en),
-    .load_buf(u_sched.load_buf),
-    .bypass_read_en(u_sched.bypass_read_en),
-    .bypass_buf(u_sched.bypass_buf),
-    .map_valid(map.valid),
-    .map_ready(map.ready),
-    .map_col(map.col),
-    .map_cells(map.cells),
-    .slot_free_hard(ms_ctrl.slot_free[0]),
-    .load_active(u_sched.load_active),
-    .start_valid(ms_ctrl.start_valid),
-    .start_ready(ms_ctrl.start_ready),
-    .start_tag(ms_ctrl.start_tag),
-    .start_gen(ms_ctrl.start_gen),
-    .result_valid(decode_result.valid),
-    .result_ready(decode_result.ready),
-    .result_tag(decode_result.tag),
-    .result_gen(decode_result.gen),
-    .header_valid(bypass.header_valid),
-    .header_ready(bypass.header_ready),
-    .header(bypass.header),
-    .data_valid(bypass.data_valid),
-    .data_ready(bypass.data_ready),
-    .data(bypass.data),
-    .data_last(bypass.data_last),
-    .bypass_col(u_sched.bypass_col),
-    .kill_valid(kill_sched.valid),
-    .kill_tag(kill_sched.tag),
-    .kill_gen(kill_sched.gen)
 );
 
 bind tvn_bf tvn_bf_checker #(
