@@ -26,6 +26,7 @@ LINT_FILES_SCHED := \
 	rtl/common/tvn_config_if.sv \
 	rtl/sched/tvn_sched_reader.sv \
 	rtl/sched/tvn_sched_soft_queue.sv \
+	rtl/sched/tvn_sched_load.sv \
 	rtl/sched/tvn_sched.sv \
 	rtl/sched/tvn_sched_checker.sv
 

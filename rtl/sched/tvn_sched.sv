@@ -26,9 +26,6 @@ module tvn_sched #(
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned FlipSets = 2;
   localparam int unsigned PassWidth = BfPassWidth;
-  localparam int unsigned SoftRecordWidth = $bits(
-      depth_e
-  ) + PageTypeWidth + WlGroupWidth + 32 + IterWidth;
 
   typedef enum logic [2:0] {
     BufFree = 3'd0,
@@ -40,12 +37,6 @@ module tvn_sched #(
     BufFlipQueued = 3'd6,
     BufFlipping = 3'd7
   } buf_state_e;
-
-  typedef enum logic [1:0] {
-    LoadIdle   = 2'd0,
-    LoadStart  = 2'd1,
-    LoadStream = 2'd2
-  } load_state_e;
 
   typedef enum logic [1:0] {
     BypassIdle   = 2'd0,
@@ -83,48 +74,20 @@ module tvn_sched #(
   logic job_killed;
   logic hard_go;
   logic hard_waiting;
-  logic soft_go;
-  logic load_pick;
-  logic load_pick_soft;
+  logic hard_take;
+  logic hard_done;
   logic bypass_pick;
   hard_buf_t hard_pick_buf;
   hard_buf_t bypass_pick_buf;
   hard_buf_t flip_pick_buf;
 
-  load_state_e load_state;
-  logic load_soft;
   hard_buf_t load_buf;
-  soft_buf_t load_soft_buf;
-  depth_e load_depth;
-  record_t load_record;
-  logic load_kill;
-  logic load_abort;
   logic load_read_en;
-  logic load_read_valid;
   logic [ColWidth-1:0] load_read_col;
   logic [Z-1:0] load_read_data;
-  logic load_out_valid;
-  logic [Z-1:0] load_data;
-  logic [ColWidth-1:0] load_out_col;
-  logic load_out_last;
-  logic load_last_fire;
-  logic start_fire;
-
-  // soft jobs and their column reads from the assembler
-  logic soft_pick_valid;
-  soft_buf_t soft_pick_buf;
-  tag_t soft_pick_tag;
-  gen_t soft_pick_gen;
-  logic [SoftRecordWidth-1:0] soft_pick_record;
-  logic [TagCount-1:0] soft_busy;
-  logic soft_out_valid;
-  logic [Z*SoftCountWidth-1:0] soft_data;
-  logic [ColWidth-1:0] soft_out_col;
-  logic soft_out_last;
-  logic soft_release_valid;
-  soft_buf_t soft_release_buf;
-  tag_t soft_release_tag;
-  gen_t soft_release_gen;
+  logic [TagCount-1:0] load_busy;
+  logic load_soft;
+  soft_buf_t load_soft_buf;
 
   logic [PassWidth-1:0] pass_cap;
 
@@ -263,13 +226,8 @@ module tvn_sched #(
     end
   end
 
-  // A soft load is held back while any live hard job waits for slot H, even in a cycle when
-  // the oldest hard job is killed, because a soft load would then block the map port for 72 columns.
   assign hard_go = |hard_oldest && !kill_hit[hard_pick_buf] && ms_ctrl.slot_free[0];
   assign hard_waiting = |(hard_queued & ~kill_hit) && ms_ctrl.slot_free[0];
-  assign soft_go = soft_pick_valid && ms_ctrl.slot_free[1] && !hard_waiting;
-  assign load_pick = load_state == LoadIdle && (hard_go || soft_go);
-  assign load_pick_soft = !hard_go;
   assign bypass_pick = bypass_state == BypassIdle && |bypass_oldest && !kill_hit[bypass_pick_buf];
 
   // the decoder ignores a kill in its start cycle, so a killed job is never started
@@ -304,16 +262,14 @@ module tvn_sched #(
           end
           BufHardQueued: begin
             if (kill_hit[b]) state[b] <= BufFree;
-            else if (load_pick && !load_pick_soft && hard_pick_buf == hard_buf_t'(b)) begin
-              state[b] <= BufLoading;
-            end
+            else if (hard_take && hard_pick_buf == hard_buf_t'(b)) state[b] <= BufLoading;
           end
           BufBypassQueued: begin
             if (kill_hit[b]) state[b] <= BufFree;
             else if (bypass_pick && bypass_pick_buf == hard_buf_t'(b)) state[b] <= BufBypassing;
           end
           BufLoading: begin
-            if (load_last_fire || load_abort) state[b] <= BufFree;
+            if (hard_done) state[b] <= BufFree;
           end
           BufBypassing: begin
             if (bypass_withdraw || bypass_last_fire) state[b] <= BufFree;
@@ -382,7 +338,7 @@ module tvn_sched #(
         BufFlipping: begin
           free_event[b] = flip_result_fire && flip_result_killed && flip_buf == hard_buf_t'(b);
         end
-        BufLoading: free_event[b] = load_last_fire || load_abort;
+        BufLoading: free_event[b] = hard_done;
         BufBypassing: free_event[b] = bypass_withdraw || bypass_last_fire;
         default: free_event[b] = 1'b0;
       endcase
@@ -554,172 +510,56 @@ module tvn_sched #(
     assign flip_busy_tag = '0;
   end
 
-  // loads: start first, then the 72 columns
-  assign load_kill  = kill.valid && kill.tag == load_record.tag && kill.gen == load_record.gen;
-  assign load_abort = load_state == LoadStart && load_kill;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load_state <= LoadIdle;
-    end else begin
-      case (load_state)
-        LoadIdle: begin
-          if (load_pick) load_state <= LoadStart;
-        end
-        LoadStart: begin
-          if (load_abort) load_state <= LoadIdle;
-          else if (start_fire) load_state <= LoadStream;
-        end
-        LoadStream: begin
-          if (load_last_fire) load_state <= LoadIdle;
-        end
-        default: load_state <= LoadIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_pick) begin
-      load_soft <= load_pick_soft;
-      if (load_pick_soft) begin
-        load_soft_buf <= soft_pick_buf;
-        {load_depth, load_record.page_type, load_record.wl_group, load_record.seed,
-         load_record.iter_limit} <= soft_pick_record;
-        load_record.tag <= soft_pick_tag;
-        load_record.gen <= soft_pick_gen;
-      end else begin
-        load_buf <= hard_pick_buf;
-        load_depth <= DepthHard;
-        load_record <= record[hard_pick_buf];
-      end
-    end
-  end
-
-  // the start is withdrawn in a kill cycle, so the core never starts a killed job
-  assign ms_ctrl.start_valid = load_state == LoadStart && !load_kill;
-  assign ms_ctrl.start_slot = load_soft;
-  assign ms_ctrl.start_tag = load_record.tag;
-  assign ms_ctrl.start_gen = load_record.gen;
-  assign ms_ctrl.start_seed = load_record.seed;
-  assign ms_ctrl.start_limit = load_record.iter_limit;
-  assign start_fire = ms_ctrl.start_valid && ms_ctrl.start_ready;
-
-  // hard columns from the codeword store
-  always_ff @(posedge clk) begin
-    if (!rst_n) load_read_valid <= 1'b0;
-    else load_read_valid <= load_read_en;
-  end
-
-  tvn_sched_reader #(
-      .Width  (Z),
-      .Columns(Cols),
-      .Latency(1)
-  ) u_load_reader (
+  // loads toward the min-sum core
+  tvn_sched_load #(
+      .Z(Z)
+  ) u_load (
       .clk(clk),
       .rst_n(rst_n),
-      .start(start_fire && !load_soft),
-      .read_en(load_read_en),
-      .read_ready(1'b1),
-      .read_col(load_read_col),
-      .read_valid(load_read_valid),
-      .read_data(load_read_data),
-      .out_valid(load_out_valid),
-      .out_ready(map.ready && !load_soft),
-      .out_data(load_data),
-      .out_col(load_out_col),
-      .out_last(load_out_last)
-  );
-
-  // soft columns from the assembler
-  tvn_sched_soft_queue #(
-      .RecordWidth(SoftRecordWidth)
-  ) u_soft_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(soft_job_fire && !job_killed),
-      .push_buf(job.job.soft_buf),
-      .push_tag(job.job.tag),
-      .push_gen(job.job.gen),
-      .push_record({
-        job.job.depth, job.job.page_type, job.job.wl_group, job.job.seed, job.job.iter_limit
-      }),
+      .hard_go(hard_go),
+      .hard_waiting(hard_waiting),
+      .hard_pick_buf(hard_pick_buf),
+      .hard_tag(record[hard_pick_buf].tag),
+      .hard_gen(record[hard_pick_buf].gen),
+      .hard_page_type(record[hard_pick_buf].page_type),
+      .hard_wl_group(record[hard_pick_buf].wl_group),
+      .hard_seed(record[hard_pick_buf].seed),
+      .hard_limit(record[hard_pick_buf].iter_limit),
+      .hard_take(hard_take),
+      .hard_done(hard_done),
+      .load_read_en(load_read_en),
+      .load_buf(load_buf),
+      .load_read_col(load_read_col),
+      .load_read_data(load_read_data),
+      .soft_push(soft_job_fire && !job_killed),
+      .soft_buf(job.job.soft_buf),
+      .soft_tag(job.job.tag),
+      .soft_gen(job.job.gen),
+      .soft_depth(job.job.depth),
+      .soft_page_type(job.job.page_type),
+      .soft_wl_group(job.job.wl_group),
+      .soft_seed(job.job.seed),
+      .soft_limit(job.job.iter_limit),
       .kill_valid(kill.valid),
       .kill_tag(kill.tag),
       .kill_gen(kill.gen),
-      .pick_valid(soft_pick_valid),
-      .take(load_pick && load_pick_soft),
-      .pick_buf(soft_pick_buf),
-      .pick_tag(soft_pick_tag),
-      .pick_gen(soft_pick_gen),
-      .pick_record(soft_pick_record),
-      .queued(soft_queued),
-      .busy(soft_busy)
+      .soft_slot_free(ms_ctrl.slot_free[1]),
+      .start_valid(ms_ctrl.start_valid),
+      .start_ready(ms_ctrl.start_ready),
+      .start_slot(ms_ctrl.start_slot),
+      .start_tag(ms_ctrl.start_tag),
+      .start_gen(ms_ctrl.start_gen),
+      .start_seed(ms_ctrl.start_seed),
+      .start_limit(ms_ctrl.start_limit),
+      .map(map),
+      .soft_read(soft_read),
+      .load_active(load_active),
+      .load_streaming(load_streaming),
+      .load_soft(load_soft),
+      .load_soft_buf(load_soft_buf),
+      .soft_queued(soft_queued),
+      .busy(load_busy)
   );
-
-  tvn_sched_reader #(
-      .Width  (Z * SoftCountWidth),
-      .Columns(Cols),
-      .Latency(SoftReadLatency)
-  ) u_soft_reader (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(start_fire && load_soft),
-      .read_en(soft_read.req_valid),
-      .read_ready(soft_read.req_ready),
-      .read_col(soft_read.req_col),
-      .read_valid(soft_read.rsp_valid),
-      .read_data(soft_read.rsp_cells),
-      .out_valid(soft_out_valid),
-      .out_ready(map.ready && load_soft),
-      .out_data(soft_data),
-      .out_col(soft_out_col),
-      .out_last(soft_out_last)
-  );
-
-  assign soft_read.req_buf = load_soft_buf;
-
-  // a killed soft load still releases, and the assembler ignores a release from a stale owner
-  always_ff @(posedge clk) begin
-    if (!rst_n) soft_release_valid <= 1'b0;
-    else soft_release_valid <= load_last_fire && load_soft;
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_last_fire) begin
-      soft_release_buf <= load_soft_buf;
-      soft_release_tag <= load_record.tag;
-      soft_release_gen <= load_record.gen;
-    end
-  end
-
-  assign soft_read.release_valid = soft_release_valid;
-  assign soft_read.release_buf = soft_release_buf;
-  assign soft_read.release_tag = soft_release_tag;
-  assign soft_read.release_gen = soft_release_gen;
-
-  // toward the mapper
-  assign load_active = load_state != LoadIdle;
-  assign load_streaming = load_state == LoadStream;
-  assign map.valid = load_soft ? soft_out_valid : load_out_valid;
-  assign map.col = load_soft ? soft_out_col : load_out_col;
-  assign map.last = load_soft ? soft_out_last : load_out_last;
-  assign load_last_fire = map.valid && map.ready && map.last;
-
-  assign map.slot = load_soft;
-  assign map.depth = load_depth;
-  assign map.page_type = load_record.page_type;
-  assign map.wl_group = load_record.wl_group;
-
-  always_comb begin
-    map.cells = '0;
-    if (load_soft) begin
-      map.cells = soft_data;
-    end else begin
-      for (int lane = 0; lane < Z; lane++) begin
-        map.cells[lane*SoftCountWidth] = load_data[lane];
-      end
-    end
-  end
 
   // bypass source
   assign bypass_withdraw = bypass_state == BypassHeader && kill.valid &&
@@ -854,9 +694,7 @@ module tvn_sched #(
     for (int b = 0; b < Buffers; b++) begin
       if (!is_free[b] && state[b] != BufHeld) kill.busy[record[b].tag] = 1'b1;
     end
-    if (load_state != LoadIdle) kill.busy[load_record.tag] = 1'b1;
-    if (soft_release_valid) kill.busy[soft_release_tag] = 1'b1;
-    kill.busy = kill.busy | soft_busy;
+    kill.busy = kill.busy | load_busy;
     if (bypass_state != BypassIdle) kill.busy[bypass_tag] = 1'b1;
     if (result_valid) kill.busy[result_tag] = 1'b1;
     if (flip_busy) kill.busy[flip_busy_tag] = 1'b1;
