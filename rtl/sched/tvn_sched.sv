@@ -38,12 +38,6 @@ module tvn_sched #(
     BufFlipping = 3'd7
   } buf_state_e;
 
-  typedef enum logic [1:0] {
-    BypassIdle   = 2'd0,
-    BypassHeader = 2'd1,
-    BypassStream = 2'd2
-  } bypass_state_e;
-
   // job fields kept per buffer
   typedef struct packed {
     tag_t tag;
@@ -91,15 +85,11 @@ module tvn_sched #(
 
   logic [PassWidth-1:0] pass_cap;
 
-  bypass_state_e bypass_state;
+  logic bypass_idle;
   hard_buf_t bypass_buf;
   tag_t bypass_tag;
-  gen_t bypass_gen;
-  logic [31:0] bypass_seed;
   logic bypass_withdraw;
-  logic bypass_header_fire;
   logic bypass_read_en;
-  logic bypass_read_valid;
   logic [InfoColWidth-1:0] bypass_read_col;
   logic [Z-1:0] bypass_read_data;
   logic bypass_last_fire;
@@ -144,8 +134,6 @@ module tvn_sched #(
 
   logic bypass_flip;
   logic bypass_set;
-  logic [PassWidth-1:0] bypass_passes;
-  logic [CorrCountWidth-1:0] bypass_corrected;
 
   // observed only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -228,7 +216,7 @@ module tvn_sched #(
 
   assign hard_go = |hard_oldest && !kill_hit[hard_pick_buf] && ms_ctrl.slot_free[0];
   assign hard_waiting = |(hard_queued & ~kill_hit) && ms_ctrl.slot_free[0];
-  assign bypass_pick = bypass_state == BypassIdle && |bypass_oldest && !kill_hit[bypass_pick_buf];
+  assign bypass_pick = bypass_idle && |bypass_oldest && !kill_hit[bypass_pick_buf];
 
   // the decoder ignores a kill in its start cycle, so a killed job is never started
   assign flip_pick = |flip_oldest && !kill_hit[flip_pick_buf] && flip_start_ready;
@@ -562,78 +550,36 @@ module tvn_sched #(
   );
 
   // bypass source
-  assign bypass_withdraw = bypass_state == BypassHeader && kill.valid &&
-      kill.tag == bypass_tag && kill.gen == bypass_gen;
-  assign bypass.header_valid = bypass_state == BypassHeader && !bypass_withdraw;
-  assign bypass.header = '{
-          tag: bypass_tag,
-          gen: bypass_gen,
-          soft_job: 1'b0,
-          seed: bypass_seed,
-          iterations: bypass_flip ? IterWidth'(bypass_passes) : '0
-      };
-  assign bypass_header_fire = bypass.header_valid && bypass.header_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bypass_state <= BypassIdle;
-    end else begin
-      case (bypass_state)
-        BypassIdle: begin
-          if (bypass_pick) bypass_state <= BypassHeader;
-        end
-        BypassHeader: begin
-          if (bypass_withdraw) bypass_state <= BypassIdle;
-          else if (bypass_header_fire) bypass_state <= BypassStream;
-        end
-        BypassStream: begin
-          if (bypass_last_fire) bypass_state <= BypassIdle;
-        end
-        default: bypass_state <= BypassIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bypass_pick) begin
-      bypass_buf <= bypass_pick_buf;
-      bypass_tag <= record[bypass_pick_buf].tag;
-      bypass_gen <= record[bypass_pick_buf].gen;
-      bypass_seed <= record[bypass_pick_buf].seed;
-      bypass_flip <= flip_ok[bypass_pick_buf];
-      bypass_set <= flip_set[bypass_pick_buf];
-      bypass_passes <= flip_passes[bypass_pick_buf];
-      bypass_corrected <= flip_corrected[bypass_pick_buf];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) bypass_read_valid <= 1'b0;
-    else bypass_read_valid <= bypass_read_en;
-  end
-
-  tvn_sched_reader #(
-      .Width  (Z),
-      .Columns(InfoCols),
-      .Latency(1)
-  ) u_bypass_reader (
+  tvn_sched_bypass #(
+      .Z(Z)
+  ) u_bypass (
       .clk(clk),
       .rst_n(rst_n),
-      .start(bypass_header_fire),
-      .read_en(bypass_read_en),
-      .read_ready(1'b1),
-      .read_col(bypass_read_col),
-      .read_valid(bypass_read_valid),
-      .read_data(bypass_read_data),
-      .out_valid(bypass.data_valid),
-      .out_ready(bypass.data_ready),
-      .out_data(bypass.data),
-      .out_col(bypass_col),
-      .out_last(bypass.data_last)
+      .bypass_pick(bypass_pick),
+      .bypass_pick_buf(bypass_pick_buf),
+      .pick_tag(record[bypass_pick_buf].tag),
+      .pick_gen(record[bypass_pick_buf].gen),
+      .pick_seed(record[bypass_pick_buf].seed),
+      .pick_flip(flip_ok[bypass_pick_buf]),
+      .pick_set(flip_set[bypass_pick_buf]),
+      .pick_passes(flip_passes[bypass_pick_buf]),
+      .pick_corrected(flip_corrected[bypass_pick_buf]),
+      .kill_valid(kill.valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .bypass_read_en(bypass_read_en),
+      .bypass_buf(bypass_buf),
+      .bypass_read_col(bypass_read_col),
+      .bypass_read_data(bypass_read_data),
+      .bypass(bypass),
+      .bypass_idle(bypass_idle),
+      .bypass_withdraw(bypass_withdraw),
+      .bypass_last_fire(bypass_last_fire),
+      .bypass_flip(bypass_flip),
+      .bypass_set(bypass_set),
+      .bypass_tag(bypass_tag),
+      .bypass_col(bypass_col)
   );
-
-  assign bypass.corrected = bypass_flip ? bypass_corrected : '0;
-  assign bypass_last_fire = bypass.data_valid && bypass.data_ready && bypass.data_last;
 
   // decode results, registered toward the sequencer
   assign ms_ctrl.result_ready = rst_n && !result_valid && !flip_report;
@@ -695,7 +641,7 @@ module tvn_sched #(
       if (!is_free[b] && state[b] != BufHeld) kill.busy[record[b].tag] = 1'b1;
     end
     kill.busy = kill.busy | load_busy;
-    if (bypass_state != BypassIdle) kill.busy[bypass_tag] = 1'b1;
+    if (!bypass_idle) kill.busy[bypass_tag] = 1'b1;
     if (result_valid) kill.busy[result_tag] = 1'b1;
     if (flip_busy) kill.busy[flip_busy_tag] = 1'b1;
   end
