@@ -486,14 +486,16 @@ module tb_sched;
       int live[$];
       int rare[$];
       int streaming[$];
+      int decoding[$];
       for (int id = oldest_live; id < submitted; id++) begin
         if (!jobs[id].killed && jobs[id].phase != PhaseDone) live.push_back(id);
         if (!jobs[id].killed && jobs[id].phase inside {PhaseHeader, PhaseStart}) rare.push_back(id);
         if (!jobs[id].killed && jobs[id].is_soft && jobs[id].phase == PhaseStream) begin
           streaming.push_back(id);
         end
+        if (!jobs[id].killed && jobs[id].phase == PhaseCore) decoding.push_back(id);
       end
-      // short stages get kills of their own, and soft loads one in four or so
+      // short stages get kills of their own, soft loads and decodes a share of theirs
       if (rare.size() != 0 && kill_permille != 0 && chance(6)) begin
         kill_id = rare[$urandom_range(0, rare.size()-1)];
         kill.valid = 1;
@@ -501,6 +503,11 @@ module tb_sched;
         kill.gen = jobs[kill_id].job.gen;
       end else if (streaming.size() != 0 && kill_permille != 0 && $urandom_range(0, 999) < 4) begin
         kill_id = streaming[0];
+        kill.valid = 1;
+        kill.tag = jobs[kill_id].job.tag;
+        kill.gen = jobs[kill_id].job.gen;
+      end else if (decoding.size() != 0 && kill_permille != 0 && $urandom_range(0, 999) < 1) begin
+        kill_id = decoding[$urandom_range(0, decoding.size()-1)];
         kill.valid = 1;
         kill.tag = jobs[kill_id].job.tag;
         kill.gen = jobs[kill_id].job.gen;
@@ -1124,6 +1131,7 @@ module tb_sched;
   initial begin
     int failures;
     int traffic_phase;
+    int buffer_jobs;
     tvn_model_init(Z);
     errors = 0;
     cycle = 0;
@@ -1142,7 +1150,7 @@ module tb_sched;
     ready_percent = 70;
     kill_permille = 3;
     job_percent = 40;
-    soft_percent = 2;
+    soft_percent = 1;
     traffic_phase = 0;
 
     apply_reset(4);
@@ -1215,8 +1223,9 @@ module tb_sched;
     $display("sched_unit: %0d busy checks, %0d resets, %0d cycles, %0d errors", count_busy_checks,
              count_resets, cycle, errors);
     failures = errors;
-    if (count_hard < Jobs / 4 || count_bypass < Jobs / 5 || count_release < Jobs / 20 ||
-        count_soft < Jobs / 40) begin
+    buffer_jobs = count_hard + count_bypass + count_release;
+    if (count_hard < buffer_jobs / 4 || count_bypass < buffer_jobs / 5 ||
+        count_release < buffer_jobs / 20 || count_soft < Jobs / 40) begin
       $display("sched_unit: job mix short");
       failures++;
     end

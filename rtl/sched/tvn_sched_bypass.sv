@@ -51,7 +51,13 @@ module tvn_sched_bypass #(
   logic bypass_header_fire;
   logic bypass_read_valid;
 
+  // observed only by the formal harness
+  // verilator lint_off UNUSEDSIGNAL
+  logic bypass_streaming;
+  // verilator lint_on UNUSEDSIGNAL
+
   assign bypass_idle = bypass_state == BypassIdle;
+  assign bypass_streaming = bypass_state == BypassStream;
 
   assign bypass_withdraw = bypass_state == BypassHeader && kill_valid &&
       kill_tag == bypass_tag && kill_gen == bypass_gen;
