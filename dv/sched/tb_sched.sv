@@ -215,6 +215,8 @@ module tb_sched;
   int core_delay[2];
   int core_block[2];
   bit core_offer;
+  bit hold_h;
+  bit both_freed;
   int core_offer_slot;
 
   // statistics events due in the next cycle
@@ -250,6 +252,7 @@ module tb_sched;
   int oldest_live;
   int kills_stale;
   int count_submit_kills;
+  int count_pick_kills;
   int hard_wait;
   bit hard_eligible_before;
   bit hard_queued_during_soft_load;
@@ -363,6 +366,8 @@ module tb_sched;
       core_block[s] = 0;
     end
     core_offer = 0;
+    hold_h = 0;
+    both_freed = 0;
     release_due = 0;
     bf_event_due = 0;
     ms_event_due = 0;
@@ -375,10 +380,12 @@ module tb_sched;
     hard_queued_during_soft_load = 0;
   endtask
 
+  // slot H is sometimes held until slot S frees, so that both come free in one cycle
   task automatic free_slot(input int s);
     core_state[s] = CoreFree;
     core_job[s]   = -1;
     core_block[s] = chance(10) ? $urandom_range(20, 400) : $urandom_range(0, 3);
+    if (s == 0 && !(core_state[1] == CoreFree && core_block[1] == 0) && chance(30)) hold_h = 1;
   endtask
 
   // a live hard job waits in the queue that the scheduler loads from
@@ -479,14 +486,59 @@ module tb_sched;
       end
     end
 
+    // consumers
+    map.ready = chance(ready_percent);
+    bypass.header_ready = chance(ready_percent);
+    bypass.data_ready = chance(ready_percent);
+    decode_result.ready = chance(ready_percent);
+    soft_read.req_ready = chance((ready_percent + 100) / 2);
+
+    // assembler answers a column read exactly SoftReadLatency cycles after it is taken
+    soft_read.rsp_valid = soft_pipe_valid[SoftReadLatency-1];
+    soft_read.rsp_cells = soft_pipe_valid[SoftReadLatency-1] ?
+        soft_pipe_cells[SoftReadLatency-1] : random_cells();
+
+    // core model, slot H and slot S; a slot shows free only after its readout time
+    for (int s = 0; s < 2; s++) begin
+      if (core_block[s] > 0) core_block[s]--;
+      if (core_state[s] == CoreDecoding && core_delay[s] > 0) core_delay[s]--;
+    end
+    both_freed = 0;
+    if (hold_h && core_state[1] == CoreFree && core_block[1] == 0) begin
+      hold_h = 0;
+      both_freed = core_state[0] == CoreFree && core_block[0] == 0;
+    end
+    ms_ctrl.slot_free = {
+      core_state[1] == CoreFree && core_block[1] == 0,
+      core_state[0] == CoreFree && core_block[0] == 0 && !hold_h
+    };
+    ms_ctrl.start_ready = ms_ctrl.slot_free[ms_ctrl.start_slot] && chance(ready_percent);
+    if (!core_offer) begin
+      for (int s = 1; s >= 0; s--) begin
+        if (core_state[s] == CoreDecoding && core_delay[s] == 0) core_offer_slot = s;
+      end
+      if (core_state[core_offer_slot] == CoreDecoding && core_delay[core_offer_slot] == 0) begin
+        int id = core_job[core_offer_slot];
+        core_offer = 1;
+        core_state[core_offer_slot] = CoreOffering;
+        ms_ctrl.result_slot = core_offer_slot[0];
+        ms_ctrl.result_tag = jobs[id].job.tag;
+        ms_ctrl.result_gen = jobs[id].job.gen;
+        ms_ctrl.result_success = 1'($urandom);
+        ms_ctrl.result_iterations = 6'($urandom_range(1, IterCap));
+      end
+    end
+    ms_ctrl.result_valid = core_offer;
+
     // kills aimed at every stage
     kill.valid = 0;
-    kill_now   = $urandom_range(0, 999) < kill_permille;
+    kill_now = $urandom_range(0, 999) < kill_permille;
     begin
       int live[$];
       int rare[$];
       int streaming[$];
       int decoding[$];
+      int hard_live[$];
       for (int id = oldest_live; id < submitted; id++) begin
         if (!jobs[id].killed && jobs[id].phase != PhaseDone) live.push_back(id);
         if (!jobs[id].killed && jobs[id].phase inside {PhaseHeader, PhaseStart}) rare.push_back(id);
@@ -495,8 +547,19 @@ module tb_sched;
         end
         if (!jobs[id].killed && jobs[id].phase == PhaseCore) decoding.push_back(id);
       end
-      // short stages get kills of their own, soft loads and decodes a share of theirs
-      if (rare.size() != 0 && kill_permille != 0 && chance(6)) begin
+      foreach (hard_order[i]) if (!jobs[hard_order[i]].killed) hard_live.push_back(hard_order[i]);
+
+      // the oldest hard job killed in the cycle both slots come free, with hard and soft jobs behind it
+      if (both_freed && load_id < 0 && hard_live.size() >= 2 && soft_order.size() != 0 &&
+          kill_permille != 0 && chance(
+              50
+          )) begin
+        kill_id = hard_live[0];
+        kill.valid = 1;
+        kill.tag = jobs[kill_id].job.tag;
+        kill.gen = jobs[kill_id].job.gen;
+        count_pick_kills++;
+      end else if (rare.size() != 0 && kill_permille != 0 && chance(6)) begin
         kill_id = rare[$urandom_range(0, rare.size()-1)];
         kill.valid = 1;
         kill.tag = jobs[kill_id].job.tag;
@@ -530,45 +593,6 @@ module tb_sched;
         kill.gen = gen_t'($urandom);
       end
     end
-
-    // consumers
-    map.ready = chance(ready_percent);
-    bypass.header_ready = chance(ready_percent);
-    bypass.data_ready = chance(ready_percent);
-    decode_result.ready = chance(ready_percent);
-    soft_read.req_ready = chance((ready_percent + 100) / 2);
-
-    // assembler answers a column read exactly SoftReadLatency cycles after it is taken
-    soft_read.rsp_valid = soft_pipe_valid[SoftReadLatency-1];
-    soft_read.rsp_cells = soft_pipe_valid[SoftReadLatency-1] ?
-        soft_pipe_cells[SoftReadLatency-1] : random_cells();
-
-    // core model, slot H and slot S; a slot shows free only after its readout time
-    for (int s = 0; s < 2; s++) begin
-      if (core_block[s] > 0) core_block[s]--;
-      if (core_state[s] == CoreDecoding && core_delay[s] > 0) core_delay[s]--;
-    end
-    ms_ctrl.slot_free = {
-      core_state[1] == CoreFree && core_block[1] == 0,
-      core_state[0] == CoreFree && core_block[0] == 0
-    };
-    ms_ctrl.start_ready = ms_ctrl.slot_free[ms_ctrl.start_slot] && chance(ready_percent);
-    if (!core_offer) begin
-      for (int s = 1; s >= 0; s--) begin
-        if (core_state[s] == CoreDecoding && core_delay[s] == 0) core_offer_slot = s;
-      end
-      if (core_state[core_offer_slot] == CoreDecoding && core_delay[core_offer_slot] == 0) begin
-        int id = core_job[core_offer_slot];
-        core_offer = 1;
-        core_state[core_offer_slot] = CoreOffering;
-        ms_ctrl.result_slot = core_offer_slot[0];
-        ms_ctrl.result_tag = jobs[id].job.tag;
-        ms_ctrl.result_gen = jobs[id].job.gen;
-        ms_ctrl.result_success = 1'($urandom);
-        ms_ctrl.result_iterations = 6'($urandom_range(1, IterCap));
-      end
-    end
-    ms_ctrl.result_valid = core_offer;
 
     #1;
 
@@ -1147,6 +1171,7 @@ module tb_sched;
     foreach (kills_by_phase[p]) kills_by_phase[p] = 0;
     kills_stale = 0;
     count_submit_kills = 0;
+    count_pick_kills = 0;
     ready_percent = 70;
     kill_permille = 3;
     job_percent = 40;
@@ -1203,7 +1228,9 @@ module tb_sched;
     $display("sched_unit: kills queued %0d, header %0d, start %0d, load %0d, core %0d, stale %0d",
              kills_by_phase[PhaseQueued], kills_by_phase[PhaseHeader], kills_by_phase[PhaseStart],
              kills_by_phase[PhaseStream], kills_by_phase[PhaseCore], kills_stale);
-    $display("sched_unit: %0d jobs killed in their submission cycle", count_submit_kills);
+    $display(
+        "sched_unit: %0d jobs killed in their submission cycle, %0d hard jobs as slot H came free",
+        count_submit_kills, count_pick_kills);
     $display("sched_unit: %0d bit-flipping and %0d min-sum statistics events", count_bf_events,
              count_ms_events);
     if (EnableBitFlip) begin
@@ -1241,7 +1268,8 @@ module tb_sched;
     end
     if (kills_by_phase[PhaseQueued] < 5 || kills_by_phase[PhaseHeader] < 2 ||
         kills_by_phase[PhaseStream] < 5 || kills_by_phase[PhaseStart] < 2 ||
-        kills_by_phase[PhaseCore] < 5 || count_submit_kills < 5 || count_killed_loads < 2 ||
+        kills_by_phase[PhaseCore] < 5 || count_submit_kills < 5 || count_pick_kills < 2 ||
+        count_killed_loads < 2 ||
         count_killed_soft_loads < 2) begin
       $display("sched_unit: kill coverage short");
       failures++;
