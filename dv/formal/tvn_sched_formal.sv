@@ -43,6 +43,9 @@ module tvn_sched_formal
   tvn_map_if #(.Z(Z)) map ();
   tvn_ms_ctrl_if ms_ctrl ();
   tvn_source_if #(.Z(Z)) bypass ();
+  tvn_soft_read_if #(.Z(Z)) soft_read ();
+  tvn_stats_if stats ();
+  tvn_config_if config_bus ();
   tvn_kill_if kill ();
 
   tvn_sched #(
@@ -56,6 +59,9 @@ module tvn_sched_formal
       .map(map),
       .ms_ctrl(ms_ctrl),
       .bypass(bypass),
+      .soft_read(soft_read),
+      .stats(stats),
+      .config_bus(config_bus),
       .kill(kill)
   );
 
@@ -89,6 +95,13 @@ module tvn_sched_formal
 
   assign bypass.header_ready = header_ready;
   assign bypass.data_ready = data_ready;
+
+  // no soft job is offered here, so the assembler side stays quiet
+  assign soft_read.req_ready = 1'b1;
+  assign soft_read.rsp_valid = 1'b0;
+  assign soft_read.rsp_cells = '0;
+  assign config_bus.cfg = '0;
+  assign config_bus.idle = 1'b0;
 
   assign kill.valid = kill_valid;
   assign kill.tag = kill_tag;
@@ -132,21 +145,23 @@ module tvn_sched_formal
       .state({<<$bits(buf_state_e) {state}}),
       .code_loading(BufLoading),
       .code_bypassing(BufBypassing),
-      .load_streaming(load_state == LoadStream),
+      .load_busy(load_active && !load_soft),
+      .load_streaming(load_streaming && !load_soft),
+      .soft_idle(soft_queued == '0 && !(load_active && load_soft)),
       .load_buf(load_buf),
-      .bypass_busy(bypass_state != BypassIdle),
-      .bypass_streaming(bypass_state == BypassStream),
+      .bypass_busy(!bypass_idle),
+      .bypass_streaming(u_bypass.bypass_streaming),
       .bypass_buf(bypass_buf),
-      .load_issuing(u_load_reader.issuing),
-      .load_read_col(u_load_reader.read_col),
-      .load_in_flight(u_load_reader.in_flight),
-      .load_out_col(u_load_reader.out_col),
-      .load_skid_count(u_load_reader.skid_count),
-      .bypass_issuing(u_bypass_reader.issuing),
-      .bypass_read_col(u_bypass_reader.read_col),
-      .bypass_in_flight(u_bypass_reader.in_flight),
-      .bypass_out_col(u_bypass_reader.out_col),
-      .bypass_skid_count(u_bypass_reader.skid_count)
+      .load_issuing(u_load.u_load_reader.issuing),
+      .load_read_col(u_load.u_load_reader.read_col),
+      .load_in_flight(u_load.u_load_reader.in_flight),
+      .load_out_col(u_load.u_load_reader.out_col),
+      .load_skid_count(u_load.u_load_reader.skid_count),
+      .bypass_issuing(u_bypass.u_bypass_reader.issuing),
+      .bypass_read_col(u_bypass.u_bypass_reader.read_col),
+      .bypass_in_flight(u_bypass.u_bypass_reader.in_flight),
+      .bypass_out_col(u_bypass.u_bypass_reader.out_col),
+      .bypass_skid_count(u_bypass.u_bypass_reader.skid_count)
   );
 
 endmodule

@@ -33,7 +33,9 @@ module tvn_sched_props
     input logic [HardBufCount-1:0][StateWidth-1:0] state,
     input logic [StateWidth-1:0] code_loading,
     input logic [StateWidth-1:0] code_bypassing,
+    input logic load_busy,
     input logic load_streaming,
+    input logic soft_idle,
     input hard_buf_t load_buf,
     input logic bypass_busy,
     input logic bypass_streaming,
@@ -139,9 +141,10 @@ module tvn_sched_props
     if (rst_n) begin
       one_loading : assert ($countones(loading) <= 1);
       one_bypassing : assert ($countones(bypassing) <= 1);
-      loading_has_engine : assert (loading == '0 || (load_streaming && loading[load_buf]));
+      loading_has_engine : assert (loading == '0 || (load_busy && loading[load_buf]));
       bypassing_has_engine : assert (bypassing == '0 || (bypass_busy && bypassing[bypass_buf]));
-      load_engine_has_buffer : assert (!load_streaming || loading != '0);
+      load_engine_has_buffer : assert (!load_busy || loading != '0);
+      no_soft_work : assert (soft_idle);
       bypass_engine_has_buffer : assert (!bypass_busy || bypassing != '0);
     end
   end
