@@ -1140,6 +1140,7 @@ module tb_sched;
     idle = 1;
     repeat (8) step();
     if (!hard_buf.alloc_ready) fail("no buffer free after drain");
+    if (!all_done() || release_due || expected_results.size() != 0) fail("work left after drain");
     for (int u = 0; u < SoftBufCount; u++) if (soft_owned[u]) fail("soft buffer never released");
     idle = 0;
     draining = 0;

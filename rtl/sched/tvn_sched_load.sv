@@ -108,8 +108,8 @@ module tvn_sched_load #(
   tag_t soft_release_tag;
   gen_t soft_release_gen;
 
-  // A soft load is held back while any live hard job waits for slot H, even in a cycle when
-  // the oldest hard job is killed, because a soft load would then block the map port for 72 columns.
+  // a soft load is held back while a live hard job waits for slot H, even in a cycle when the
+  // oldest hard job is killed, because a soft load would then hold the map port for 72 columns
   assign soft_go = soft_pick_valid && soft_slot_free && !hard_waiting;
   assign load_pick = load_state == LoadIdle && (hard_go || soft_go);
   assign load_pick_soft = !hard_go;

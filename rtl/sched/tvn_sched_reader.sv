@@ -24,7 +24,8 @@ module tvn_sched_reader #(
   localparam int unsigned ColWidth = $clog2(Columns);
   localparam logic [ColWidth-1:0] LastCol = ColWidth'(Columns - 1);
 
-  // two entries beyond the read latency keep a column a cycle without a path from out_ready to the read port
+  // two entries beyond the read latency keep a column a cycle
+  // without a path from out_ready to the read port
   localparam int unsigned SkidDepth = Latency + 2;
   localparam int unsigned SkidCountWidth = $clog2(SkidDepth + 1);
 
