@@ -66,6 +66,7 @@ module tb_bf #(
       .start_tag(start_tag),
       .start_gen(start_gen),
       .start_buf(start_buf),
+      .pass_cap(tvn_pkg::BfPassWidth'(PassCap)),
       .syndrome_read_en(syndrome_read_en),
       .syndrome_read_row(syndrome_read_row),
       .syndrome_read_data(syndrome_read_data),
