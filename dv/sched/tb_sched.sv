@@ -380,7 +380,8 @@ module tb_sched;
     hard_queued_during_soft_load = 0;
   endtask
 
-  // slot H is sometimes held until slot S frees, so that both come free in one cycle
+  // a freed slot shows free after a readout time, and slot H is sometimes held until slot S frees
+  // so that both come free in one cycle
   task automatic free_slot(input int s);
     core_state[s] = CoreFree;
     core_job[s]   = -1;
@@ -498,7 +499,7 @@ module tb_sched;
     soft_read.rsp_cells = soft_pipe_valid[SoftReadLatency-1] ?
         soft_pipe_cells[SoftReadLatency-1] : random_cells();
 
-    // core model, slot H and slot S; a slot shows free only after its readout time
+    // core model of slot H and slot S
     for (int s = 0; s < 2; s++) begin
       if (core_block[s] > 0) core_block[s]--;
       if (core_state[s] == CoreDecoding && core_delay[s] > 0) core_delay[s]--;
