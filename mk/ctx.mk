@@ -5,7 +5,8 @@ LINT_FILES_CTX := \
 	rtl/ctx/tvn_ctx_tracker.sv \
 	rtl/ctx/tvn_ctx.sv \
 	rtl/ctx/tvn_ctx_checker.sv \
-	rtl/ctx/tvn_ctx_tracker_checker.sv
+	rtl/ctx/tvn_ctx_tracker_checker.sv \
+	rtl/ctx/tvn_ctx_bind.sv
 
 CTX_SIM_FILES := \
 	rtl/common/tvn_pkg.sv \
@@ -17,6 +18,7 @@ CTX_SIM_FILES := \
 	rtl/common/tvn_kill_if.sv \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_event_if.sv \
+	rtl/common/tvn_stats_if.sv \
 	rtl/common/tvn_fifo.sv \
 	rtl/common/tvn_fifo_checker.sv \
 	$(LINT_FILES_CTX) \

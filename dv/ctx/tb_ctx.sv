@@ -8,7 +8,7 @@ module tb_ctx;
   // figures from the interface specification
   localparam int Tags = 32;
   localparam int ReadIds = 32;
-  localparam int Units = 5;
+  localparam int Units = 7;
   localparam int OutputBeats = Z / 2;
   localparam int Guard = OutputBeats + 64;
   localparam int AtOnceCodes = Guard / 64;
@@ -72,6 +72,8 @@ module tb_ctx;
     int tag;
     int gen;
     int kind;
+    int tier;
+    int aux;
   } model_read_t;
 
   typedef struct {
@@ -100,6 +102,13 @@ module tb_ctx;
     int tier;
   } outcome_t;
 
+  typedef struct {
+    longint taken;
+    int die;
+    int status;
+    int tier;
+  } stats_event_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic cmd_tvalid;
@@ -119,8 +128,11 @@ module tb_ctx;
   tvn_kill_if kill_sched ();
   tvn_kill_if kill_ms ();
   tvn_kill_if kill_out ();
+  tvn_kill_if kill_asm ();
+  tvn_kill_if kill_trk ();
   tvn_config_if config_if ();
   tvn_event_if event_if ();
+  tvn_stats_if stats_if ();
 
   always #5 clk = ~clk;
 
@@ -145,67 +157,11 @@ module tb_ctx;
       .kill_sched(kill_sched),
       .kill_ms(kill_ms),
       .kill_out(kill_out),
+      .kill_asm(kill_asm),
+      .kill_trk(kill_trk),
       .config_bus(config_if),
-      .events(event_if)
-  );
-
-  bind tvn_ctx tvn_ctx_checker u_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cmd_tvalid(cmd_tvalid),
-      .cmd_tready(cmd_tready),
-      .cmd_tdata(cmd_tdata),
-      .cpl_tvalid(cpl_tvalid),
-      .cpl_tready(cpl_tready),
-      .cpl_tdata(cpl_tdata),
-      .accept_read(accept_read),
-      .tag_busy(tag_busy),
-      .tag_active(tag_active),
-      .tag_gen(tag_gen),
-      .commit_req_valid(commit.req_valid),
-      .commit_req_ready(commit.req_ready),
-      .commit_req_tag(commit.req_tag),
-      .commit_req_gen(commit.req_gen),
-      .commit_rsp_valid(commit.rsp_valid),
-      .commit_rsp_grant(commit.rsp_grant),
-      .commit_done_valid(commit.done_valid),
-      .commit_done_tag(commit.done_tag),
-      .start_valid(start.valid),
-      .start_ready(start.ready),
-      .start_tag(start.req.tag),
-      .start_gen(start.req.gen),
-      .unit_busy(unit_busy),
-      .kill_valid(kill_valid_q),
-      .kill_tag(kill_tag_q),
-      .kill_gen(kill_gen_q),
-      .queue_push_valid(finish_found),
-      .queue_push_ready(queue_push_ready),
-      .queue_pop(queue_pop),
-      .queue_count(queue_count)
-  );
-
-  bind tvn_ctx_tracker tvn_ctx_tracker_checker u_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_valid(read_alloc.valid),
-      .alloc_ready(read_alloc.ready),
-      .alloc_tag(read_alloc.tag),
-      .alloc_gen(read_alloc.gen),
-      .alloc_kind(read_alloc.kind),
-      .alloc_id(read_alloc.read_id),
-      .discard_valid(read_alloc.discard_valid),
-      .discard_id(read_alloc.discard_id),
-      .lookup_id(read_lookup.id),
-      .lookup_entry(read_lookup.entry),
-      .free_valid(read_lookup.free_valid),
-      .free_id(read_lookup.free_id),
-      .alloc_live(alloc_live),
-      .kill_valid(kill_valid),
-      .kill_tag(kill_tag),
-      .kill_gen(kill_gen),
-      .alloc_take(alloc_take),
-      .allocated(allocated),
-      .entries(entries)
+      .events(event_if),
+      .stats(stats_if)
   );
 
   bind tvn_fifo tvn_fifo_checker #(
@@ -225,6 +181,7 @@ module tb_ctx;
   longint expect_busy_tag[$];
   longint expect_bad_opcode[$];
   longint expect_idle_cancel[$];
+  stats_event_t expect_stats[$];
   int timeout_events;
   int timeout_completions;
   longint stall_cycles;
@@ -250,6 +207,8 @@ module tb_ctx;
   real p_commit;
   real p_free;
   real p_discard;
+  real p_discard_request;
+  int alloc_focus;
   real p_stale;
   real p_cpl_ready;
   real p_start_ready;
@@ -263,6 +222,7 @@ module tb_ctx;
   logic [127:0] plan_command[longint];
   probe_t plan_commit[longint];
   outcome_t plan_outcome[longint];
+  probe_t plan_discard[longint];
   bit plan_cpl_ready[longint];
 
   // coverage
@@ -289,6 +249,10 @@ module tb_ctx;
   int n_probe_refuse;
   int n_max_budget;
   int n_waiting_max;
+  int n_discard_request;
+  int n_discard_request_multi;
+  int n_stats;
+  int n_idle_new_units;
 
   function automatic void fail(string text);
     errors++;
@@ -415,6 +379,7 @@ module tb_ctx;
     expect_busy_tag.delete();
     expect_bad_opcode.delete();
     expect_idle_cancel.delete();
+    expect_stats.delete();
     timeout_events = 0;
     timeout_completions = 0;
     commit_waiting = 1'b0;
@@ -577,7 +542,7 @@ module tb_ctx;
       pre_tier[t]  = ctx[t].tier;
       if (pre_state[t] == MActive) ctx[t].last_active = cycle;
       busy_now[t] = kill_seq.busy[t] | kill_syn.busy[t] | kill_sched.busy[t] | kill_ms.busy[t]
-          | kill_out.busy[t];
+          | kill_out.busy[t] | kill_asm.busy[t] | kill_trk.busy[t];
     end
 
     // combinational outputs
@@ -594,6 +559,10 @@ module tb_ctx;
       if (config_if.idle !== (busy_tag_count() == 0 && !any_valid && busy_now == '0)) begin
         fail($sformatf("idle %0d with %0d busy tags", config_if.idle, busy_tag_count()));
       end
+      if (busy_tag_count() == 0 && !any_valid && (kill_asm.busy | kill_trk.busy) != '0
+          && (kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy) == '0) begin
+        n_idle_new_units++;
+      end
       if (int'(config_if.busy_count) != busy_tag_count()) begin
         fail($sformatf("busy count %0d, expected %0d", config_if.busy_count, busy_tag_count()));
       end
@@ -607,15 +576,18 @@ module tb_ctx;
         fail($sformatf("lookup %0d valid %0d, expected %0d", id, entry.valid, reads[id].valid));
       end else if (reads[id].valid) begin
         if (entry.discard !== reads[id].discard || int'(entry.tag) != reads[id].tag
-            || int'(entry.gen) != reads[id].gen || int'(entry.kind) != reads[id].kind) begin
+            || int'(entry.gen) != reads[id].gen || int'(entry.kind) != reads[id].kind
+            || int'(entry.tier) != reads[id].tier || int'(entry.aux) != reads[id].aux) begin
           fail($sformatf(
-               "lookup %0d gives %p, expected discard %0d tag %0d gen %0d kind %0d",
+               "lookup %0d gives %p, expected discard %0d tag %0d gen %0d kind %0d tier %0d aux %0h",
                id,
                entry,
                reads[id].discard,
                reads[id].tag,
                reads[id].gen,
-               reads[id].kind
+               reads[id].kind,
+               reads[id].tier,
+               reads[id].aux
                ));
         end
         if (reads[id].discard) n_discarded_lookup++;
@@ -631,6 +603,32 @@ module tb_ctx;
       fail("context manager raised another unit's event");
     end
     if (event_if.events.timeout) timeout_events++;
+
+    // completion statistics, one cycle after the beat is taken
+    if (stats_if.done_valid) begin
+      if (expect_stats.size() == 0 || expect_stats[0].taken != cycle - 1) begin
+        fail("statistics event with no completion taken in the cycle before");
+      end else begin
+        stats_event_t e = expect_stats.pop_front();
+        if (int'(stats_if.done_die) != e.die || int'(stats_if.done_status) != e.status
+            || int'(stats_if.done_tier) != e.tier) begin
+          fail($sformatf(
+               "statistics event die %0d status %0d tier %0d, expected %0d %0d %0d",
+               stats_if.done_die,
+               stats_if.done_status,
+               stats_if.done_tier,
+               e.die,
+               e.status,
+               e.tier
+               ));
+        end
+        n_stats++;
+      end
+    end
+    if (expect_stats.size() != 0 && expect_stats[0].taken < cycle - 1) begin
+      fail("completion taken with no statistics event");
+      void'(expect_stats.pop_front());
+    end
 
     // commit responses
     if (commit_if.rsp_valid) begin
@@ -674,10 +672,13 @@ module tb_ctx;
       int g = int'(kill_seq.gen);
       n_kill++;
       if (!kill_syn.valid || !kill_sched.valid || !kill_ms.valid || !kill_out.valid
+          || !kill_asm.valid || !kill_trk.valid
           || kill_syn.tag != kill_seq.tag || kill_sched.tag != kill_seq.tag
           || kill_ms.tag != kill_seq.tag || kill_out.tag != kill_seq.tag
+          || kill_asm.tag != kill_seq.tag || kill_trk.tag != kill_seq.tag
           || kill_syn.gen != kill_seq.gen || kill_out.gen != kill_seq.gen
-          || kill_sched.gen != kill_seq.gen || kill_ms.gen != kill_seq.gen) begin
+          || kill_sched.gen != kill_seq.gen || kill_ms.gen != kill_seq.gen
+          || kill_asm.gen != kill_seq.gen || kill_trk.gen != kill_seq.gen) begin
         fail("kill differs between units");
       end
       if (!(ctx[t].state inside {MFinished, MPending}) || ctx[t].gen != g || ctx[t].killed
@@ -691,7 +692,8 @@ module tb_ctx;
       end
       seq_live[t] = 1'b0;
       release_units(t, busy_release_max);
-    end else if (kill_syn.valid || kill_sched.valid || kill_ms.valid || kill_out.valid) begin
+    end else if (kill_syn.valid || kill_sched.valid || kill_ms.valid || kill_out.valid
+                 || kill_asm.valid || kill_trk.valid) begin
       fail("kill differs between units");
     end
 
@@ -732,7 +734,19 @@ module tb_ctx;
       end
     end
 
-    // read tracker
+    // read tracker, where a discard request leaves a read allocated in its cycle alone
+    if (alloc_if.discard_request_valid) begin
+      int hits = 0;
+      for (int r = 0; r < ReadIds; r++) begin
+        if (reads[r].valid && reads[r].tag == int'(alloc_if.discard_tag)
+            && reads[r].gen == int'(alloc_if.discard_gen)) begin
+          if (!reads[r].discard) hits++;
+          reads[r].discard = 1'b1;
+        end
+      end
+      n_discard_request++;
+      if (hits > 1) n_discard_request_multi++;
+    end
     alloc_take = alloc_if.valid && alloc_if.ready;
     if (alloc_take) begin
       int t = int'(alloc_if.tag);
@@ -743,7 +757,9 @@ module tb_ctx;
           discard: !live,
           tag: t,
           gen: int'(alloc_if.gen),
-          kind: int'(alloc_if.kind)
+          kind: int'(alloc_if.kind),
+          tier: int'(alloc_if.tier),
+          aux: int'(alloc_if.aux)
       };
       n_alloc++;
       if (live) begin
@@ -837,6 +853,8 @@ module tb_ctx;
         fail($sformatf("tag %0d status %0d with kill %0d", cpl_tag, status, ctx[cpl_tag].killed));
       end
       if (cmd_take && c_tag == cpl_tag) n_read_on_take++;
+      expect_stats.push_back('{taken: cycle, die: ctx[cpl_tag].die, status: status,
+                             tier: int'(cpl_tdata[14:12])});
       ctx[cpl_tag].state = MIdle;
       ctx[cpl_tag].presented = 1'b0;
       seq_live[cpl_tag] = 1'b0;
@@ -960,7 +978,7 @@ module tb_ctx;
     if (!(alloc_if.valid && !alloc_if.ready) || !next_rst_n) begin
       alloc_if.valid <= 1'b0;
       if (next_rst_n && rng.chance(p_alloc)) begin
-        int t = pick_live_tag();
+        int t = alloc_focus >= 0 && seq_live[alloc_focus] ? alloc_focus : pick_live_tag();
         bit stale = t < 0 || rng.chance(p_stale);
         if (stale) t = rng.range(0, Tags - 1);
         alloc_if.valid <= 1'b1;
@@ -969,6 +987,7 @@ module tb_ctx;
         alloc_if.kind  <= read_kind_e'(rng.range(0, 2));
         if (!stale && seq_tier[t] < 4 && rng.chance(0.3)) seq_tier[t]++;
         alloc_if.tier <= tier_e'(stale ? rng.range(0, 4) : seq_tier[t]);
+        alloc_if.aux  <= read_aux_t'(rng.next());
       end
     end
     outcome_if.valid <= 1'b0;
@@ -1002,6 +1021,22 @@ module tb_ctx;
       if (r >= 0) begin
         alloc_if.discard_valid <= 1'b1;
         alloc_if.discard_id <= 5'(r);
+      end
+    end
+    alloc_if.discard_request_valid <= 1'b0;
+    alloc_if.discard_tag <= 5'(rng.next());
+    alloc_if.discard_gen <= 4'(rng.next());
+    if (plan_discard.exists(next)) begin
+      alloc_if.discard_request_valid <= 1'b1;
+      alloc_if.discard_tag <= 5'(plan_discard[next].tag);
+      alloc_if.discard_gen <= 4'(plan_discard[next].gen);
+      plan_discard.delete(next);
+    end else if (next_rst_n && rng.chance(p_discard_request)) begin
+      int r = pick_valid_read();
+      alloc_if.discard_request_valid <= 1'b1;
+      if (r >= 0 && !rng.chance(p_stale)) begin
+        alloc_if.discard_tag <= 5'(reads[r].tag);
+        alloc_if.discard_gen <= 4'(reads[r].gen);
       end
     end
 
@@ -1067,6 +1102,8 @@ module tb_ctx;
       kill_sched.busy <= busy[2];
       kill_ms.busy <= busy[3];
       kill_out.busy <= busy[4];
+      kill_asm.busy <= busy[5];
+      kill_trk.busy <= busy[6];
     end
   endtask
 
@@ -1095,6 +1132,8 @@ module tb_ctx;
     p_commit = 0.0;
     p_free = 0.0;
     p_discard = 0.0;
+    p_discard_request = 0.0;
+    alloc_focus = -1;
     p_stale = 0.0;
     p_cpl_ready = 1.0;
     p_start_ready = 1.0;
@@ -1251,29 +1290,58 @@ module tb_ctx;
     drain("full queue");
   endtask
 
-  task automatic directed_reuse();
-    int tag = 12;
+  // new request waits for a unit that still holds the old one
+  task automatic directed_reuse_unit(int unit, int tag);
     int gen_before;
     longint released;
-
-    // new request waits for a unit that still holds the old one
     @(negedge clk);
     accept_at(cycle + 2, tag, 3000);
     wait_started(tag);
-    busy_force[2][tag] = 1'b1;
+    busy_force[unit][tag] = 1'b1;
     gen_before = ctx[tag].gen;
     plan_command[cycle+2] = make_command(2, tag, 0, 0, 0, 0, 0, 0, 0);
     while (ctx[tag].state != MIdle) @(negedge clk);
+    wait_cycles(4);
+    if (config_if.idle) fail($sformatf("idle with unit %0d busy on tag %0d", unit, tag));
     accept_at(cycle + 2, tag, 3000);
     wait_cycles(300);
     if (ctx[tag].started) fail("reused tag started while a unit was busy with it");
     else n_busy_wait++;
-    busy_force[2][tag] = 1'b0;
+    busy_force[unit][tag] = 1'b0;
     released = cycle;
     wait_started(tag);
     if (ctx[tag].gen != (gen_before + 1) % 16) fail("reused tag did not get the next generation");
     if (cycle - released > 10) fail("start came late after the unit released the tag");
-    drain("reuse");
+    drain($sformatf("reuse %0d", unit));
+  endtask
+
+  // several reads of one request discarded by one request, and a stale request that hits none
+  task automatic directed_discard_request();
+    int tag = 20;
+    int multi_before;
+    @(negedge clk);
+    accept_at(cycle + 2, tag, 3000);
+    wait_started(tag);
+    alloc_focus = tag;
+    p_alloc = 0.8;
+    p_free = 0.0;
+    wait_cycles(12);
+    multi_before = n_discard_request_multi;
+    plan_discard[cycle+2] = '{tag: tag, gen: (ctx[tag].gen + 1) % 16};
+    plan_discard[cycle+4] = '{tag: tag, gen: ctx[tag].gen};
+    wait_cycles(8);
+    if (n_discard_request_multi == multi_before) fail("discard request hit fewer than two reads");
+    alloc_focus = -1;
+    p_alloc = 0.0;
+    plan_command[cycle+2] = make_command(2, tag, 0, 0, 0, 0, 0, 0, 0);
+    drain("discard request");
+  endtask
+
+  task automatic directed_reuse();
+    int tag = 12;
+    directed_reuse_unit(2, tag);
+    directed_reuse_unit(5, tag + 1);
+    directed_reuse_unit(6, tag + 2);
 
     // the budget keeps running while the start waits
     @(negedge clk);
@@ -1312,6 +1380,7 @@ module tb_ctx;
     p_commit = 0.05;
     p_free = 0.15;
     p_discard = 0.02;
+    p_discard_request = 0.01;
     p_stale = 0.1;
     p_cpl_ready = 0.7;
     p_start_ready = 0.8;
@@ -1342,6 +1411,7 @@ module tb_ctx;
     cpl_tready = 1'b0;
     alloc_if.valid = 1'b0;
     alloc_if.discard_valid = 1'b0;
+    alloc_if.discard_request_valid = 1'b0;
     outcome_if.valid = 1'b0;
     commit_if.req_valid = 1'b0;
     commit_if.done_valid = 1'b0;
@@ -1353,6 +1423,8 @@ module tb_ctx;
     kill_sched.busy = '0;
     kill_ms.busy = '0;
     kill_out.busy = '0;
+    kill_asm.busy = '0;
+    kill_trk.busy = '0;
     for (int u = 0; u < Units; u++) busy_force[u] = '0;
     busy_until_last = 0;
 
@@ -1369,6 +1441,7 @@ module tb_ctx;
     directed_races();
     directed_full_queue();
     directed_reuse();
+    directed_discard_request();
     random_phase("random", cycles, 0);
     random_phase("resets", cycles / 2, 1500);
 
@@ -1384,6 +1457,9 @@ module tb_ctx;
              n_first_cycle, n_read_on_take, n_busy_wait);
     $display("fire probes granted %0d, refused %0d, maximum budgets %0d, most waiting %0d",
              n_probe_grant, n_probe_refuse, n_max_budget, n_waiting_max);
+    $display("discard requests %0d (%0d over several reads), statistics events %0d",
+             n_discard_request, n_discard_request_multi, n_stats);
+    $display("idle cycles held only by the assembler or tracker busy bits %0d", n_idle_new_units);
 
     // the run must have reached every case it claims to check
     need("OK completions", n_status[StOk], 20);
@@ -1401,7 +1477,11 @@ module tb_ctx;
     need("resets in traffic", n_reset, 3);
     need("commands in the first cycle after reset", n_first_cycle, 3);
     need("commands on the completion cycle", n_read_on_take, 2);
-    need("starts held back by a busy unit", n_busy_wait, 1);
+    need("starts held back by a busy unit", n_busy_wait, 3);
+    need("discard requests", n_discard_request, 20);
+    need("discard requests over several reads", n_discard_request_multi, 2);
+    need("statistics events", n_stats, 100);
+    need("cycles held from idle by the assembler or tracker", n_idle_new_units, 8);
     need("allocations with no free read ID", n_alloc_stall, 1);
     need("lookups of discarded reads", n_discarded_lookup, 20);
     need("completions waiting at once", n_waiting_max, 30);

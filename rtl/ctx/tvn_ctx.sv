@@ -21,8 +21,11 @@ module tvn_ctx
     tvn_kill_if.ctx kill_sched,
     tvn_kill_if.ctx kill_ms,
     tvn_kill_if.ctx kill_out,
+    tvn_kill_if.ctx kill_asm,
+    tvn_kill_if.ctx kill_trk,
     tvn_config_if.ctx config_bus,
-    tvn_event_if.source events
+    tvn_event_if.source events,
+    tvn_stats_if.ctx stats
 );
 
   localparam int unsigned Guard = watchdog_guard(Z);
@@ -128,6 +131,11 @@ module tvn_ctx
   logic cpl_valid_q;
   completion_t cpl_beat_q;
   completion_t cpl_beat_next;
+  logic [DieWidth-1:0] cpl_die_q;
+  logic stats_valid_q;
+  logic [DieWidth-1:0] stats_die_q;
+  status_e stats_status_q;
+  tier_e stats_tier_q;
 
   logic kill_valid_q;
   tag_t kill_tag_q;
@@ -324,7 +332,8 @@ module tvn_ctx
   assign commit.rsp_grant = rsp_grant_q;
 
   // ladder start
-  assign unit_busy = kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy;
+  assign unit_busy = kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy
+      | kill_asm.busy | kill_trk.busy;
 
   for (genvar i = 0; i < TagCount; i++) begin : g_start_request
     assign start_request[i] = contexts[i].start_pending && !unit_busy[i];
@@ -424,6 +433,12 @@ module tvn_ctx
   assign kill_out.valid = kill_valid_q;
   assign kill_out.tag = kill_tag_q;
   assign kill_out.gen = kill_gen_q;
+  assign kill_asm.valid = kill_valid_q;
+  assign kill_asm.tag = kill_tag_q;
+  assign kill_asm.gen = kill_gen_q;
+  assign kill_trk.valid = kill_valid_q;
+  assign kill_trk.tag = kill_tag_q;
+  assign kill_trk.gen = kill_gen_q;
 
   // completion queue, one entry per tag at most
   tvn_fifo #(
@@ -468,12 +483,35 @@ module tvn_ctx
   always_ff @(posedge clk) begin
     if (queue_pop) begin
       cpl_beat_q <= cpl_beat_next;
+      cpl_die_q  <= requests[queue_pop_tag].die;
     end
   end
 
   // gate with rst_n to keep the valid low in the first cycle of a reset
   assign cpl_tvalid = cpl_valid_q && rst_n;
   assign cpl_tdata  = cpl_beat_q;
+
+  // completion statistics, one cycle after the beat is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stats_valid_q <= 1'b0;
+    end else begin
+      stats_valid_q <= cpl_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_take) begin
+      stats_die_q <= cpl_die_q;
+      stats_status_q <= status_e'(cpl_beat_q.status);
+      stats_tier_q <= tier_e'(cpl_beat_q.tier);
+    end
+  end
+
+  assign stats.done_valid = stats_valid_q;
+  assign stats.done_die = stats_die_q;
+  assign stats.done_status = stats_status_q;
+  assign stats.done_tier = stats_tier_q;
 
   // read tracker
   tvn_ctx_tracker u_tracker (

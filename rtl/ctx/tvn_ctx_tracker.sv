@@ -41,7 +41,8 @@ module tvn_ctx_tracker
 
   assign read_lookup.entry = entries[read_lookup.id];
 
-  // allocation lands on a free entry, so it never meets a free or a discard
+  // allocation lands on a free entry, so it never meets a free or a discard,
+  // and a discard request in its cycle leaves the new read alone
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int r = 0; r < ReadIdCount; r++) begin
@@ -55,6 +56,8 @@ module tvn_ctx_tracker
           entries[r].tag <= read_alloc.tag;
           entries[r].gen <= read_alloc.gen;
           entries[r].kind <= read_alloc.kind;
+          entries[r].tier <= read_alloc.tier;
+          entries[r].aux <= read_alloc.aux;
         end else if (read_lookup.free_valid && read_lookup.free_id == read_id_t'(r)) begin
           entries[r].valid <= 1'b0;
         end else if (entries[r].valid) begin
@@ -62,6 +65,10 @@ module tvn_ctx_tracker
             entries[r].discard <= 1'b1;
           end
           if (kill_valid && entries[r].tag == kill_tag && entries[r].gen == kill_gen) begin
+            entries[r].discard <= 1'b1;
+          end
+          if (read_alloc.discard_request_valid && entries[r].tag == read_alloc.discard_tag
+              && entries[r].gen == read_alloc.discard_gen) begin
             entries[r].discard <= 1'b1;
           end
         end

@@ -8,9 +8,14 @@ module tvn_ctx_tracker_checker
     input tag_t alloc_tag,
     input gen_t alloc_gen,
     input read_kind_e alloc_kind,
+    input tier_e alloc_tier,
+    input read_aux_t alloc_aux,
     input read_id_t alloc_id,
     input logic discard_valid,
     input read_id_t discard_id,
+    input logic discard_request_valid,
+    input tag_t discard_tag,
+    input gen_t discard_gen,
     input read_id_t lookup_id,
     input read_entry_t lookup_entry,
     input logic free_valid,
@@ -24,7 +29,17 @@ module tvn_ctx_tracker_checker
     input read_entry_t entries[ReadIdCount]
 );
 
-  localparam int unsigned OwnerWidth = $bits(tag_t) + $bits(gen_t) + $bits(read_kind_e);
+  localparam int unsigned OwnerWidth = $bits(
+      tag_t
+  ) + $bits(
+      gen_t
+  ) + $bits(
+      read_kind_e
+  ) + $bits(
+      tier_e
+  ) + $bits(
+      read_aux_t
+  );
 
   typedef logic [OwnerWidth-1:0] owner_t;
 
@@ -41,10 +56,14 @@ module tvn_ctx_tracker_checker
   for (genvar r = 0; r < ReadIdCount; r++) begin : g_flat
     assign entry_valid[r] = entries[r].valid;
     assign entry_discard[r] = entries[r].discard;
-    assign entry_owner[r] = {entries[r].tag, entries[r].gen, entries[r].kind};
+    assign entry_owner[r] = {
+      entries[r].tag, entries[r].gen, entries[r].kind, entries[r].tier, entries[r].aux
+    };
     assign alloc_here[r] = alloc_take && alloc_id == read_id_t'(r);
     assign free_here[r] = free_valid && free_id == read_id_t'(r);
-    assign discard_here[r] = discard_valid && discard_id == read_id_t'(r);
+    assign discard_here[r] = (discard_valid && discard_id == read_id_t'(r))
+        || (discard_request_valid && entries[r].tag == discard_tag
+        && entries[r].gen == discard_gen);
     assign kill_here[r] = kill_valid && entries[r].tag == kill_tag && entries[r].gen == kill_gen;
   end
 
@@ -75,7 +94,7 @@ module tvn_ctx_tracker_checker
         alloc_here[r] |=> entry_valid[r] && entry_discard[r] == !$past(
         alloc_live
     ) && entry_owner[r] == $past(
-        {alloc_tag, alloc_gen, alloc_kind}
+        {alloc_tag, alloc_gen, alloc_kind, alloc_tier, alloc_aux}
     ));
 
     free_clears_entry :
