@@ -4,14 +4,19 @@ LINT_FILES_SYN := \
 	rtl/common/tvn_read_lookup_if.sv \
 	rtl/common/tvn_read_done_if.sv \
 	rtl/common/tvn_hard_buf_if.sv \
+	rtl/common/tvn_soft_write_if.sv \
+	rtl/common/tvn_sweep_figures_if.sv \
 	rtl/common/tvn_kill_if.sv \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_event_if.sv \
 	rtl/common/tvn_map_if.sv \
 	rtl/common/tvn_llr_load_if.sv \
 	rtl/common/tvn_table_if.sv \
+	rtl/syn/tvn_syn_engine.sv \
+	rtl/syn/tvn_syn_scan.sv \
 	rtl/syn/tvn_syn.sv \
 	rtl/syn/tvn_syn_checker.sv \
+	rtl/syn/tvn_syn_bind.sv \
 	rtl/llr/tvn_llr.sv \
 	rtl/llr/tvn_llr_checker.sv
 

@@ -2,6 +2,7 @@ rtl/bf/tvn_bf_checker.sv
 rtl/common/tvn_fifo_checker.sv
 rtl/ctx/tvn_ctx_checker.sv
 rtl/ctx/tvn_ctx_tracker_checker.sv
+rtl/ctx/tvn_ctx_bind.sv
 rtl/llr/tvn_llr_checker.sv
 rtl/ms/tvn_ms_checker.sv
 rtl/out/tvn_out_checker.sv
@@ -9,4 +10,5 @@ rtl/regs/tvn_regs_checker.sv
 rtl/sched/tvn_sched_checker.sv
 rtl/seq/tvn_seq_checker.sv
 rtl/syn/tvn_syn_checker.sv
+rtl/syn/tvn_syn_bind.sv
 rtl/top/tvn_top_bind.sv

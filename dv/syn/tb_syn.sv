@@ -11,6 +11,7 @@ module tb_syn;
   localparam int unsigned N = Cols * Z;
   localparam int unsigned Beats = N / StreamWidth;
   localparam int unsigned Threshold = 256;
+  localparam int StreamedCases = 16;
 
   typedef logic [N-1:0] codeword_t;
   typedef logic [Rows*Z-1:0] syndrome_t;
@@ -42,6 +43,8 @@ module tb_syn;
     read_id_t read_id;
     tag_t tag;
     gen_t gen;
+    read_kind_e kind = ReadKindHard;
+    read_aux_t aux;
     bit known;
     bit discard;
     payload_e payload;
@@ -57,6 +60,8 @@ module tb_syn;
     int kill_beat = -1;
     bit wrong_gen_kill;
     int late_kill_delay = -1;
+    int discard_beat = -1;
+    int ones_count;
 
     // observed
     bit started;
@@ -73,9 +78,26 @@ module tb_syn;
     bit got_handover;
     int id_frees;
     read_result_e expected_result;
+    bit routed;
+    bit discarded_mid;
+    int beats_taken;
+    int soft_writes;
+    bit soft_last_seen;
+    bit got_figures;
+    bit counted;
 
     function bit bad_length();
       return length != LengthRight;
+    endfunction
+
+    function bit streamed();
+      return kind != ReadKindHard;
+    endfunction
+
+    // figures are owed only for a whole, clean sweep burst that nothing discarded or killed
+    function bit figures_due();
+      return kind == ReadKindSweep && routed && !bad_length() && !fault && !discarded_mid
+          && !killed && !late_killed;
     endfunction
   endclass
 
@@ -91,6 +113,8 @@ module tb_syn;
   tvn_read_lookup_if read_lookup ();
   tvn_read_done_if read_done ();
   tvn_hard_buf_if #(.Z(Z)) hard_buf ();
+  tvn_soft_write_if #(.Z(Z)) soft_write ();
+  tvn_sweep_figures_if sweep_figures ();
   tvn_kill_if kill ();
   tvn_config_if config_bus ();
   tvn_event_if events ();
@@ -109,6 +133,8 @@ module tb_syn;
       .read_lookup(read_lookup),
       .read_done(read_done),
       .hard_buf(hard_buf),
+      .soft_write(soft_write),
+      .sweep_figures(sweep_figures),
       .kill(kill),
       .config_bus(config_bus),
       .events(events)
@@ -152,6 +178,22 @@ module tb_syn;
   int unrelated_kills = 0;
   int kills_late_taken = 0;
   int kills_late_dropped = 0;
+  int kind_counts[3];
+  int streamed_dropped_at_start = 0;
+  int streamed_discarded_mid = 0;
+  int streamed_killed_mid = 0;
+  int soft_beats = 0;
+  int soft_lasts_alone = 0;
+  int figures_seen = 0;
+  int figures_due_count = 0;
+
+  // soft beat the unit must put on the assembler port in the next cycle
+  bit soft_expect_valid = 1'b0;
+  bit soft_expect_last = 1'b0;
+  int soft_expect_buffer;
+  int soft_expect_beat;
+  logic [StreamWidth-1:0] soft_expect_data;
+  burst_c soft_expect_burst;
 
   typedef struct {
     tag_t tag;
@@ -167,6 +209,8 @@ module tb_syn;
 
   // syndrome straight from the code definition, one check bit at a time
   function automatic syndrome_t reference_syndrome(codeword_t word);
+    // kept out of line, because inlined at every burst it makes the build too large
+    /* verilator no_inline_task */
     syndrome_t checks = '0;
     int shift;
     for (int row = 0; row < Rows; row++) begin
@@ -191,6 +235,7 @@ module tb_syn;
 
   // systematic encoding as the decoding specification derives it
   function automatic codeword_t encode(logic [InfoCols*Z-1:0] info);
+    /* verilator no_inline_task */
     codeword_t word = '0;
     syndrome_t lambda;
     logic [Z-1:0] p64 = '0;
@@ -250,18 +295,20 @@ module tb_syn;
   endfunction
 
   function automatic burst_c make_burst(payload_e payload, length_e length, bit fault, bit known,
-                                        bit discard);
+                                        bit discard, read_kind_e kind = ReadKindHard);
     burst_c b = new();
     codeword_t word;
     int count;
     int flips;
     b.serial = serial++;
+    b.kind = kind;
+    b.aux = read_aux_t'($urandom());
     b.payload = payload;
     b.length = length;
     b.fault = fault;
     b.known = known;
     b.discard = discard;
-    b.tag = tag_t'($urandom_range(0, TagCount - 1));
+    b.tag = pick_tag();
     b.gen = gen_t'($urandom());
     case (payload)
       PayloadClean: b.data = encode(random_info());
@@ -280,6 +327,7 @@ module tb_syn;
     b.syndrome = reference_syndrome(b.data);
     b.weight = $countones(b.syndrome);
     b.zero_count = N - $countones(b.data);
+    b.ones_count = $countones(b.data);
 
     case (length)
       LengthShort: count = $urandom_range(1, Beats - 1);
@@ -308,6 +356,17 @@ module tb_syn;
     return b;
   endfunction
 
+  // a tag no burst in hand uses, so events can be matched by tag
+  function automatic tag_t pick_tag();
+    bit used[TagCount];
+    int free_tags[$];
+    foreach (waiting[i]) used[waiting[i].tag] = 1'b1;
+    if (active != null && !active.ended) used[active.tag] = 1'b1;
+    for (int tag = 0; tag < TagCount; tag++) if (!used[tag]) free_tags.push_back(tag);
+    if (free_tags.size() == 0) return tag_t'($urandom_range(0, TagCount - 1));
+    return tag_t'(free_tags[$urandom_range(0, free_tags.size()-1)]);
+  endfunction
+
   function automatic int pick_read_id();
     int id;
     do id = $urandom_range(0, ReadIdCount - 1); while (id_taken[id]);
@@ -332,7 +391,17 @@ module tb_syn;
           discard: b.discard,
           tag: b.tag,
           gen: b.gen,
-          kind: ReadKindHard
+          kind: b.kind,
+          tier:
+          b.kind
+          ==
+          ReadKindSoft
+          ?
+          TierSoft2
+          : (
+          b.kind == ReadKindSweep ? TierValley : TierHard
+          ),
+          aux: b.aux
       };
     end
     all_bursts.push_back(b);
@@ -350,6 +419,11 @@ module tb_syn;
       fdata_tlast = b.lasts[beat];
       fdata_tuser = b.users[beat];
       if (beat == b.kill_beat) request_kill(b.tag, b.wrong_gen_kill ? b.gen + 1'b1 : b.gen, 0);
+      // the sequencer gave up the tier while this burst was on its way
+      if (beat == b.discard_beat && b.known) begin
+        entries[b.read_id].discard = 1'b1;
+        b.discarded_mid = 1'b1;
+      end
       do @(negedge clk); while (!fire_q);
     end
     fdata_tvalid = 1'b0;
@@ -411,6 +485,13 @@ module tb_syn;
   always @(negedge clk) drive_scheduler();
 
   function automatic bit resolved(burst_c b);
+    if (b.streamed() && b.known && b.routed) begin
+      if (!b.ended) return 1'b0;
+      if (b.got_done) return 1'b1;
+      // a dropped burst leaves no trace but its tag going idle
+      if (b.killed || b.late_killed || b.discarded_mid) return !kill.busy[b.tag];
+      return 1'b0;
+    end
     if (!b.known || !b.has_buffer) return b.ended;
     return b.got_done || (b.got_free && b.dropped_by_unit);
   endfunction
@@ -418,7 +499,8 @@ module tb_syn;
   // the oldest ended burst of this read ID still owed a read_done
   function automatic burst_c find_waiting(read_id_t read_id);
     foreach (waiting[i]) begin
-      if (waiting[i].read_id == read_id && waiting[i].ended && waiting[i].has_buffer
+      if (waiting[i].read_id == read_id && waiting[i].ended
+          && (waiting[i].has_buffer || waiting[i].routed)
           && !waiting[i].got_done && !(waiting[i].got_free && waiting[i].dropped_by_unit)) begin
         return waiting[i];
       end
@@ -478,6 +560,11 @@ module tb_syn;
     active.started = 1'b1;
     active.start_cycle = cycle;
     active.dropped_at_start = entries[active.read_id].discard;
+    kind_counts[int'(active.kind)]++;
+    if (active.streamed() && active.known) begin
+      active.routed = !active.dropped_at_start;
+      if (active.dropped_at_start) streamed_dropped_at_start++;
+    end
     if (hard_buf.alloc_valid && hard_buf.alloc_ready) begin
       buffer = hard_buf.alloc_buf;
       if (buffer_state[buffer] != BufferFree) fail("allocated buffer is not free");
@@ -508,7 +595,8 @@ module tb_syn;
       burst_c b = waiting[i];
       if (resolved(b)) continue;
       kept.push_back(b);
-      if (b.known && cycle > b.start_cycle && (b.has_buffer || !b.ended) && !kill.busy[b.tag]) begin
+      if (b.known && cycle > b.start_cycle && (b.has_buffer || b.routed || !b.ended)
+          && !kill.busy[b.tag]) begin
         fail($sformatf("tag %0d not busy with burst %0d in hand", b.tag, b.serial));
       end
     end
@@ -520,6 +608,8 @@ module tb_syn;
     fire_q <= fdata_tvalid && fdata_tready;
     if (rst_n) begin
       cycle <= cycle + 1;
+      check_soft_write();
+      if (sweep_figures.valid) check_figures();
       if (hard_buf.free_valid) note_free();
       if (hard_buf.write_valid) note_write();
       if (hard_buf.syndrome_valid) note_syndrome();
@@ -528,8 +618,11 @@ module tb_syn;
         note_id_free();
         entries[read_lookup.free_id].valid <= 1'b0;
       end
+      soft_expect_valid = 1'b0;
+      soft_expect_last  = 1'b0;
       if (fdata_tvalid && fdata_tready) begin
         if (!active.started) note_first_beat();
+        expect_soft_write();
         if (first_fire_cycle < 0) first_fire_cycle = cycle;
         last_fire_cycle = cycle;
       end else if (fdata_tvalid) begin
@@ -554,7 +647,11 @@ module tb_syn;
     b.got_done = 1'b1;
     if (b.killed) fail($sformatf("read_done for burst %0d killed in progress", b.serial));
     if (read_done.tag != b.tag || read_done.gen != b.gen) fail("read_done tag or generation");
-    if (read_done.kind != ReadKindHard) fail("read_done kind");
+    if (read_done.kind != b.kind) fail($sformatf("burst %0d: read_done kind", b.serial));
+    if (b.streamed()) begin
+      check_streamed_done(b, result);
+      return;
+    end
     if (read_done.hard_buf != hard_buf_t'(b.buffer)) fail("read_done names the wrong buffer");
     if (result != b.expected_result) begin
       fail($sformatf(
@@ -605,6 +702,106 @@ module tb_syn;
     end
   endfunction
 
+  // soft and sweep bursts carry aux and end merged, swept or failed
+  function automatic void check_streamed_done(burst_c b, read_result_e result);
+    read_result_e expected;
+    if (b.fault) expected = ReadFault;
+    else if (b.bad_length()) expected = ReadBadLength;
+    else if (b.kind == ReadKindSoft) expected = ReadMerged;
+    else expected = ReadSwept;
+    if (b.discarded_mid) fail($sformatf("read_done for burst %0d discarded in progress", b.serial));
+    if (read_done.aux != b.aux) fail($sformatf("burst %0d: read_done aux", b.serial));
+    if (result != expected) begin
+      fail($sformatf("burst %0d: result %s, expected %s", b.serial, result.name(), expected.name()
+           ));
+    end
+    results[int'(result)]++;
+  endfunction
+
+  // the beat taken in the previous cycle, as the assembler must see it
+  function automatic void check_soft_write();
+    if (soft_write.valid !== soft_expect_valid || soft_write.last !== soft_expect_last) begin
+      fail($sformatf(
+           "soft write valid %0d last %0d, expected %0d %0d",
+           soft_write.valid,
+           soft_write.last,
+           soft_expect_valid,
+           soft_expect_last
+           ));
+      return;
+    end
+    if ((soft_write.valid || soft_write.last) && int'(soft_write.buffer) != soft_expect_buffer) begin
+      fail($sformatf("soft write to buffer %0d, expected %0d", soft_write.buffer, soft_expect_buffer
+           ));
+    end
+    if (soft_write.valid) begin
+      if (int'(soft_write.beat) != soft_expect_beat || soft_write.data != soft_expect_data) begin
+        fail($sformatf(
+             "soft write beat %0d, expected beat %0d or other data",
+             soft_write.beat,
+             soft_expect_beat
+             ));
+      end
+      soft_expect_burst.soft_writes++;
+      soft_beats++;
+    end
+    if (soft_write.last) begin
+      soft_expect_burst.soft_last_seen = 1'b1;
+      if (!soft_write.valid) soft_lasts_alone++;
+    end
+  endfunction
+
+  function automatic void expect_soft_write();
+    if (!(active.known && active.routed && active.kind == ReadKindSoft)) begin
+      active.beats_taken++;
+      return;
+    end
+    soft_expect_valid  = active.beats_taken < Beats;
+    soft_expect_last   = fdata_tlast;
+    soft_expect_buffer = int'(active.aux.unit);
+    soft_expect_beat   = active.beats_taken;
+    soft_expect_data   = fdata_tdata;
+    soft_expect_burst  = active;
+    active.beats_taken++;
+  endfunction
+
+  // figures against an independent count of ones and of the syndrome weight
+  function automatic void check_figures();
+    burst_c b = null;
+    foreach (waiting[i]) begin
+      if (b == null && waiting[i].kind == ReadKindSweep && waiting[i].ended
+          && !waiting[i].got_figures && waiting[i].tag == sweep_figures.tag
+          && waiting[i].gen == sweep_figures.gen && waiting[i].aux == sweep_figures.aux) begin
+        b = waiting[i];
+      end
+    end
+    if (b == null) begin
+      fail($sformatf(
+           "sweep figures for tag %0d gen %0d with no ended sweep burst",
+           sweep_figures.tag,
+           sweep_figures.gen
+           ));
+      return;
+    end
+    b.got_figures = 1'b1;
+    figures_seen++;
+    if (!b.figures_due() && !(b.late_killed && b.routed && !b.bad_length() && !b.fault
+                              && !b.discarded_mid && !b.killed)) begin
+      fail($sformatf("burst %0d: figures for a burst that owes none", b.serial));
+    end
+    if (int'(sweep_figures.ones_count) != b.ones_count
+        || int'(sweep_figures.syndrome_weight) != b.weight) begin
+      fail($sformatf(
+           "burst %0d: figures ones %0d weight %0d, expected %0d %0d",
+           b.serial,
+           sweep_figures.ones_count,
+           sweep_figures.syndrome_weight,
+           b.ones_count,
+           b.weight
+           ));
+    end
+  endfunction
+
   function automatic bit pool_idle();
     foreach (buffer_state[i]) if (buffer_state[i] == BufferSyn) return 1'b0;
     return 1'b1;
@@ -619,6 +816,36 @@ module tb_syn;
     repeat (4) @(negedge clk);
     if (guard >= limit) fail($sformatf("unit did not go idle, %0d bursts in hand", waiting.size()));
   endtask
+
+  function automatic void final_streamed(burst_c b);
+    int writes = b.beats.size() < Beats ? b.beats.size() : Beats;
+    if (b.has_buffer) fail($sformatf("burst %0d: streamed burst took a hard buffer", b.serial));
+    if (!b.counted) begin
+      if (b.routed && b.killed) streamed_killed_mid++;
+      if (b.routed && b.discarded_mid && !b.killed) streamed_discarded_mid++;
+      if (b.figures_due()) figures_due_count++;
+    end
+    b.counted = 1'b1;
+    if (!b.routed) begin
+      if (b.got_done || b.soft_writes != 0 || b.soft_last_seen || b.got_figures) begin
+        fail($sformatf("burst %0d dropped at its first beat left a trace", b.serial));
+      end
+      return;
+    end
+    if (b.kind == ReadKindSoft && (b.soft_writes != writes || !b.soft_last_seen)) begin
+      fail($sformatf(
+           "burst %0d: %0d soft beats and last %0d, expected %0d and last",
+           b.serial,
+           b.soft_writes,
+           b.soft_last_seen,
+           writes
+           ));
+    end
+    if (!b.killed && !b.late_killed && !b.discarded_mid && !b.got_done) begin
+      fail($sformatf("burst %0d never reported", b.serial));
+    end
+    if (b.figures_due() && !b.got_figures) fail($sformatf("burst %0d: no figures", b.serial));
+  endfunction
 
   // every burst resolved the way the specification says
   function automatic void final_checks();
@@ -635,6 +862,12 @@ module tb_syn;
       end
       if (b.id_frees != 1)
         fail($sformatf("burst %0d read ID freed %0d times", b.serial, b.id_frees));
+      if (b.streamed()) begin
+        final_streamed(b);
+        if (b.got_done && b.bad_length()) bad_length++;
+        if (b.got_done && b.fault) read_fault++;
+        continue;
+      end
       if (!b.has_buffer) begin
         if (!b.dropped_at_start) fail($sformatf("burst %0d got no buffer", b.serial));
         continue;
@@ -667,6 +900,7 @@ module tb_syn;
     burst_c b;
     int pick = $urandom_range(0, 99);
     payload_e payload = payload_e'($urandom_range(0, 6));
+    read_kind_e kind = read_kind_e'($urandom_range(0, 3) == 0 ? 0 : $urandom_range(0, 2));
     length_e length = LengthRight;
     bit fault = 1'b0;
     bit known = 1'b1;
@@ -676,7 +910,7 @@ module tb_syn;
     else if (pick < 15) fault = 1'b1;
     else if (pick < 19) known = 1'b0;
     else if (pick < 24) discard = 1'b1;
-    b = make_burst(payload, length, fault, known, discard);
+    b = make_burst(payload, length, fault, known, discard, kind);
     pick = $urandom_range(0, 99);
     if (pick < 8) begin
       b.kill_beat = $urandom_range(0, b.beats.size() - 1);
@@ -685,8 +919,80 @@ module tb_syn;
     end else if (pick < 18) begin
       b.kill_beat = $urandom_range(0, b.beats.size() - 1);
       b.wrong_gen_kill = 1'b1;
+    end else if (pick < 26 && b.streamed() && b.beats.size() > 1) begin
+      b.discard_beat = $urandom_range(1, b.beats.size() - 1);
     end
     send_burst(b);
+  endtask
+
+  // case c of the soft and sweep directed list
+  function automatic burst_c streamed_case(read_kind_e kind, int c);
+    burst_c b;
+    payload_e payload = PayloadRandom;
+    length_e length = LengthRight;
+    bit fault = 1'b0;
+    bit known = 1'b1;
+    bit discard = 1'b0;
+    case (c)
+      1: payload = PayloadClean;
+      2: payload = PayloadErrors;
+      3: payload = PayloadZeros;
+      4, 11, 13: length = LengthLong;
+      5, 16: length = LengthShort;
+      6: fault = 1'b1;
+      7: begin
+        length = LengthLong;
+        fault  = 1'b1;
+      end
+      8: discard = 1'b1;
+      9: known = 1'b0;
+      default: ;
+    endcase
+    b = make_burst(payload, length, fault, known, discard, kind);
+    case (c)
+      10: b.discard_beat = Beats / 2;
+      11: b.discard_beat = Beats - 1;
+      12: b.kill_beat = Beats / 3;
+      13: b.kill_beat = Beats + 1;
+      14: begin
+        b.kill_beat = 2;
+        b.wrong_gen_kill = 1'b1;
+      end
+      15: b.late_kill_delay = 1;
+      16: begin
+        while (b.beats.size() > 1) begin
+          void'(b.beats.pop_back());
+          void'(b.lasts.pop_back());
+          void'(b.users.pop_back());
+        end
+        b.lasts[0] = 1'b1;
+      end
+      default: ;
+    endcase
+    return b;
+  endfunction
+
+  // soft and sweep bursts of every length and ending, then mixed with hard ones
+  task automatic directed_streamed();
+    burst_c b;
+    for (int k = 1; k <= 2; k++) begin
+      for (int c = 0; c <= StreamedCases; c++) begin
+        b = streamed_case(read_kind_e'(k), c);
+        send_burst(b);
+      end
+    end
+    for (int i = 0; i < 30; i++) begin
+      b = make_burst(
+          i % 4 == 0 ? PayloadClean : PayloadRandom,
+          LengthRight,
+          1'b0,
+          1'b1,
+          1'b0,
+          read_kind_e'(i % 3)
+      );
+      send_burst(b);
+    end
+    wait_idle(20000);
   endtask
 
   task automatic directed_bursts();
@@ -725,7 +1031,7 @@ module tb_syn;
     wait_idle(20000);
   endtask
 
-  // back to back with no backpressure, one beat a cycle expected at 512
+  // back to back with no backpressure, hard, sweep and soft in turn, one beat a cycle expected at 512
   task automatic line_rate();
     int cycles;
     int stalls_before;
@@ -737,7 +1043,13 @@ module tb_syn;
     first_fire_cycle = -1;
     stalls_before = stall_cycles;
     for (int i = 0; i < LineRateBursts; i++) begin
-      send_burst(make_burst(i % 3 == 0 ? PayloadClean : PayloadErrors, LengthRight, 1'b0, 1'b1, 1'b0
+      send_burst(make_burst(
+                 i % 3 == 0 ? PayloadClean : PayloadErrors,
+                 LengthRight,
+                 1'b0,
+                 1'b1,
+                 1'b0,
+                 read_kind_e'(i % 3)
                  ));
     end
     cycles = last_fire_cycle - first_fire_cycle + 1;
@@ -794,6 +1106,8 @@ module tb_syn;
     foreach (entries[i]) entries[i] = '0;
     foreach (id_taken[i]) id_taken[i] = 1'b0;
     foreach (buffer_state[i]) buffer_state[i] = BufferFree;
+    soft_expect_valid = 1'b0;
+    soft_expect_last  = 1'b0;
     kill_requests.delete();
     waiting.delete();
     all_bursts.delete();
@@ -820,6 +1134,10 @@ module tb_syn;
     final_checks();
     $display("syn_unit: Z = %0d, directed cases checked, %0d errors so far", Z, errors);
 
+    directed_streamed();
+    final_checks();
+    $display("syn_unit: soft and sweep cases checked, %0d errors so far", errors);
+
     reset_mid_burst();
     final_checks();
     clear_models();
@@ -839,6 +1157,20 @@ module tb_syn;
     $display("syn_unit: kills in progress %0d, late kills reported %0d, late kills dropped %0d",
              kills_mid, kills_late_taken, kills_late_dropped);
     $display("syn_unit: kills of other requests %0d", unrelated_kills);
+    $display("syn_unit: bursts hard %0d, sweep %0d, soft %0d", kind_counts[ReadKindHard],
+             kind_counts[ReadKindSweep], kind_counts[ReadKindSoft]);
+    $display("syn_unit: soft beats %0d, lasts alone %0d, merged %0d, swept %0d, figures %0d of %0d",
+             soft_beats, soft_lasts_alone, results[ReadMerged], results[ReadSwept], figures_seen,
+             figures_due_count);
+    $display("syn_unit: soft or sweep dropped at start %0d, discarded %0d, killed %0d",
+             streamed_dropped_at_start, streamed_discarded_mid, streamed_killed_mid);
+    if (kind_counts[ReadKindSoft] < 20 || kind_counts[ReadKindSweep] < 20) begin
+      fail("too few soft or sweep bursts");
+    end
+    if (soft_lasts_alone < 2 || figures_seen < 10 || streamed_dropped_at_start < 4
+        || streamed_discarded_mid < 4 || streamed_killed_mid < 4) begin
+      fail("a soft or sweep case was not reached");
+    end
     if (unrelated_kills == 0) fail("no kill of another request was sent");
     $display("syn_unit: events unknown_id %0d, bad_length %0d, read_fault %0d", event_unknown,
              event_bad_length, event_read_fault);
@@ -855,33 +1187,3 @@ module tb_syn;
 
 endmodule
 
-bind tvn_syn tvn_syn_checker u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .fdata_tvalid(fdata_tvalid),
-    .fdata_tready(fdata_tready),
-    .fdata_tid(fdata_tid),
-    .fdata_tlast(fdata_tlast),
-    .lookup_entry(read_lookup.entry),
-    .lookup_free_valid(read_lookup.free_valid),
-    .lookup_free_id(read_lookup.free_id),
-    .done_valid(read_done.valid),
-    .done_ready(read_done.ready),
-    .done_tag(read_done.tag),
-    .done_gen(read_done.gen),
-    .done_read_id(read_done.read_id),
-    .done_kind(read_done.kind),
-    .done_result(read_done.result),
-    .done_hard_buf(read_done.hard_buf),
-    .done_zero_count(read_done.zero_count),
-    .done_syndrome_weight(read_done.syndrome_weight),
-    .alloc_valid(hard_buf.alloc_valid),
-    .alloc_ready(hard_buf.alloc_ready),
-    .alloc_buf(hard_buf.alloc_buf),
-    .write_valid(hard_buf.write_valid),
-    .write_buf(hard_buf.write_buf),
-    .syndrome_valid(hard_buf.syndrome_valid),
-    .syndrome_buf(hard_buf.syndrome_buf),
-    .free_valid(hard_buf.free_valid),
-    .free_buf(hard_buf.free_buf)
-);

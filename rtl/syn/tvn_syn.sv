@@ -13,12 +13,14 @@ module tvn_syn
     input  logic         fdata_tlast,
     input  logic         fdata_tuser,
 
-    tvn_read_lookup_if.syn read_lookup,
-    tvn_read_done_if.syn   read_done,
-    tvn_hard_buf_if.syn    hard_buf,
-    tvn_kill_if.unit       kill,
-    tvn_config_if.unit     config_bus,
-    tvn_event_if.source    events
+    tvn_read_lookup_if.syn   read_lookup,
+    tvn_read_done_if.syn     read_done,
+    tvn_hard_buf_if.syn      hard_buf,
+    tvn_soft_write_if.syn    soft_write,
+    tvn_sweep_figures_if.syn sweep_figures,
+    tvn_kill_if.unit         kill,
+    tvn_config_if.unit       config_bus,
+    tvn_event_if.source      events
 );
 
   localparam int unsigned Rows = tvn_code_pkg::BaseRows;
@@ -26,11 +28,7 @@ module tvn_syn
   localparam int unsigned BeatWidth = StreamWidth;
   localparam int unsigned BeatCount = Cols * Z / BeatWidth;
   localparam int unsigned BeatIndexWidth = $clog2(BeatCount + 1);
-  localparam int unsigned ColWidth = $clog2(Cols);
-  localparam int unsigned RowWidth = $clog2(Rows);
-  localparam int unsigned RowCountWidth = $clog2(Rows + 1);
-  localparam int unsigned ShiftWidth = $clog2(Z);
-  localparam int unsigned ShiftLowWidth = ShiftWidth / 2;
+  localparam int unsigned SoftBeatWidth = $clog2(BeatCount);
 
   // a group is what one completing beat hands to the block engine
   localparam int unsigned GroupWidth = Z > BeatWidth ? Z : BeatWidth;
@@ -39,110 +37,23 @@ module tvn_syn
   localparam int unsigned GroupBeatsLog2 = $clog2(GroupBeats);
   localparam int unsigned GroupCount = Cols / GroupCols;
   localparam int unsigned GroupIndexWidth = $clog2(GroupCount);
-  localparam int unsigned ColWeightMax = 4;
-  localparam int unsigned GroupSlots = ColWeightMax * GroupCols;
-  localparam int unsigned SlotWidth = $clog2(GroupSlots);
-  localparam int unsigned SelectWidth = GroupCols > 1 ? $clog2(GroupCols) : 1;
 
-  // popcount split
-  localparam int unsigned ChunkWidth = 64;
-  localparam int unsigned Chunks = Z / ChunkWidth;
-  localparam int unsigned ChunkCountWidth = $clog2(ChunkWidth + 1);
-  localparam int unsigned BeatCountWidth = $clog2(BeatWidth + 1);
-
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     BurstHard,
+    BurstSweep,
+    BurstSoft,
     BurstDrop,
     BurstUnknown
   } burst_mode_e;
 
-  typedef struct packed {
-    logic first;
-    logic last;
-    logic [SelectWidth-1:0] select;
-    logic [RowWidth-1:0] row;
-    logic [ShiftWidth-1:0] shift;
-  } block_t;
-
-  typedef block_t [GroupSlots-1:0] group_blocks_t;
-  typedef group_blocks_t [GroupCount-1:0] block_table_t;
-
-  // blocks of each group in column then row order, shifts reduced to Z
-  function automatic block_table_t build_block_table();
-    block_table_t blocks;
-    int slot;
-    logic [ColWidth-1:0] col;
-    int shift;
-    bit first;
-    blocks = '0;
-    for (int group = 0; group < GroupCount; group++) begin
-      slot = 0;
-      for (int select = 0; select < GroupCols; select++) begin
-        col   = ColWidth'(group * GroupCols + select);
-        first = 1'b1;
-        for (int row = 0; row < Rows; row++) begin
-          shift = tvn_code_pkg::BaseShift[row][col];
-          if (shift >= 0 && slot < GroupSlots) begin
-            blocks[group][slot].first = first;
-            blocks[group][slot].select = SelectWidth'(select);
-            blocks[group][slot].row = RowWidth'(row);
-            blocks[group][slot].shift = ShiftWidth'(shift % Z);
-            first = 1'b0;
-            slot++;
-          end
-        end
-      end
-      if (slot > 0) blocks[group][slot-1].last = 1'b1;
-    end
-    return blocks;
-  endfunction
-
-  function automatic int unsigned column_weight_max();
-    int unsigned weight;
-    int unsigned heaviest = 0;
-    for (int col = 0; col < Cols; col++) begin
-      weight = 0;
-      for (int row = 0; row < Rows; row++) begin
-        if (tvn_code_pkg::BaseShift[row][col] >= 0) weight++;
-      end
-      if (weight > heaviest) heaviest = weight;
-    end
-    return heaviest;
-  endfunction
-
-  localparam block_table_t BlockTable = build_block_table();
-
   if (Z < 64 || Z > 512 || (Z & (Z - 1)) != 0) begin : g_bad_z
     $error("tvn_syn needs a power-of-two Z from 64 to 512, got %0d", Z);
   end
-  if (column_weight_max() > ColWeightMax) begin : g_bad_weight
-    $error("a base matrix column has more than %0d blocks", ColWeightMax);
-  end
 
-  function automatic logic [ChunkCountWidth-1:0] popcount64(input logic [ChunkWidth-1:0] bits);
-    logic [1:0] level1[32];
-    logic [2:0] level2[16];
-    logic [3:0] level3[ 8];
-    logic [4:0] level4[ 4];
-    logic [5:0] level5[ 2];
-    for (int i = 0; i < 32; i++) level1[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
-    for (int i = 0; i < 16; i++) level2[i] = {1'b0, level1[2*i]} + {1'b0, level1[2*i+1]};
-    for (int i = 0; i < 8; i++) level3[i] = {1'b0, level2[2*i]} + {1'b0, level2[2*i+1]};
-    for (int i = 0; i < 4; i++) level4[i] = {1'b0, level3[2*i]} + {1'b0, level3[2*i+1]};
-    for (int i = 0; i < 2; i++) level5[i] = {1'b0, level4[2*i]} + {1'b0, level4[2*i+1]};
-    return {1'b0, level5[0]} + {1'b0, level5[1]};
-  endfunction
-
-  // check i of a block with shift s takes lane (i + s) mod Z
-  function automatic logic [Z-1:0] rotate(input logic [Z-1:0] data,
-                                          input logic [ShiftWidth-1:0] amount);
-    logic [2*Z-1:0] doubled;
-    doubled = {data, data};
-    return doubled[{1'b0, amount}+:Z];
-  endfunction
-
-  // input stage
+  // input stage, the entry's tier is not needed here
+  // verilator lint_off UNUSEDSIGNAL
   read_entry_t lookup_entry;
+  // verilator lint_on UNUSEDSIGNAL
   read_entry_t head_entry;
   logic head_valid;
   logic head_killed;
@@ -154,6 +65,7 @@ module tvn_syn
   gen_t burst_gen;
   read_id_t burst_read_id;
   hard_buf_t burst_buf;
+  read_aux_t burst_aux;
   logic [BeatIndexWidth-1:0] burst_index;
   logic burst_fault;
   logic burst_killed;
@@ -161,12 +73,15 @@ module tvn_syn
   logic [BeatIndexWidth-1:0] index_now;
   logic [BeatIndexWidth-1:0] index_next;
   logic beat_in_range;
+  logic bad_length_now;
   logic slot_last;
   logic group_done;
   logic engine_needed;
-  logic hard_room;
+  logic engine_room;
+  logic soft_room;
   logic beat_accept;
-  logic hard_beat;
+  logic engine_beat;
+  logic soft_beat;
   logic entry_kill_hit;
   logic burst_kill_hit;
   logic killed_now;
@@ -175,104 +90,62 @@ module tvn_syn
   gen_t gen_now;
   read_id_t read_id_now;
   hard_buf_t buf_now;
+  read_aux_t aux_now;
   logic [GroupWidth-1:0] group_data;
   logic [GroupIndexWidth-1:0] group_index;
 
-  // block engine and rotator
-  logic engine_valid;
-  logic engine_blocks;
-  logic engine_end;
-  logic [GroupWidth-1:0] engine_data;
-  logic [GroupIndexWidth-1:0] engine_group;
-  logic [SlotWidth-1:0] engine_slot;
-  hard_buf_t engine_buf;
-  // the column select is only read when a beat carries two columns
-  // verilator lint_off UNUSEDSIGNAL
-  block_t block;
-  // verilator lint_on UNUSEDSIGNAL
-  logic engine_final;
-  logic engine_hold;
-  logic engine_step;
+  // engine and scan
   logic engine_free;
-  logic [Z-1:0] engine_column;
-  logic [ColWidth-1:0] engine_col;
-  logic stage1_valid;
-  logic stage1_end;
-  logic stage1_write;
-  logic [Z-1:0] stage1_data;
-  logic [RowWidth-1:0] stage1_row;
-  logic [ShiftWidth-1:0] stage1_shift;
-  logic [ColWidth-1:0] stage1_col;
-  hard_buf_t stage1_buf;
-  logic stage2_valid;
-  logic stage2_end;
-  logic [Z-1:0] stage2_data;
-  logic [RowWidth-1:0] stage2_row;
-  logic [ShiftWidth-ShiftLowWidth-1:0] stage2_shift;
-  logic stage3_valid;
-  logic stage3_end;
-  logic [Z-1:0] stage3_data;
-  logic [RowWidth-1:0] stage3_row;
-
-  // syndrome accumulator and snapshot
-  logic [Rows-1:0][Z-1:0] syndrome;
-  logic [Rows-1:0][Z-1:0] syndrome_next;
-  logic [Rows-1:0] row_live;
-  logic [Rows-1:0][Z-1:0] snapshot;
-
-  // zero count
-  logic zero1_count;
-  logic zero1_first;
-  logic zero1_last;
-  logic [BeatWidth-1:0] zero1_data;
-  logic zero2_first;
-  logic zero2_last;
-  logic [BeatCountWidth-1:0] zero2_beat;
-  logic [CountWidth-1:0] zero_total;
-  logic [CountWidth-1:0] zero_sum;
-
-  // ended burst waiting for its end token
+  logic engine_end;
+  logic [Rows-1:0][Z-1:0] engine_syndrome;
   logic pend_valid;
   tag_t pend_tag;
-  gen_t pend_gen;
-  read_id_t pend_read_id;
-  hard_buf_t pend_buf;
-  logic pend_fault;
-  logic pend_bad_length;
-  logic pend_killed;
-  logic [CountWidth-1:0] pend_zero_count;
-  logic pend_kill_hit;
-
-  // syndrome scan and verdict
   logic scan_valid;
   tag_t scan_tag;
-  gen_t scan_gen;
-  read_id_t scan_read_id;
-  hard_buf_t scan_buf;
-  logic scan_fault;
-  logic scan_bad_length;
-  logic scan_killed;
-  logic [CountWidth-1:0] scan_zero_count;
-  logic [CountWidth-1:0] scan_weight;
-  logic [RowCountWidth-1:0] scan_issued;
-  logic scan_issue;
-  logic scan_kill_hit;
-  logic scan_killed_now;
-  logic scan_done;
-  logic scan_retire;
-  logic scan_handover;
-  read_result_e scan_result;
-  logic count1_valid;
-  logic [Chunks-1:0][ChunkCountWidth-1:0] count1_chunks;
-  logic count2_valid;
-  logic [CountWidth-1:0] count2_sum;
-  logic [CountWidth-1:0] chunk_sum;
+  logic report_valid;
+  logic report_ready;
+  logic report_retire;
+  gen_t report_gen;
+  read_id_t report_read_id;
+  hard_buf_t report_buf;
+  logic report_sweep;
+  read_aux_t report_aux;
+  read_result_e report_result;
+  logic report_fault;
+  logic report_bad_length;
+  logic report_dropped;
+  logic report_figures;
+  logic report_handover;
+  logic [CountWidth-1:0] report_zero_count;
+  logic [CountWidth-1:0] report_ones_count;
+  logic [CountWidth-1:0] report_weight;
+
+  // soft bursts
+  logic soft_valid_q;
+  logic soft_last_q;
+  soft_buf_t soft_buffer_q;
+  logic [SoftBeatWidth-1:0] soft_beat_q;
+  logic [BeatWidth-1:0] soft_data_q;
+  logic soft_end_valid;
+  tag_t soft_end_tag;
+  gen_t soft_end_gen;
+  read_id_t soft_end_read_id;
+  read_aux_t soft_end_aux;
+  read_result_e soft_end_result;
+  logic soft_end_fault;
+  logic soft_end_bad_length;
+  logic soft_end_dropped;
+  logic soft_end_kill_hit;
+  logic soft_end_dropped_now;
+  logic soft_retire;
 
   // outputs
   logic done_valid;
   tag_t done_tag;
   gen_t done_gen;
   read_id_t done_read_id;
+  read_kind_e done_kind;
+  read_aux_t done_aux;
   read_result_e done_result;
   hard_buf_t done_buf;
   logic [CountWidth-1:0] done_zero_count;
@@ -280,6 +153,12 @@ module tvn_syn
   logic free_valid;
   tag_t free_tag;
   hard_buf_t free_buf;
+  logic figures_valid;
+  tag_t figures_tag;
+  gen_t figures_gen;
+  read_aux_t figures_aux;
+  logic [CountWidth-1:0] figures_ones;
+  logic [CountWidth-1:0] figures_weight;
   logic id_free_valid;
   read_id_t id_free_id;
   logic event_unknown_id;
@@ -288,15 +167,30 @@ module tvn_syn
 
   // read ID lookup, held while a hard first beat waits for a buffer
   assign read_lookup.id = fdata_tid;
-  assign lookup_entry   = head_valid ? head_entry : read_lookup.entry;
+  assign lookup_entry = head_valid ? head_entry : read_lookup.entry;
 
+  // kill matches
+  assign entry_kill_hit = kill.valid && kill.tag == lookup_entry.tag
+      && kill.gen == lookup_entry.gen;
+  assign burst_kill_hit = kill.valid && kill.tag == burst_tag && kill.gen == burst_gen;
+  assign soft_end_kill_hit = kill.valid && kill.tag == soft_end_tag && kill.gen == soft_end_gen;
+
+  // route at the first beat, a hard read killed here still takes its buffer and is dropped later
   always_comb begin
     if (!lookup_entry.valid) begin
       first_mode = BurstUnknown;
-    end else if (lookup_entry.discard || lookup_entry.kind != ReadKindHard) begin
+    end else if (lookup_entry.discard) begin
       first_mode = BurstDrop;
-    end else begin
+    end else if (lookup_entry.kind == ReadKindHard) begin
       first_mode = BurstHard;
+    end else if (entry_kill_hit) begin
+      first_mode = BurstDrop;
+    end else if (lookup_entry.kind == ReadKindSweep) begin
+      first_mode = BurstSweep;
+    end else if (lookup_entry.kind == ReadKindSoft) begin
+      first_mode = BurstSoft;
+    end else begin
+      first_mode = BurstDrop;
     end
   end
 
@@ -306,6 +200,7 @@ module tvn_syn
   assign index_now = in_burst ? burst_index : '0;
   assign beat_in_range = index_now < BeatIndexWidth'(BeatCount);
   assign index_next = beat_in_range ? index_now + 1'b1 : index_now;
+  assign bad_length_now = index_now != BeatIndexWidth'(BeatCount - 1);
   assign group_index = GroupIndexWidth'(index_now >> GroupBeatsLog2);
   assign group_done = beat_in_range && slot_last;
 
@@ -318,7 +213,7 @@ module tvn_syn
     assign group_data = {fdata_tdata, assembly};
 
     always_ff @(posedge clk) begin
-      if (hard_beat && beat_in_range && !slot_last) begin
+      if (engine_beat && beat_in_range && !slot_last) begin
         assembly[beat_slot*BeatWidth+:BeatWidth] <= fdata_tdata;
       end
     end
@@ -327,31 +222,35 @@ module tvn_syn
     assign group_data = fdata_tdata;
   end
 
-  // kill matches
-  assign entry_kill_hit = kill.valid && kill.tag == lookup_entry.tag
-      && kill.gen == lookup_entry.gen;
-  assign burst_kill_hit = kill.valid && kill.tag == burst_tag && kill.gen == burst_gen;
-  assign pend_kill_hit = kill.valid && kill.tag == pend_tag && kill.gen == pend_gen;
-  assign scan_kill_hit = kill.valid && kill.tag == scan_tag && kill.gen == scan_gen;
-
   // burst fields as of this beat
   assign tag_now = first_beat ? lookup_entry.tag : burst_tag;
   assign gen_now = first_beat ? lookup_entry.gen : burst_gen;
   assign read_id_now = first_beat ? fdata_tid : burst_read_id;
   assign buf_now = first_beat ? hard_buf.alloc_buf : burst_buf;
+  assign aux_now = first_beat ? lookup_entry.aux : burst_aux;
   assign fault_now = (!first_beat && burst_fault) || fdata_tuser;
   assign killed_now = first_beat ? (head_valid && head_killed) || entry_kill_hit
       : burst_killed || burst_kill_hit;
 
-  // handshake
+  // handshake, soft beats wait only for the end slot and never on the assembler
   assign engine_needed = group_done || fdata_tlast;
-  assign hard_room = (!engine_needed || engine_free) && (!fdata_tlast || !pend_valid);
+  assign engine_room = (!engine_needed || engine_free) && (!fdata_tlast || !pend_valid);
+  assign soft_room = !fdata_tlast || !soft_end_valid;
   assign hard_buf.alloc_valid = rst_n && fdata_tvalid && first_beat && mode_now == BurstHard
-      && hard_room;
-  assign fdata_tready = rst_n && (mode_now != BurstHard
-      || (hard_room && (!first_beat || hard_buf.alloc_ready)));
+      && engine_room;
+
+  always_comb begin
+    unique case (mode_now)
+      BurstHard: fdata_tready = rst_n && engine_room && (!first_beat || hard_buf.alloc_ready);
+      BurstSweep: fdata_tready = rst_n && engine_room;
+      BurstSoft: fdata_tready = rst_n && soft_room;
+      default: fdata_tready = rst_n;
+    endcase
+  end
+
   assign beat_accept = fdata_tvalid && fdata_tready;
-  assign hard_beat = beat_accept && mode_now == BurstHard;
+  assign engine_beat = beat_accept && (mode_now == BurstHard || mode_now == BurstSweep);
+  assign soft_beat   = beat_accept && mode_now == BurstSoft;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -375,6 +274,7 @@ module tvn_syn
       burst_gen <= '0;
       burst_read_id <= '0;
       burst_buf <= '0;
+      burst_aux <= '0;
       burst_index <= '0;
       burst_fault <= 1'b0;
       burst_killed <= 1'b0;
@@ -385,6 +285,7 @@ module tvn_syn
       burst_gen <= gen_now;
       burst_read_id <= read_id_now;
       burst_buf <= buf_now;
+      burst_aux <= aux_now;
       burst_index <= index_next;
       burst_fault <= fault_now;
       burst_killed <= killed_now;
@@ -409,314 +310,208 @@ module tvn_syn
   assign read_lookup.free_valid = id_free_valid;
   assign read_lookup.free_id = id_free_id;
 
-  // block engine
-  assign block = BlockTable[engine_group][engine_slot];
-  assign engine_final = !engine_blocks || block.last;
-  assign engine_hold = engine_end && engine_final && scan_valid;
-  assign engine_step = engine_valid && !engine_hold;
-  assign engine_free = !engine_valid || (engine_step && engine_final);
+  // columns, syndrome accumulation and counts
+  tvn_syn_engine #(
+      .Z(Z)
+  ) u_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .group_valid(engine_beat && engine_needed),
+      .group_blocks(group_done),
+      .group_end(fdata_tlast),
+      .group_write(mode_now == BurstHard),
+      .group_data(group_data),
+      .group_index(group_index),
+      .group_buf(buf_now),
+      .scan_busy(scan_valid),
+      .engine_free(engine_free),
+      .column_valid(hard_buf.write_valid),
+      .column_buf(hard_buf.write_buf),
+      .column_col(hard_buf.write_col),
+      .column_data(hard_buf.write_data),
+      .end_valid(engine_end),
+      .end_syndrome(engine_syndrome)
+  );
 
-  if (GroupCols > 1) begin : g_select
-    assign engine_column = engine_data[block.select*Z+:Z];
-    assign engine_col = ColWidth'(engine_group * GroupCols) + ColWidth'(block.select);
-  end else begin : g_whole
-    assign engine_column = engine_data;
-    assign engine_col = ColWidth'(engine_group);
-  end
+  tvn_syn_scan #(
+      .Z(Z)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_valid(engine_beat && beat_in_range),
+      .count_first(engine_beat && first_beat),
+      .count_last(engine_beat && fdata_tlast),
+      .count_data(fdata_tdata),
+      .end_valid(engine_beat && fdata_tlast),
+      .end_tag(tag_now),
+      .end_gen(gen_now),
+      .end_read_id(read_id_now),
+      .end_buf(buf_now),
+      .end_sweep(mode_now == BurstSweep),
+      .end_aux(aux_now),
+      .end_fault(fault_now),
+      .end_bad_length(bad_length_now),
+      .end_killed(killed_now),
+      .end_discard(lookup_entry.discard),
+      .pend_valid(pend_valid),
+      .pend_tag(pend_tag),
+      .kill_valid(kill.valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .syndrome_valid(engine_end),
+      .syndrome(engine_syndrome),
+      .scan_valid(scan_valid),
+      .scan_tag(scan_tag),
+      .row_valid(hard_buf.syndrome_valid),
+      .row_buf(hard_buf.syndrome_buf),
+      .row_index(hard_buf.syndrome_row),
+      .row_data(hard_buf.syndrome_data),
+      .erased_threshold(config_bus.cfg.erased_threshold),
+      .report_valid(report_valid),
+      .report_ready(report_ready),
+      .report_gen(report_gen),
+      .report_read_id(report_read_id),
+      .report_buf(report_buf),
+      .report_sweep(report_sweep),
+      .report_aux(report_aux),
+      .report_result(report_result),
+      .report_fault(report_fault),
+      .report_bad_length(report_bad_length),
+      .report_dropped(report_dropped),
+      .report_figures(report_figures),
+      .report_zero_count(report_zero_count),
+      .report_ones_count(report_ones_count),
+      .report_weight(report_weight)
+  );
 
+  // soft beats toward the assembler
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      engine_valid <= 1'b0;
-      engine_blocks <= 1'b0;
-      engine_end <= 1'b0;
-      engine_slot <= '0;
-    end else if (hard_beat && engine_needed) begin
-      engine_valid <= 1'b1;
-      engine_blocks <= group_done;
-      engine_end <= fdata_tlast;
-      engine_slot <= '0;
-    end else if (engine_step) begin
-      engine_valid <= !engine_final;
-      engine_slot  <= engine_slot + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hard_beat && engine_needed) begin
-      engine_data  <= group_data;
-      engine_group <= group_index;
-      engine_buf   <= buf_now;
-    end
-  end
-
-  // rotator, low shift bits then high
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage1_valid <= 1'b0;
-      stage1_end   <= 1'b0;
-      stage1_write <= 1'b0;
-      stage2_valid <= 1'b0;
-      stage2_end   <= 1'b0;
-      stage3_valid <= 1'b0;
-      stage3_end   <= 1'b0;
+      soft_valid_q <= 1'b0;
+      soft_last_q  <= 1'b0;
     end else begin
-      stage1_valid <= engine_step && engine_blocks;
-      stage1_end   <= engine_step && engine_end && engine_final;
-      stage1_write <= engine_step && engine_blocks && block.first;
-      stage2_valid <= stage1_valid;
-      stage2_end   <= stage1_end;
-      stage3_valid <= stage2_valid;
-      stage3_end   <= stage2_end;
+      soft_valid_q <= soft_beat && beat_in_range;
+      soft_last_q  <= soft_beat && fdata_tlast;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (engine_step && engine_blocks) begin
-      stage1_data  <= engine_column;
-      stage1_row   <= block.row;
-      stage1_shift <= block.shift;
-      stage1_col   <= engine_col;
-      stage1_buf   <= engine_buf;
-    end
-    if (stage1_valid) begin
-      stage2_data  <= rotate(stage1_data, ShiftWidth'(stage1_shift[ShiftLowWidth-1:0]));
-      stage2_row   <= stage1_row;
-      stage2_shift <= stage1_shift[ShiftWidth-1:ShiftLowWidth];
-    end
-    if (stage2_valid) begin
-      stage3_data <= rotate(stage2_data, {stage2_shift, ShiftLowWidth'(0)});
-      stage3_row  <= stage2_row;
+    if (soft_beat) begin
+      soft_buffer_q <= aux_now.unit;
+      soft_beat_q   <= SoftBeatWidth'(index_now);
+      soft_data_q   <= fdata_tdata;
     end
   end
 
-  assign hard_buf.write_valid = stage1_write;
-  assign hard_buf.write_buf   = stage1_buf;
-  assign hard_buf.write_col   = stage1_col;
-  assign hard_buf.write_data  = stage1_data;
+  assign soft_write.valid = soft_valid_q;
+  assign soft_write.last = soft_last_q;
+  assign soft_write.buffer = soft_buffer_q;
+  assign soft_write.beat = soft_beat_q;
+  assign soft_write.data = soft_data_q;
 
-  // accumulate, rows not yet touched by this burst read as zero
-  always_comb begin
-    for (int row = 0; row < Rows; row++) begin
-      syndrome_next[row] = row_live[row] ? syndrome[row] : '0;
-      if (stage3_valid && stage3_row == RowWidth'(row)) begin
-        syndrome_next[row] = syndrome_next[row] ^ stage3_data;
+  // soft burst end waiting for the read_done slot
+  assign soft_end_dropped_now = soft_end_dropped || soft_end_kill_hit;
+  assign soft_retire = soft_end_valid && (soft_end_dropped_now || (report_ready && !report_valid));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_end_valid   <= 1'b0;
+      soft_end_dropped <= 1'b0;
+    end else if (soft_beat && fdata_tlast) begin
+      soft_end_valid   <= 1'b1;
+      soft_end_dropped <= killed_now || lookup_entry.discard;
+    end else begin
+      if (soft_retire) begin
+        soft_end_valid <= 1'b0;
+      end
+      if (soft_end_kill_hit) begin
+        soft_end_dropped <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      row_live <= '0;
-    end else if (stage3_end) begin
-      row_live <= '0;
-    end else if (stage3_valid) begin
-      row_live[stage3_row] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage3_valid) begin
-      syndrome <= syndrome_next;
-    end
-  end
-
-  // snapshot shifts down one row per scan cycle
-  always_ff @(posedge clk) begin
-    if (stage3_end) begin
-      snapshot <= syndrome_next;
-    end else if (scan_issue) begin
-      snapshot <= {Z'(0), snapshot[Rows-1:1]};
-    end
-  end
-
-  // zero count, two cycles behind the beat
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      zero1_count <= 1'b0;
-      zero1_first <= 1'b0;
-      zero1_last  <= 1'b0;
-      zero2_first <= 1'b0;
-      zero2_last  <= 1'b0;
-      zero2_beat  <= '0;
-    end else begin
-      zero1_count <= hard_beat && beat_in_range;
-      zero1_first <= hard_beat && first_beat;
-      zero1_last <= hard_beat && fdata_tlast;
-      zero2_first <= zero1_first;
-      zero2_last <= zero1_last;
-      zero2_beat <= zero1_count ? BeatCountWidth'(popcount64(
-          ~zero1_data[ChunkWidth-1:0]
-      )) + BeatCountWidth'(popcount64(
-          ~zero1_data[BeatWidth-1:ChunkWidth]
-      )) : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hard_beat) begin
-      zero1_data <= fdata_tdata;
-    end
-  end
-
-  assign zero_sum = (zero2_first ? '0 : zero_total) + CountWidth'(zero2_beat);
-
-  always_ff @(posedge clk) begin
-    zero_total <= zero_sum;
-  end
-
-  // pending end, one at a time so the zero count always lands before the end token
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_valid  <= 1'b0;
-      pend_killed <= 1'b0;
-    end else if (hard_beat && fdata_tlast) begin
-      pend_valid  <= 1'b1;
-      pend_killed <= killed_now;
-    end else if (stage3_end) begin
-      pend_valid <= 1'b0;
-    end else if (pend_valid && pend_kill_hit) begin
-      pend_killed <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hard_beat && fdata_tlast) begin
-      pend_tag <= tag_now;
-      pend_gen <= gen_now;
-      pend_read_id <= read_id_now;
-      pend_buf <= buf_now;
-      pend_fault <= fault_now;
-      pend_bad_length <= index_now != BeatIndexWidth'(BeatCount - 1);
-    end
-    if (zero2_last) begin
-      pend_zero_count <= zero_sum;
-    end
-  end
-
-  // syndrome scan
-  assign scan_issue = scan_valid && scan_issued < RowCountWidth'(Rows);
-  assign scan_killed_now = scan_killed || scan_kill_hit;
-  assign scan_done = scan_valid && !scan_issue && !count1_valid && !count2_valid;
-  assign scan_retire = scan_done && (!done_valid || read_done.ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scan_valid  <= 1'b0;
-      scan_killed <= 1'b0;
-      scan_issued <= '0;
-    end else if (stage3_end) begin
-      scan_valid  <= 1'b1;
-      scan_killed <= pend_killed || pend_kill_hit;
-      scan_issued <= '0;
-    end else begin
-      if (scan_retire) begin
-        scan_valid <= 1'b0;
-      end
-      if (scan_kill_hit) begin
-        scan_killed <= 1'b1;
-      end
-      if (scan_issue) begin
-        scan_issued <= scan_issued + 1'b1;
+    if (soft_beat && fdata_tlast) begin
+      soft_end_tag <= tag_now;
+      soft_end_gen <= gen_now;
+      soft_end_read_id <= read_id_now;
+      soft_end_aux <= aux_now;
+      soft_end_fault <= fault_now;
+      soft_end_bad_length <= bad_length_now;
+      if (fault_now) begin
+        soft_end_result <= ReadFault;
+      end else if (bad_length_now) begin
+        soft_end_result <= ReadBadLength;
+      end else begin
+        soft_end_result <= ReadMerged;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage3_end) begin
-      scan_tag <= pend_tag;
-      scan_gen <= pend_gen;
-      scan_read_id <= pend_read_id;
-      scan_buf <= pend_buf;
-      scan_fault <= pend_fault;
-      scan_bad_length <= pend_bad_length;
-      scan_zero_count <= pend_zero_count;
-    end
-  end
-
-  assign hard_buf.syndrome_valid = scan_issue && !scan_fault && !scan_bad_length
-      && !scan_killed_now;
-  assign hard_buf.syndrome_buf = scan_buf;
-  assign hard_buf.syndrome_row = scan_issued[RowWidth-1:0];
-  assign hard_buf.syndrome_data = snapshot[0];
-
-  // syndrome weight, one row per cycle
-  always_comb begin
-    chunk_sum = '0;
-    for (int chunk = 0; chunk < Chunks; chunk++) begin
-      chunk_sum = chunk_sum + CountWidth'(count1_chunks[chunk]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count1_valid <= 1'b0;
-      count2_valid <= 1'b0;
-    end else begin
-      count1_valid <= scan_issue;
-      count2_valid <= count1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int chunk = 0; chunk < Chunks; chunk++) begin
-      count1_chunks[chunk] <= popcount64(snapshot[0][chunk*ChunkWidth+:ChunkWidth]);
-    end
-    count2_sum <= chunk_sum;
-    if (stage3_end) begin
-      scan_weight <= '0;
-    end else if (count2_valid) begin
-      scan_weight <= scan_weight + count2_sum;
-    end
-  end
-
-  // verdict, erased before the syndrome test
-  always_comb begin
-    if (scan_fault) begin
-      scan_result = ReadFault;
-    end else if (scan_bad_length) begin
-      scan_result = ReadBadLength;
-    end else if (scan_zero_count <= config_bus.cfg.erased_threshold) begin
-      scan_result = ReadErased;
-    end else if (scan_weight == '0) begin
-      scan_result = ReadClean;
-    end else begin
-      scan_result = ReadErrors;
-    end
-  end
-
-  assign scan_handover = !scan_killed_now
-      && (scan_result == ReadClean || scan_result == ReadErrors);
+  // read_done slot, the scan report first
+  assign report_ready = !done_valid || read_done.ready;
+  assign report_retire = report_valid && report_ready;
+  assign report_handover = !report_sweep && !report_dropped
+      && (report_result == ReadClean || report_result == ReadErrors);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done_valid <= 1'b0;
       free_valid <= 1'b0;
       free_buf <= '0;
+      figures_valid <= 1'b0;
       event_bad_length <= 1'b0;
       event_read_fault <= 1'b0;
     end else begin
-      if (scan_retire) begin
-        done_valid <= !scan_killed_now;
+      if (report_retire) begin
+        done_valid <= !report_dropped;
+      end else if (soft_retire && !soft_end_dropped_now) begin
+        done_valid <= 1'b1;
       end else if (read_done.ready) begin
         done_valid <= 1'b0;
       end
-      free_valid <= scan_retire && !scan_handover;
-      free_buf <= scan_buf;
+      free_valid <= report_retire && !report_sweep && !report_handover;
+      free_buf <= report_buf;
       free_tag <= scan_tag;
-      event_bad_length <= scan_retire && !scan_killed_now && scan_bad_length;
-      event_read_fault <= scan_retire && !scan_killed_now && scan_fault;
+      figures_valid <= report_retire && report_figures;
+      event_bad_length <= (report_retire && !report_dropped && report_bad_length)
+          || (soft_retire && !soft_end_dropped_now && soft_end_bad_length);
+      event_read_fault <= (report_retire && !report_dropped && report_fault)
+          || (soft_retire && !soft_end_dropped_now && soft_end_fault);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scan_retire) begin
+    if (report_retire) begin
       done_tag <= scan_tag;
-      done_gen <= scan_gen;
-      done_read_id <= scan_read_id;
-      done_result <= scan_result;
-      done_buf <= scan_buf;
-      done_zero_count <= scan_zero_count;
-      done_weight <= scan_weight;
+      done_gen <= report_gen;
+      done_read_id <= report_read_id;
+      done_kind <= report_sweep ? ReadKindSweep : ReadKindHard;
+      done_aux <= report_aux;
+      done_result <= report_result;
+      done_buf <= report_sweep ? '0 : report_buf;
+      done_zero_count <= report_zero_count;
+      done_weight <= report_weight;
+    end else if (soft_retire && !soft_end_dropped_now) begin
+      done_tag <= soft_end_tag;
+      done_gen <= soft_end_gen;
+      done_read_id <= soft_end_read_id;
+      done_kind <= ReadKindSoft;
+      done_aux <= soft_end_aux;
+      done_result <= soft_end_result;
+      done_buf <= '0;
+      done_zero_count <= '0;
+      done_weight <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_retire) begin
+      figures_tag <= scan_tag;
+      figures_gen <= report_gen;
+      figures_aux <= report_aux;
+      figures_ones <= report_ones_count;
+      figures_weight <= report_weight;
     end
   end
 
@@ -724,7 +519,8 @@ module tvn_syn
   assign read_done.tag = done_tag;
   assign read_done.gen = done_gen;
   assign read_done.read_id = done_read_id;
-  assign read_done.kind = ReadKindHard;
+  assign read_done.kind = done_kind;
+  assign read_done.aux = done_aux;
   assign read_done.result = done_result;
   assign read_done.hard_buf = done_buf;
   assign read_done.zero_count = done_zero_count;
@@ -732,6 +528,13 @@ module tvn_syn
 
   assign hard_buf.free_valid = free_valid;
   assign hard_buf.free_buf = free_buf;
+
+  assign sweep_figures.valid = figures_valid;
+  assign sweep_figures.tag = figures_tag;
+  assign sweep_figures.gen = figures_gen;
+  assign sweep_figures.aux = figures_aux;
+  assign sweep_figures.ones_count = figures_ones;
+  assign sweep_figures.syndrome_weight = figures_weight;
 
   always_comb begin
     events.events = '0;
@@ -747,6 +550,7 @@ module tvn_syn
     if (head_valid) kill.busy[head_entry.tag] = 1'b1;
     if (pend_valid) kill.busy[pend_tag] = 1'b1;
     if (scan_valid) kill.busy[scan_tag] = 1'b1;
+    if (soft_end_valid) kill.busy[soft_end_tag] = 1'b1;
     if (done_valid) kill.busy[done_tag] = 1'b1;
     // the tag stays busy until the scheduler has seen the release
     if (free_valid) kill.busy[free_tag] = 1'b1;

@@ -1,13 +1,20 @@
 module tvn_syn_checker
   import tvn_pkg::*;
-(
+#(
+    parameter int unsigned Z = 512
+) (
     input logic clk,
     input logic rst_n,
 
     input logic fdata_tvalid,
     input logic fdata_tready,
+    input logic [StreamWidth-1:0] fdata_tdata,
     input logic [ReadIdWidth-1:0] fdata_tid,
     input logic fdata_tlast,
+
+    input logic kill_valid,
+    input tag_t kill_tag,
+    input gen_t kill_gen,
 
     input read_entry_t lookup_entry,
     input logic lookup_free_valid,
@@ -19,6 +26,7 @@ module tvn_syn_checker
     input gen_t done_gen,
     input read_id_t done_read_id,
     input read_kind_e done_kind,
+    input read_aux_t done_aux,
     input read_result_e done_result,
     input hard_buf_t done_hard_buf,
     input logic [CountWidth-1:0] done_zero_count,
@@ -32,8 +40,24 @@ module tvn_syn_checker
     input logic syndrome_valid,
     input hard_buf_t syndrome_buf,
     input logic free_valid,
-    input hard_buf_t free_buf
+    input hard_buf_t free_buf,
+
+    input logic soft_valid,
+    input soft_buf_t soft_buffer,
+    input logic [$clog2(tvn_code_pkg::BaseCols*Z/StreamWidth)-1:0] soft_beat,
+    input logic [StreamWidth-1:0] soft_data,
+    input logic soft_last,
+
+    input logic figures_valid,
+    input tag_t figures_tag,
+    input gen_t figures_gen,
+    input read_aux_t figures_aux,
+    input logic [CountWidth-1:0] figures_syndrome_weight
 );
+
+  localparam int unsigned BeatCount = tvn_code_pkg::BaseCols * Z / StreamWidth;
+  localparam int unsigned IndexWidth = $clog2(BeatCount + 1);
+  localparam int unsigned SoftBeatWidth = $clog2(BeatCount);
 
   logic beat;
   logic first_beat;
@@ -49,6 +73,18 @@ module tvn_syn_checker
   logic expect_id_free;
   read_id_t expect_id;
   logic [HardBufCount-1:0] owned;
+  logic first_soft;
+  logic soft_now;
+  logic burst_soft;
+  soft_buf_t burst_unit;
+  soft_buf_t unit_now;
+  logic [IndexWidth-1:0] burst_index;
+  logic [IndexWidth-1:0] index_now;
+  logic expect_soft_valid;
+  logic expect_soft_last;
+  soft_buf_t expect_buffer;
+  logic [SoftBeatWidth-1:0] expect_beat;
+  logic [StreamWidth-1:0] expect_data;
 
   assign beat = fdata_tvalid && fdata_tready;
   assign first_beat = beat && !in_burst;
@@ -57,6 +93,34 @@ module tvn_syn_checker
   assign done_handover = done_result == ReadClean || done_result == ReadErrors;
   assign first_hard = lookup_entry.valid && !lookup_entry.discard
       && lookup_entry.kind == ReadKindHard;
+  assign first_soft = lookup_entry.valid && !lookup_entry.discard
+      && lookup_entry.kind == ReadKindSoft
+      && !(kill_valid && kill_tag == lookup_entry.tag && kill_gen == lookup_entry.gen);
+  assign soft_now = in_burst ? burst_soft : first_soft;
+  assign unit_now = in_burst ? burst_unit : lookup_entry.aux.unit;
+  assign index_now = in_burst ? burst_index : '0;
+
+  // soft beats expected on the assembler port one cycle after they are taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_soft <= 1'b0;
+      burst_unit <= '0;
+      burst_index <= '0;
+      expect_soft_valid <= 1'b0;
+      expect_soft_last <= 1'b0;
+    end else begin
+      if (beat) begin
+        burst_soft  <= soft_now;
+        burst_unit  <= unit_now;
+        burst_index <= index_now < IndexWidth'(BeatCount) ? index_now + 1'b1 : index_now;
+      end
+      expect_soft_valid <= beat && soft_now && index_now < IndexWidth'(BeatCount);
+      expect_soft_last  <= beat && soft_now && fdata_tlast;
+    end
+    expect_buffer <= unit_now;
+    expect_beat   <= SoftBeatWidth'(index_now);
+    expect_data   <= fdata_tdata;
+  end
 
   // burst tracking from the handshake alone
   always_ff @(posedge clk) begin
@@ -119,14 +183,51 @@ module tvn_syn_checker
   alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_ready |=> alloc_valid);
 
-  // only hard reads are issued in this release
-  hard_kind_only :
+  // results by read kind
+  done_result_hard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_beat && lookup_entry.valid && !lookup_entry.discard |->
-      lookup_entry.kind == ReadKindHard);
+      done_valid && done_kind == ReadKindHard |-> done_result inside
+      {ReadClean, ReadErrors, ReadErased, ReadFault, ReadBadLength});
 
-  done_kind_hard :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_kind == ReadKindHard);
+  done_result_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_kind == ReadKindSweep |-> done_result inside
+      {ReadSwept, ReadFault, ReadBadLength});
+
+  done_result_soft :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_kind == ReadKindSoft |-> done_result inside
+      {ReadMerged, ReadFault, ReadBadLength});
+
+  // soft beats go to the assembler without a hard buffer and never stall
+  alloc_only_hard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid |-> lookup_entry.valid && lookup_entry.kind == ReadKindHard);
+
+  soft_never_stalls :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fdata_tvalid && soft_now && !fdata_tlast |-> fdata_tready);
+
+  soft_write_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_valid == expect_soft_valid);
+
+  soft_last_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_last == expect_soft_last);
+
+  soft_write_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_valid |-> soft_buffer == expect_buffer && soft_beat == expect_beat
+      && soft_data == expect_data);
+
+  soft_last_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_last |-> soft_buffer == expect_buffer);
+
+  // figures go out with the read_done of their sweep burst
+  figures_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      figures_valid |-> done_valid && done_kind == ReadKindSweep && done_result == ReadSwept
+      && done_tag == figures_tag && done_gen == figures_gen && done_aux == figures_aux
+      && done_syndrome_weight == figures_syndrome_weight);
 
   // one buffer per hard burst, taken with its first beat
   alloc_with_first_beat :
@@ -152,7 +253,7 @@ module tvn_syn_checker
 
   released_before_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_handover |-> !owned[done_hard_buf]
+      done_valid && done_kind == ReadKindHard && !done_handover |-> !owned[done_hard_buf]
       || (free_valid && free_buf == done_hard_buf));
 
   writes_to_owned_buffer :

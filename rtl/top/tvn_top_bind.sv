@@ -3,65 +3,6 @@ bind tvn_fifo tvn_fifo_checker #(
     .Depth(Depth)
 ) u_checker (.*);
 
-bind tvn_ctx tvn_ctx_checker u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cmd_tvalid(cmd_tvalid),
-    .cmd_tready(cmd_tready),
-    .cmd_tdata(cmd_tdata),
-    .cpl_tvalid(cpl_tvalid),
-    .cpl_tready(cpl_tready),
-    .cpl_tdata(cpl_tdata),
-    .accept_read(accept_read),
-    .tag_busy(tag_busy),
-    .tag_active(tag_active),
-    .tag_gen(tag_gen),
-    .commit_req_valid(commit.req_valid),
-    .commit_req_ready(commit.req_ready),
-    .commit_req_tag(commit.req_tag),
-    .commit_req_gen(commit.req_gen),
-    .commit_rsp_valid(commit.rsp_valid),
-    .commit_rsp_grant(commit.rsp_grant),
-    .commit_done_valid(commit.done_valid),
-    .commit_done_tag(commit.done_tag),
-    .start_valid(start.valid),
-    .start_ready(start.ready),
-    .start_tag(start.req.tag),
-    .start_gen(start.req.gen),
-    .unit_busy(unit_busy),
-    .kill_valid(kill_valid_q),
-    .kill_tag(kill_tag_q),
-    .kill_gen(kill_gen_q),
-    .queue_push_valid(finish_found),
-    .queue_push_ready(queue_push_ready),
-    .queue_pop(queue_pop),
-    .queue_count(queue_count)
-);
-
-bind tvn_ctx_tracker tvn_ctx_tracker_checker u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .alloc_valid(read_alloc.valid),
-    .alloc_ready(read_alloc.ready),
-    .alloc_tag(read_alloc.tag),
-    .alloc_gen(read_alloc.gen),
-    .alloc_kind(read_alloc.kind),
-    .alloc_id(read_alloc.read_id),
-    .discard_valid(read_alloc.discard_valid),
-    .discard_id(read_alloc.discard_id),
-    .lookup_id(read_lookup.id),
-    .lookup_entry(read_lookup.entry),
-    .free_valid(read_lookup.free_valid),
-    .free_id(read_lookup.free_id),
-    .alloc_live(alloc_live),
-    .kill_valid(kill_valid),
-    .kill_tag(kill_tag),
-    .kill_gen(kill_gen),
-    .alloc_take(alloc_take),
-    .allocated(allocated),
-    .entries(entries)
-);
-
 bind tvn_seq tvn_seq_checker #(
     .JobDepth(JobDepth)
 ) u_checker (
@@ -117,37 +58,6 @@ bind tvn_seq tvn_seq_checker #(
     .outcome_push_ready(outcome_push_ready),
     .job_push_valid(job_push),
     .job_count(job_count)
-);
-
-bind tvn_syn tvn_syn_checker u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .fdata_tvalid(fdata_tvalid),
-    .fdata_tready(fdata_tready),
-    .fdata_tid(fdata_tid),
-    .fdata_tlast(fdata_tlast),
-    .lookup_entry(read_lookup.entry),
-    .lookup_free_valid(read_lookup.free_valid),
-    .lookup_free_id(read_lookup.free_id),
-    .done_valid(read_done.valid),
-    .done_ready(read_done.ready),
-    .done_tag(read_done.tag),
-    .done_gen(read_done.gen),
-    .done_read_id(read_done.read_id),
-    .done_kind(read_done.kind),
-    .done_result(read_done.result),
-    .done_hard_buf(read_done.hard_buf),
-    .done_zero_count(read_done.zero_count),
-    .done_syndrome_weight(read_done.syndrome_weight),
-    .alloc_valid(hard_buf.alloc_valid),
-    .alloc_ready(hard_buf.alloc_ready),
-    .alloc_buf(hard_buf.alloc_buf),
-    .write_valid(hard_buf.write_valid),
-    .write_buf(hard_buf.write_buf),
-    .syndrome_valid(hard_buf.syndrome_valid),
-    .syndrome_buf(hard_buf.syndrome_buf),
-    .free_valid(hard_buf.free_valid),
-    .free_buf(hard_buf.free_buf)
 );
 
 bind tvn_llr tvn_llr_checker #(
