@@ -23,8 +23,12 @@ module tvn_ctx_formal
     input gen_t alloc_gen,
     input read_kind_e alloc_kind,
     input tier_e alloc_tier,
+    input read_aux_t alloc_aux,
     input logic discard_valid,
     input read_id_t discard_id,
+    input logic discard_request_valid,
+    input tag_t discard_tag,
+    input gen_t discard_gen,
     input read_id_t lookup_id,
     input logic free_valid,
     input read_id_t free_id,
@@ -42,6 +46,8 @@ module tvn_ctx_formal
     input logic [TagCount-1:0] busy_sched,
     input logic [TagCount-1:0] busy_ms,
     input logic [TagCount-1:0] busy_out,
+    input logic [TagCount-1:0] busy_asm,
+    input logic [TagCount-1:0] busy_trk,
     input config_t cfg
 );
 
@@ -63,8 +69,11 @@ module tvn_ctx_formal
   tvn_kill_if kill_sched ();
   tvn_kill_if kill_ms ();
   tvn_kill_if kill_out ();
+  tvn_kill_if kill_asm ();
+  tvn_kill_if kill_trk ();
   tvn_config_if config_bus ();
   tvn_event_if events ();
+  tvn_stats_if stats ();
 
   tvn_ctx #(
       .Z(Z)
@@ -87,8 +96,11 @@ module tvn_ctx_formal
       .kill_sched(kill_sched),
       .kill_ms(kill_ms),
       .kill_out(kill_out),
+      .kill_asm(kill_asm),
+      .kill_trk(kill_trk),
       .config_bus(config_bus),
-      .events(events)
+      .events(events),
+      .stats(stats)
   );
 
   // environment side of each interface
@@ -105,8 +117,12 @@ module tvn_ctx_formal
   assign read_alloc.gen = alloc_gen;
   assign read_alloc.kind = alloc_kind;
   assign read_alloc.tier = alloc_tier;
+  assign read_alloc.aux = alloc_aux;
   assign read_alloc.discard_valid = discard_valid;
   assign read_alloc.discard_id = discard_id;
+  assign read_alloc.discard_request_valid = discard_request_valid;
+  assign read_alloc.discard_tag = discard_tag;
+  assign read_alloc.discard_gen = discard_gen;
   assign read_lookup.id = lookup_id;
   assign read_lookup.free_valid = free_valid;
   assign read_lookup.free_id = free_id;
@@ -124,6 +140,8 @@ module tvn_ctx_formal
   assign kill_sched.busy = busy_sched;
   assign kill_ms.busy = busy_ms;
   assign kill_out.busy = busy_out;
+  assign kill_asm.busy = busy_asm;
+  assign kill_trk.busy = busy_trk;
   assign config_bus.cfg = cfg;
 
   command_t command;
@@ -148,6 +166,7 @@ module tvn_ctx_formal
   logic may_timeout;
   logic may_uncorrectable;
   logic may_erased;
+  logic late_timeout;
 
   logic accept;
   logic ends_grant;
@@ -210,6 +229,7 @@ module tvn_ctx_formal
       may_timeout <= 1'b0;
       may_uncorrectable <= 1'b0;
       may_erased <= 1'b0;
+      late_timeout <= 1'b0;
     end else begin
       if (remaining != '0 && remaining != '1) remaining <= remaining - 1'b1;
 
@@ -225,6 +245,7 @@ module tvn_ctx_formal
         may_timeout <= at_once;
         may_uncorrectable <= 1'b0;
         may_erased <= 1'b0;
+        late_timeout <= 1'b0;
       end else if (cpl_take && beat.tag == watched) begin
         outstanding <= 1'b0;
         remaining   <= '1;
@@ -236,6 +257,7 @@ module tvn_ctx_formal
         may_timeout <= ends_timeout;
         may_uncorrectable <= ends_outcome && outcome_status == StatusUncorrectable;
         may_erased <= ends_outcome && outcome_status == StatusErased;
+        late_timeout <= ends_timeout;
       end
 
       if (commit.rsp_valid && commit.rsp_grant && pending_tag == watched) granted <= 1'b1;
@@ -314,7 +336,7 @@ module tvn_ctx_formal
     if (rst_n) begin
       cover (cpl_take && beat.tag == watched && beat.status == StatusOk);
       cover (cpl_take && beat.tag == watched && beat.status == StatusCancelled);
-      cover (cpl_take && beat.tag == watched && beat.status == StatusTimeout && !at_once);
+      cover (cpl_take && beat.tag == watched && beat.status == StatusTimeout && late_timeout);
     end
   end
 

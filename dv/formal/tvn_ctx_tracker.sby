@@ -9,7 +9,9 @@ cover: mode cover
 cover: depth 34
 
 [engines]
-smtbmc yices
+# yices does not finish the induction step once discard requests compare owners across entries
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang --top tvn_ctx_tracker_formal tvn_pkg.sv tvn_read_alloc_if.sv tvn_read_lookup_if.sv tvn_ctx_tracker.sv tvn_ctx_tracker_formal.sv

@@ -9,9 +9,13 @@ module tvn_ctx_tracker_formal
     input gen_t alloc_gen,
     input read_kind_e alloc_kind,
     input tier_e alloc_tier,
+    input read_aux_t alloc_aux,
     input logic alloc_live,
     input logic discard_valid,
     input read_id_t discard_id,
+    input logic discard_request_valid,
+    input tag_t discard_tag,
+    input gen_t discard_gen,
     input read_id_t lookup_id,
     input logic free_valid,
     input read_id_t free_id,
@@ -44,8 +48,12 @@ module tvn_ctx_tracker_formal
   assign read_alloc.gen = alloc_gen;
   assign read_alloc.kind = alloc_kind;
   assign read_alloc.tier = alloc_tier;
+  assign read_alloc.aux = alloc_aux;
   assign read_alloc.discard_valid = discard_valid;
   assign read_alloc.discard_id = discard_id;
+  assign read_alloc.discard_request_valid = discard_request_valid;
+  assign read_alloc.discard_tag = discard_tag;
+  assign read_alloc.discard_gen = discard_gen;
   assign read_lookup.id = lookup_id;
   assign read_lookup.free_valid = free_valid;
   assign read_lookup.free_id = free_id;
@@ -56,6 +64,9 @@ module tvn_ctx_tracker_formal
   tag_t expected_tag[ReadIdCount];
   gen_t expected_gen[ReadIdCount];
   read_kind_e expected_kind[ReadIdCount];
+  tier_e expected_tier[ReadIdCount];
+  read_aux_t expected_aux[ReadIdCount];
+  logic [ReadIdCount-1:0] request_hits;
   logic alloc_fire;
   read_id_t alloc_id;
   logic free_of_allocated;
@@ -72,6 +83,12 @@ module tvn_ctx_tracker_formal
     if (started) assume (!rst_n);
   end
 
+  // reads of the request named by a discard request
+  for (genvar r = 0; r < ReadIdCount; r++) begin : g_request
+    assign request_hits[r] = discard_request_valid && expected_valid[r]
+        && expected_tag[r] == discard_tag && expected_gen[r] == discard_gen;
+  end
+
   // reference table, where a discard lands only on an allocated entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -85,7 +102,7 @@ module tvn_ctx_tracker_formal
         end else if (free_valid && free_id == read_id_t'(r)) begin
           expected_valid[r] <= 1'b0;
         end else if (expected_valid[r]) begin
-          if ((discard_valid && discard_id == read_id_t'(r)) ||
+          if ((discard_valid && discard_id == read_id_t'(r)) || request_hits[r] ||
               (kill_valid && expected_tag[r] == kill_tag && expected_gen[r] == kill_gen)) begin
             expected_discard[r] <= 1'b1;
           end
@@ -100,6 +117,8 @@ module tvn_ctx_tracker_formal
         expected_tag[r]  <= alloc_tag;
         expected_gen[r]  <= alloc_gen;
         expected_kind[r] <= alloc_kind;
+        expected_tier[r] <= alloc_tier;
+        expected_aux[r]  <= alloc_aux;
       end
     end
   end
@@ -126,7 +145,9 @@ module tvn_ctx_tracker_formal
           owner_matches :
           assert (u_tracker.entries[r].tag == expected_tag[r] &&
               u_tracker.entries[r].gen == expected_gen[r] &&
-              u_tracker.entries[r].kind == expected_kind[r]);
+              u_tracker.entries[r].kind == expected_kind[r] &&
+              u_tracker.entries[r].tier == expected_tier[r] &&
+              u_tracker.entries[r].aux == expected_aux[r]);
         end
       end
     end
@@ -141,7 +162,9 @@ module tvn_ctx_tracker_formal
         assert (read_lookup.entry.discard == expected_discard[lookup_id] &&
             read_lookup.entry.tag == expected_tag[lookup_id] &&
             read_lookup.entry.gen == expected_gen[lookup_id] &&
-            read_lookup.entry.kind == expected_kind[lookup_id]);
+            read_lookup.entry.kind == expected_kind[lookup_id] &&
+            read_lookup.entry.tier == expected_tier[lookup_id] &&
+            read_lookup.entry.aux == expected_aux[lookup_id]);
       end
     end
   end
@@ -151,6 +174,8 @@ module tvn_ctx_tracker_formal
       cover (expected_valid == '1);
       cover (free_of_allocated && alloc_fire);
       cover (kill_valid && read_lookup.entry.valid && read_lookup.entry.discard);
+      cover ($countones(request_hits) >= 3 && alloc_fire && alloc_tag == discard_tag
+             && alloc_gen == discard_gen);
     end
   end
 
