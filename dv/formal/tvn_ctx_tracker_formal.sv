@@ -174,8 +174,9 @@ module tvn_ctx_tracker_formal
       cover (expected_valid == '1);
       cover (free_of_allocated && alloc_fire);
       cover (kill_valid && read_lookup.entry.valid && read_lookup.entry.discard);
-      cover ($countones(request_hits) >= 3 && alloc_fire && alloc_tag == discard_tag
-             && alloc_gen == discard_gen);
+      cover ($countones(
+          request_hits
+      ) >= 3 && alloc_fire && alloc_tag == discard_tag && alloc_gen == discard_gen);
     end
   end
 

@@ -48,7 +48,7 @@ module tvn_ctx_checker
 
   localparam int unsigned QueueCountWidth = $clog2(TagCount + 1);
 
-  // cycle budget from the interface specification, B = 64 (C + 1) and G = K / 128 + 64
+  // cycle budget, B = 64 (C + 1) and G = K / 128 + 64
   localparam int unsigned Guard = 64 * Z / StreamWidth + 64;
   localparam int unsigned TimerWidth = CycleBudgetWidth + BudgetUnitLog2 + 1;
 
