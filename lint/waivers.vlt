@@ -13,9 +13,14 @@ lint_off -rule CMPCONST -file "*rtl/common/tvn_fifo_checker.sv"
 // the job interface carries a member named like its instance in the top level
 lint_off -rule VARHIDDEN -file "*rtl/common/tvn_job_if.sv"
 
-// the soft slot and iteration count on these interfaces serve soft decoding, not built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_ms_ctrl_if.sv" -match "*slot_free*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_decode_result_if.sv" -match "*iterations*"
 
 // a write of any data clears a statistics counter
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_table_if.sv" -match "*wdata*"
+
+// the retry and LLR tables answer from the address every cycle, so only the
+// statistics counters use the read strobe
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_table_if.sv" -match "*read*"
+
+// the completion takes its iteration count from the output unit, so the
+// sequencer has no use for the one of the decode result
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/tvn_decode_result_if.sv" -match "*iterations*"

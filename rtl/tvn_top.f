@@ -43,6 +43,8 @@ rtl/seq/tvn_seq_reserve.sv
 rtl/seq/tvn_seq_issue.sv
 rtl/seq/tvn_seq_ladder.sv
 rtl/seq/tvn_seq.sv
+rtl/syn/tvn_syn_engine.sv
+rtl/syn/tvn_syn_scan.sv
 rtl/syn/tvn_syn.sv
 rtl/asm/tvn_asm.sv
 rtl/bf/tvn_bf_rotator.sv

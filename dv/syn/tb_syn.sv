@@ -45,6 +45,7 @@ module tb_syn;
     gen_t gen;
     read_kind_e kind = ReadKindHard;
     read_aux_t aux;
+    tier_e tier;
     bit known;
     bit discard;
     payload_e payload;
@@ -303,6 +304,8 @@ module tb_syn;
     b.serial = serial++;
     b.kind = kind;
     b.aux = read_aux_t'($urandom());
+    b.tier = kind == ReadKindSoft ? ($urandom_range(0, 1) ? TierSoft3 : TierSoft2) :
+        kind == ReadKindSweep ? TierValley : TierHard;
     b.payload = payload;
     b.length = length;
     b.fault = fault;
@@ -392,15 +395,7 @@ module tb_syn;
           tag: b.tag,
           gen: b.gen,
           kind: b.kind,
-          tier:
-          b.kind
-          ==
-          ReadKindSoft
-          ?
-          TierSoft2
-          : (
-          b.kind == ReadKindSweep ? TierValley : TierHard
-          ),
+          tier: b.tier,
           aux: b.aux
       };
     end
@@ -733,6 +728,12 @@ module tb_syn;
     if ((soft_write.valid || soft_write.last) && int'(soft_write.buffer) != soft_expect_buffer) begin
       fail($sformatf("soft write to buffer %0d, expected %0d", soft_write.buffer, soft_expect_buffer
            ));
+    end
+    if ((soft_write.valid || soft_write.last) && (soft_write.tag != soft_expect_burst.tag ||
+        soft_write.gen != soft_expect_burst.gen || soft_write.tier != soft_expect_burst.tier)) begin
+      fail($sformatf("soft write names tag %0d gen %0d tier %0d, burst %0d has %0d %0d %0d",
+                     soft_write.tag, soft_write.gen, soft_write.tier, soft_expect_burst.serial,
+                     soft_expect_burst.tag, soft_expect_burst.gen, soft_expect_burst.tier));
     end
     if (soft_write.valid) begin
       if (int'(soft_write.beat) != soft_expect_beat || soft_write.data != soft_expect_data) begin

@@ -63,6 +63,7 @@ module tvn_syn
   burst_mode_e mode_now;
   tag_t burst_tag;
   gen_t burst_gen;
+  tier_e burst_tier;
   read_id_t burst_read_id;
   hard_buf_t burst_buf;
   read_aux_t burst_aux;
@@ -88,6 +89,7 @@ module tvn_syn
   logic fault_now;
   tag_t tag_now;
   gen_t gen_now;
+  tier_e tier_now;
   read_id_t read_id_now;
   hard_buf_t buf_now;
   read_aux_t aux_now;
@@ -124,6 +126,9 @@ module tvn_syn
   logic soft_valid_q;
   logic soft_last_q;
   soft_buf_t soft_buffer_q;
+  tag_t soft_tag_q;
+  gen_t soft_gen_q;
+  tier_e soft_tier_q;
   logic [SoftBeatWidth-1:0] soft_beat_q;
   logic [BeatWidth-1:0] soft_data_q;
   logic soft_end_valid;
@@ -225,6 +230,7 @@ module tvn_syn
   // burst fields as of this beat
   assign tag_now = first_beat ? lookup_entry.tag : burst_tag;
   assign gen_now = first_beat ? lookup_entry.gen : burst_gen;
+  assign tier_now = first_beat ? lookup_entry.tier : burst_tier;
   assign read_id_now = first_beat ? fdata_tid : burst_read_id;
   assign buf_now = first_beat ? hard_buf.alloc_buf : burst_buf;
   assign aux_now = first_beat ? lookup_entry.aux : burst_aux;
@@ -272,6 +278,7 @@ module tvn_syn
       burst_mode <= BurstUnknown;
       burst_tag <= '0;
       burst_gen <= '0;
+      burst_tier <= TierHard;
       burst_read_id <= '0;
       burst_buf <= '0;
       burst_aux <= '0;
@@ -283,6 +290,7 @@ module tvn_syn
       burst_mode <= mode_now;
       burst_tag <= tag_now;
       burst_gen <= gen_now;
+      burst_tier <= tier_now;
       burst_read_id <= read_id_now;
       burst_buf <= buf_now;
       burst_aux <= aux_now;
@@ -398,6 +406,9 @@ module tvn_syn
   always_ff @(posedge clk) begin
     if (soft_beat) begin
       soft_buffer_q <= aux_now.unit;
+      soft_tag_q    <= tag_now;
+      soft_gen_q    <= gen_now;
+      soft_tier_q   <= tier_now;
       soft_beat_q   <= SoftBeatWidth'(index_now);
       soft_data_q   <= fdata_tdata;
     end
@@ -406,6 +417,9 @@ module tvn_syn
   assign soft_write.valid = soft_valid_q;
   assign soft_write.last = soft_last_q;
   assign soft_write.buffer = soft_buffer_q;
+  assign soft_write.tag = soft_tag_q;
+  assign soft_write.gen = soft_gen_q;
+  assign soft_write.tier = soft_tier_q;
   assign soft_write.beat = soft_beat_q;
   assign soft_write.data = soft_data_q;
 

@@ -215,6 +215,33 @@ module tvn_top
     assign sweep.result_offsets = '0;
     assign history.lookup_offsets = '0;
     assign kill_trk.busy = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_tracker;
+    assign unused_tracker = ^{
+      sweep.reserve_valid,
+      sweep.reserve_tag,
+      sweep.reserve_gen,
+      sweep.reserve_page_type,
+      sweep.reserve_centre,
+      sweep.result_ready,
+      sweep.release_valid,
+      sweep.release_slot,
+      sweep.release_tag,
+      sweep.release_gen,
+      history.lookup_die,
+      history.write_valid,
+      history.write_die,
+      history.write_page_type,
+      history.write_offsets,
+      sweep_figures.valid,
+      sweep_figures.tag,
+      sweep_figures.gen,
+      sweep_figures.aux,
+      sweep_figures.ones_count,
+      sweep_figures.syndrome_weight
+    };
+    // verilator lint_on UNUSEDSIGNAL
   end
 
   tvn_sched #(
@@ -311,6 +338,24 @@ module tvn_top
     );
   end else begin : g_no_stats
     assign stats_table.rdata = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_stats;
+    assign unused_stats = ^{
+      stats_table.read,
+      stats_table.write,
+      stats_table.addr,
+      stats_table.wdata,
+      stats.done_valid,
+      stats.done_die,
+      stats.done_status,
+      stats.done_tier,
+      stats.bf_valid,
+      stats.bf_passes,
+      stats.ms_valid,
+      stats.ms_iterations
+    };
+    // verilator lint_on UNUSEDSIGNAL
   end
 
 endmodule
