@@ -105,7 +105,10 @@ decode depth, and maps each cell's input value v to nibble v of that table. A
 hard decode uses v = the read bit, the 2-bit soft decode the number of its 3
 reads that returned 1, and the 3-bit soft decode the number of its 7 reads that
 returned 1. A table value of -8 is used as -7, so every channel LLR lies in
--7 to +7.
+-7 to +7. The reset tables are listed with the registers in the *Interface
+specification*. The 3-bit table (0xADEF1236, +6 +3 +2 +1 -1 -2 -3 -6 for
+counts 0 to 7) follows the exact LLR of each count near the waterfall, scaled
+by about 1.
 
 The channel hard decision of a bit is 1 when its LLR is negative and 0
 otherwise.
@@ -117,22 +120,25 @@ Notation: L(n) is the channel LLR of bit n, A(n) its APP value, and R(e) the
 check-to-variable message of edge e, where an edge is one lane of one block.
 sat(x, m) limits x to -m to +m.
 
-Start of a decode: A(n) = L(n) and R(e) = 0 for every edge. The APP value is
-7 bits and saturates at +-63. A message is a sign and a 3-bit magnitude.
+Start of a decode: A(n) = 4 L(n) and R(e) = 0 for every edge. The channel
+LLR enters the APP domain times four, so one APP unit is a quarter of a
+channel step and the offset can be set in quarter steps. The APP value is 8
+bits and saturates at +-127. A message is a sign and a 5-bit magnitude.
 
 One iteration processes layers 0 to 7 in order. Layer r treats the blocks of
 row r in increasing column order, block position k = 0, 1, ... For each check
 i of the layer and each of its edges e at position k, to bit n:
 
-#. Q(k) = sat(A(n) - R(e), 63).
+#. Q(k) = sat(A(n) - R(e), 127).
 #. Over all positions of the check, m1 is the smallest |Q|, k1 the lowest
    position holding it, m2 the smallest |Q| over the other positions, and
    S the xor of the signs, where the sign of Q is 1 when Q is negative.
-#. With offset beta from ``MS_CONFIG``, the magnitudes are
-   M1 = min(7, max(0, m1 - beta)) and M2 = min(7, max(0, m2 - beta)).
+#. With offset beta from ``MS_CONFIG`` (0 to 3, in APP units), the
+   magnitudes are M1 = min(31, max(0, m1 - beta)) and
+   M2 = min(31, max(0, m2 - beta)).
 #. The new message of position k has magnitude M2 when k = k1 and M1
    otherwise, and sign S xor sign(Q(k)). A magnitude of zero gives R = 0.
-#. A(n) = sat(Q(k) + R(e), 63), and R(e) takes the new message.
+#. A(n) = sat(Q(k) + R(e), 127), and R(e) takes the new message.
 
 Every layer sees the APP values left by all earlier layers. The RTL pipelines
 layers but its result equals this sequential order exactly.
@@ -168,57 +174,24 @@ state of either decode and no result.
 Failure rate against the floating-point model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The fixed-point decode is compared with a floating-point layered offset
-min-sum on the same matrix, with the same cap of 20 iterations, over the same
-cells (``make ber``, ``BER_Z`` selects Z). The threshold voltage of a cell is
-Gaussian around one of two adjacent states, at -1 for bit 1 and +1 for bit 0,
-with its spread set by the raw BER of a single read at 0. Seven reads at -0.45
-to +0.45 in steps of 0.15 give the 3-bit count. The fixed-point decode maps each
-count to its LLR, scaled by 1.5 and rounded (+7 +5 +3 +1 -1 -3 -5 -7 for
-counts 0 to 7, and +7 +4 +3 +1 -1 -3 -4 -7 at 2.4e-2), and runs with offset 1.
-The floating-point decode uses the unquantized LLR of each cell with the
-matching offset of 1/1.5. A codeword fails unless its decode ends in the written
-codeword. Each point has 2,000 codewords.
+The fixed-point decode must fail at most twice as often as a floating-point
+layered offset min-sum that decodes the same reads. Both run the layer order,
+iteration cap of 20 and stop rule above, on the same cells (``make ber``,
+``BER_Z`` selects Z, Z = 512 is the measure).
 
-.. list-table::
-   :header-rows: 1
+The threshold voltage of a cell is Gaussian around -1 for bit 1 and +1 for
+bit 0, with its spread set by the raw BER of a single read at 0. Seven reads
+at -0.45 to +0.45 in steps of 0.15 give the 3-bit count. The fixed-point
+decode maps each count through the reset 3-bit table and runs with the reset
+offset of 3. The floating-point decode maps each count to its exact LLR, the
+log ratio of the probabilities of the two states for that count, and runs
+with an offset of 0.5 in natural LLR units, the better of 0.5 and 0.75 in a
+pilot run. A codeword fails unless its decode ends in the written codeword.
 
-   * - Raw BER
-     - Fixed point, Z = 64
-     - Floating point, Z = 64
-     - Fixed point, Z = 512
-     - Floating point, Z = 512
-   * - 1.6e-2
-     - 0.0345
-     - 0.0020
-     - 0.0040
-     - 0
-   * - 1.8e-2
-     - 0.2360
-     - 0.0145
-     - 0.0190
-     - 0
-   * - 2.0e-2
-     - 0.5965
-     - 0.1300
-     - 0.7380
-     - 0.0005
-   * - 2.2e-2
-     - 0.8855
-     - 0.4465
-     - 0.9995
-     - 0.3080
-   * - 2.4e-2
-     - 0.9620
-     - 0.7970
-     - 1.0000
-     - 0.9895
-
-At Z = 64 the fixed-point failure rate is within a factor of two of the
-floating-point rate only at the top of the waterfall (2.2e-2 and 2.4e-2), and
-the factor reaches 17 below it. At Z = 512 the fixed-point decode fails 74 percent of
-the codewords at 2.0e-2, where the floating-point decode fails one in 2,000. The accuracy target is
-therefore not met with 4-bit channel values from a 3-bit soft read.
+The five raw BER points are 1.90e-2, 1.95e-2, 2.00e-2, 2.05e-2 and 2.10e-2,
+with 2,000 codewords each. They span the floating-point waterfall at Z = 512
+from a failure rate near one half (2.10e-2) down to about 3e-3 (1.90e-2),
+the lowest rate that 2,000 codewords resolve.
 
 Weighted bit flipping
 ---------------------

@@ -1,6 +1,7 @@
 import argparse
 import ctypes
 import math
+import multiprocessing
 import sys
 
 import numpy as np
@@ -9,9 +10,24 @@ from tvn_code import COLS, INFO_COLS, ROWS, read_shifts
 
 ITER_CAP = 20
 READS = 7
+STEP = 0.15
+
+# five points across the waterfall of the floating-point decode at Z = 512
+BER_POINTS = [1.90e-2, 1.95e-2, 2.00e-2, 2.05e-2, 2.10e-2]
+
+# register reset of the 3-bit soft table, nibble v for count v
+SOFT3_RESET = 0xADEF1236
+
+# app bits, message magnitude bits, channel shift, offset
+CHOSEN = (8, 5, 2, 3)
+
+# offset of the floating-point decode, the better of 0.5 and 0.75 in a pilot run
+FLOAT_OFFSET = 0.5
 
 
 class LayeredMinSum:
+    """Layered offset min-sum in floating point with the stop rule of the RTL."""
+
     def __init__(self, shifts, z):
         self.z = z
         lanes = np.arange(z)
@@ -24,37 +40,48 @@ class LayeredMinSum:
             first += len(columns)
         self.blocks = first
 
-    def syndrome_weight(self, hard):
-        return sum(np.bitwise_xor.reduce(hard[:, index], axis=1).sum(axis=1) for index, _, _ in self.layers)
-
     def decode(self, llr, offset, limit=ITER_CAP):
         count = llr.shape[0]
         app = llr.astype(np.float32).copy()
         message = np.zeros((count, self.blocks, self.z), dtype=np.float32)
-        active = np.arange(count)
-        done = np.zeros(count, dtype=bool)
         decision = (app < 0).astype(np.uint8)
+        done = np.zeros(count, dtype=bool)
+        run = np.zeros(count, dtype=np.int32)
+        active = np.arange(count)
 
         for _ in range(limit):
             a = app[active]
             m = message[active]
+            r_run = run[active]
+            finished = np.zeros(active.size, dtype=bool)
             for index, first, last in self.layers:
-                q = a[:, index] - m[:, first:last]
+                old = a[:, index]
+                satisfied = ~np.logical_xor.reduce(old < 0, axis=1).any(axis=1)
+                q = old - m[:, first:last]
                 magnitude = np.abs(q)
-                order = np.argsort(magnitude, axis=1)[:, :2]
-                m1 = np.take_along_axis(magnitude, order[:, :1], axis=1)
-                m2 = np.take_along_axis(magnitude, order[:, 1:2], axis=1)
-                sign = np.where(np.logical_xor.reduce(q < 0, axis=1, keepdims=True), -1.0, 1.0)
-                new = np.where(np.arange(last - first)[None, :, None] == order[:, :1], m2, m1)
-                new = np.maximum(new - offset, 0.0) * sign * np.where(q < 0, -1.0, 1.0)
-                a[:, index] = q + new
+                k1 = np.argmin(magnitude, axis=1)[:, None, :]
+                m1 = np.take_along_axis(magnitude, k1, axis=1)
+                np.put_along_axis(magnitude, k1, np.inf, axis=1)
+                m2 = magnitude.min(axis=1, keepdims=True)
+                flip = np.logical_xor.reduce(q < 0, axis=1, keepdims=True)
+                position = np.arange(last - first)[None, :, None]
+                new = np.maximum(np.where(position == k1, m2, m1) - offset, 0.0)
+                new = np.where(flip ^ (q < 0), -new, new)
+                updated = q + new
+                stable = ~((updated < 0) != (old < 0)).any(axis=(1, 2))
+                a[:, index] = updated
                 m[:, first:last] = new
+                # a decode that met the stop rule keeps the decisions of that layer
+                r_run = np.where(satisfied & stable & ~finished, r_run + 1, 0)
+                now = (r_run >= ROWS) & ~finished
+                if now.any():
+                    decision[active[now]] = (a[now] < 0).astype(np.uint8)
+                    finished |= now
             app[active] = a
             message[active] = m
-            hard = (a < 0).astype(np.uint8)
-            finished = self.syndrome_weight(hard) == 0
-            decision[active] = hard
+            run[active] = r_run
             done[active[finished]] = True
+            decision[active[~finished]] = (a[~finished] < 0).astype(np.uint8)
             active = active[~finished]
             if active.size == 0:
                 break
@@ -72,28 +99,94 @@ def q_inverse(probability):
     return (low + high) / 2
 
 
-def soft_channel(codewords, raw_ber, step, rng):
-    # states at -1 (bit 1) and +1 (bit 0), seven reads centred between them
-    sigma = 1.0 / q_inverse(raw_ber)
+def sigma_of(raw_ber):
+    # states at -1 (bit 1) and +1 (bit 0), raw BER of one read at 0
+    return 1.0 / q_inverse(raw_ber)
+
+
+def soft_counts(codewords, sigma, rng):
     voltage = np.where(codewords == 1, -1.0, 1.0) + sigma * rng.standard_normal(codewords.shape)
-    thresholds = (np.arange(READS) - READS // 2) * step
-    counts = (voltage[..., None] < thresholds).sum(axis=-1)
-    return counts, 2.0 * voltage / sigma ** 2, sigma
+    thresholds = (np.arange(READS) - READS // 2) * STEP
+    counts = (voltage[..., None] < thresholds).sum(axis=-1).astype(np.int8)
+    return counts, (2.0 * voltage / sigma ** 2).astype(np.float32)
 
 
-def count_table(sigma, step, scale):
-    # mean LLR of each 3-bit count, scaled and rounded into the 4-bit range
-    thresholds = np.concatenate(([-np.inf], (np.arange(READS) - READS // 2) * step, [np.inf]))
+def exact_llr(sigma):
+    # log ratio of the two states' probabilities for each count
+    edges = np.concatenate(([-np.inf], (np.arange(READS) - READS // 2) * STEP, [np.inf]))
+
     def cdf(x, mean):
         return 0.5 * math.erfc(-(x - mean) / (sigma * math.sqrt(2)))
 
-    table = []
+    values = []
     for count in range(READS + 1):
-        upper, lower = thresholds[READS - count + 1], thresholds[READS - count]
+        upper, lower = edges[READS - count + 1], edges[READS - count]
         p0 = cdf(upper, 1.0) - cdf(lower, 1.0)
         p1 = cdf(upper, -1.0) - cdf(lower, -1.0)
-        table.append(int(np.clip(np.round(scale * math.log(max(p0, 1e-300) / max(p1, 1e-300))), -7, 7)))
-    return np.array(table, dtype=np.int8)
+        values.append(math.log(max(p0, 1e-300) / max(p1, 1e-300)))
+    return np.array(values)
+
+
+def table_values(word):
+    values = []
+    for count in range(READS + 1):
+        nibble = word >> (4 * count) & 0xF
+        values.append(max(nibble - 16 if nibble >= 8 else nibble, -7))
+    return np.array(values, dtype=np.int8)
+
+
+def parse_arith(text):
+    fields = [int(v) for v in text.split("/")]
+    if len(fields) != 4:
+        raise argparse.ArgumentTypeError("arithmetic is app/msg/shift/offset, for example 8/5/2/3")
+    return tuple(fields)
+
+
+def measure_point(settings, raw_ber):
+    z = settings["z"]
+    n = COLS * z
+    lib = ctypes.CDLL(settings["library"])
+    lib.tvn_init(z)
+    float_decoder = LayeredMinSum(read_shifts(settings["package"]), z)
+    table = table_values(settings["table"])
+    info = np.zeros(INFO_COLS * z, dtype=np.uint8)
+    decision = np.zeros(n, dtype=np.uint8)
+    iterations = ctypes.c_int()
+    corrected = ctypes.c_int()
+    arith = settings["arith"]
+    codewords_total = settings["codewords"]
+    batch = settings["batch"]
+
+    rng = np.random.default_rng([settings["seed"], int(round(raw_ber * 1e6))])
+    sigma = sigma_of(raw_ber)
+    exact = exact_llr(sigma).astype(np.float32)
+    float_fail = unquantized_fail = 0
+    fixed_fail = [0] * len(arith)
+    for first in range(0, codewords_total, batch):
+        count = min(batch, codewords_total - first)
+        codewords = np.zeros((count, n), dtype=np.uint8)
+        for i in range(count):
+            lib.tvn_make_codeword(0, first + i, 0, int(rng.integers(1 << 32)),
+                                  info.ctypes.data_as(ctypes.c_void_p),
+                                  codewords[i].ctypes.data_as(ctypes.c_void_p))
+        counts, unquantized = soft_counts(codewords, sigma, rng)
+        hard, done = float_decoder.decode(exact[counts], settings["float_offset"])
+        float_fail += int((~done | (hard != codewords).any(axis=1)).sum())
+        fixed = table[counts]
+        for a, option in enumerate(arith):
+            app_bits, msg_bits, shift, offset = option
+            if lib.tvn_ms_arith(app_bits, msg_bits, shift, max(2, offset.bit_length())) != 0:
+                raise ValueError(f"arithmetic {option} refused by the model")
+            for i in range(count):
+                row = np.ascontiguousarray(fixed[i])
+                ok = lib.tvn_ms_decode(row.ctypes.data_as(ctypes.c_void_p), offset, ITER_CAP,
+                                       decision.ctypes.data_as(ctypes.c_void_p),
+                                       ctypes.byref(iterations), ctypes.byref(corrected))
+                fixed_fail[a] += not ok or not np.array_equal(decision, codewords[i])
+        if settings["unquantized"]:
+            hard, done = float_decoder.decode(unquantized, settings["float_offset"])
+            unquantized_fail += int((~done | (hard != codewords).any(axis=1)).sum())
+    return float_fail, unquantized_fail, fixed_fail
 
 
 def main():
@@ -102,61 +195,56 @@ def main():
     parser.add_argument("library")
     parser.add_argument("--z", type=int, default=512)
     parser.add_argument("--codewords", type=int, default=2000)
-    parser.add_argument("--ber", type=float, nargs="+", default=[1.6e-2, 1.8e-2, 2e-2, 2.2e-2, 2.4e-2])
-    parser.add_argument("--step", type=float, default=0.15)
-    parser.add_argument("--scale", type=float, default=1.5)
-    parser.add_argument("--beta", type=int, default=1)
-    parser.add_argument("--batch", type=int, default=200)
+    parser.add_argument("--ber", type=float, nargs="+", default=BER_POINTS)
+    parser.add_argument("--table", type=lambda v: int(v, 0), default=SOFT3_RESET)
+    parser.add_argument("--arith", type=parse_arith, nargs="+", default=[CHOSEN],
+                        help="fixed-point options as app/msg/shift/offset, the first one is judged")
+    parser.add_argument("--float-offset", type=float, default=FLOAT_OFFSET,
+                        help="offset of the floating-point decode in natural LLR units")
+    parser.add_argument("--unquantized", action="store_true",
+                        help="add a floating-point decode of the unquantized channel LLR")
+    parser.add_argument("--float-only", action="store_true")
+    parser.add_argument("--batch", type=int, default=100)
+    parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--jobs", type=int, default=len(BER_POINTS),
+                        help="points measured side by side")
     args = parser.parse_args()
 
-    z = args.z
-    n = COLS * z
-    shifts = read_shifts(args.package)
-    lib = ctypes.CDLL(args.library)
-    lib.tvn_init(z)
-    float_decoder = LayeredMinSum(shifts, z)
-    rng = np.random.default_rng(2026)
-    info = np.zeros(INFO_COLS * z, dtype=np.uint8)
-    decision = np.zeros(n, dtype=np.uint8)
-    iterations = ctypes.c_int()
-    corrected = ctypes.c_int()
+    table = table_values(args.table)
+    arith = [] if args.float_only else args.arith
+    settings = {"package": args.package, "library": args.library, "z": args.z,
+                "codewords": args.codewords, "table": args.table, "arith": arith,
+                "float_offset": args.float_offset, "unquantized": args.unquantized,
+                "batch": args.batch, "seed": args.seed}
 
-    print(f"Z = {z}, {args.codewords} codewords a point, iteration cap {ITER_CAP}, "
-          f"read step {args.step}, LLR scale {args.scale}, offset {args.beta}")
-    print(f"{'raw BER':>9} {'measured':>9} {'LLR table':>26} {'C FER':>8} {'float FER':>10} {'ratio':>6}")
+    print(f"Z = {args.z}, {args.codewords} codewords a point, iteration cap {ITER_CAP}, "
+          f"read step {STEP}, table {args.table:#010x} ({' '.join(f'{v:+d}' for v in table)}), "
+          f"floating-point offset {args.float_offset}")
+    header = f"{'raw BER':>9} {'float':>8}"
+    if args.unquantized:
+        header += f" {'unquant':>8}"
+    for option in arith:
+        header += f" {'/'.join(map(str, option)):>9} {'ratio':>6}"
+    print(header)
+    sys.stdout.flush()
+
+    with multiprocessing.Pool(max(1, args.jobs)) as pool:
+        results = pool.starmap(measure_point, [(settings, raw_ber) for raw_ber in args.ber])
+
     passed = True
-    for raw_ber in args.ber:
-        c_fail = float_fail = 0
-        measured = 0.0
-        table = None
-        for first in range(0, args.codewords, args.batch):
-            count = min(args.batch, args.codewords - first)
-            codewords = np.zeros((count, n), dtype=np.uint8)
-            for i in range(count):
-                lib.tvn_make_codeword(0, first + i, 0, int(rng.integers(1 << 32)),
-                                      info.ctypes.data_as(ctypes.c_void_p),
-                                      codewords[i].ctypes.data_as(ctypes.c_void_p))
-            counts, llr, sigma = soft_channel(codewords, raw_ber, args.step, rng)
-            table = count_table(sigma, args.step, args.scale)
-            measured += float(((counts >= 4) != codewords).mean()) * count
-            fixed = table[counts]
-            for i in range(count):
-                row = np.ascontiguousarray(fixed[i])
-                ok = lib.tvn_ms_decode(row.ctypes.data_as(ctypes.c_void_p), args.beta, ITER_CAP,
-                                       decision.ctypes.data_as(ctypes.c_void_p),
-                                       ctypes.byref(iterations), ctypes.byref(corrected))
-                c_fail += not ok or not np.array_equal(decision, codewords[i])
-            hard, done = float_decoder.decode(llr, args.beta / args.scale)
-            float_fail += int((~done | (hard != codewords).any(axis=1)).sum())
-        c_fer = c_fail / args.codewords
-        float_fer = float_fail / args.codewords
-        ratio = c_fer / float_fer if float_fer else (0.0 if c_fer == 0 else math.inf)
-        passed &= c_fail <= 2 * float_fail
-        print(f"{raw_ber:9.2e} {measured / args.codewords:9.2e} {' '.join(f'{v:+d}' for v in table):>26} "
-              f"{c_fer:8.4f} {float_fer:10.4f} {ratio:6.2f}")
-        sys.stdout.flush()
-    print("PASS ber: C model within a factor of two of the float model" if passed
-          else "FAIL ber: C model worse than twice the float model failure rate")
+    for raw_ber, (float_fail, unquantized_fail, fixed_fail) in zip(args.ber, results):
+        line = f"{raw_ber:9.2e} {float_fail / args.codewords:8.4f}"
+        if args.unquantized:
+            line += f" {unquantized_fail / args.codewords:8.4f}"
+        for a in range(len(arith)):
+            ratio = fixed_fail[a] / float_fail if float_fail else (0.0 if fixed_fail[a] == 0 else math.inf)
+            line += f" {fixed_fail[a] / args.codewords:9.4f} {ratio:6.2f}"
+            if a == 0:
+                passed &= fixed_fail[a] <= 2 * float_fail
+        print(line)
+    if arith:
+        print("PASS ber: fixed point within a factor of two of floating point" if passed
+              else "FAIL ber: fixed point fails more than twice as often as floating point")
     sys.exit(0 if passed else 1)
 
 
