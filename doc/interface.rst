@@ -534,7 +534,7 @@ every request.
    * - 0x024
      - ``MS_CONFIG``
      - RW idle
-     - 0x1
+     - 0x3
      - Bits 1:0, min-sum offset.
    * - 0x028
      - ``ITER_LIMITS``
@@ -609,7 +609,7 @@ table of meeting requests, and event 6 is a timeout completion.
 The reset value of retry-table entry e is the offset -4, 4, -8, 8, -12, 12,
 -16, 16 for e = 0 to 7 in every byte. The reset LLR tables are the same for
 every page type and wordline group: 0x000000C4 for hard input (bit 0 gives
-+4, bit 1 gives -4), 0x0000AE26 for 2-bit counts and 0x9BDF1357 for 3-bit
++4, bit 1 gives -4), 0x0000AE26 for 2-bit counts and 0xADEF1236 for 3-bit
 counts.
 
 The register header ``include/tvn_regs.h`` gives these offsets and fields

@@ -42,7 +42,7 @@
 #define TVN_ERASED_THRESHOLD_MASK      0x0000FFFFu
 
 #define TVN_MS_CONFIG_OFFSET           0x024u
-#define TVN_MS_CONFIG_RESET            0x00000001u
+#define TVN_MS_CONFIG_RESET            0x00000003u
 #define TVN_MS_CONFIG_OFFSET_MASK      0x00000003u
 
 #define TVN_ITER_LIMITS_OFFSET         0x028u
@@ -103,6 +103,6 @@ static inline uint32_t tvn_retry_table_reset(unsigned entry)
 #define TVN_LLR_TABLE_ADDR(p, w, d)    (TVN_LLR_TABLE_OFFSET + 4u * (24u * (p) + 3u * (w) + (d)))
 #define TVN_LLR_HARD_RESET             0x000000C4u
 #define TVN_LLR_SOFT2_RESET            0x0000AE26u
-#define TVN_LLR_SOFT3_RESET            0x9BDF1357u
+#define TVN_LLR_SOFT3_RESET            0xADEF1236u
 
 #endif

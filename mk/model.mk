@@ -2,7 +2,7 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD)/model
 MODEL_HEADER := $(MODEL_BUILD)/tvn_code.h
-MODEL_CFLAGS := -O2 -Wall -Wextra -std=c99 -I$(MODEL_DIR) -I$(MODEL_BUILD)
+MODEL_CFLAGS := -O2 -ffp-contract=off -Wall -Wextra -std=c99 -I$(MODEL_DIR) -I$(MODEL_BUILD)
 MODEL_C := $(MODEL_DIR)/tvn_model.c
 MODEL_LIB := $(MODEL_BUILD)/libtvn_model.so
 
@@ -42,10 +42,11 @@ test-model_unit: $(MODEL_BUILD)/tvn_model_test $(MODEL_LIB) $(MODEL_BUILD)/dpi/t
 test-code_galois: $(MODEL_LIB)
 	$(PYTHON) $(MODEL_DIR)/code_galois.py rtl/common/tvn_code_pkg.sv $(MODEL_LIB)
 
-# outside CI
+# outside CI, one process a point; BER_FLAGS="--unquantized" adds that column
 BER_Z ?= 512
+BER_FLAGS ?=
 ber: $(MODEL_LIB)
-	$(PYTHON) $(MODEL_DIR)/tvn_float.py rtl/common/tvn_code_pkg.sv $(MODEL_LIB) --z $(BER_Z)
+	nice $(PYTHON) $(MODEL_DIR)/tvn_float.py rtl/common/tvn_code_pkg.sv $(MODEL_LIB) --z $(BER_Z) $(BER_FLAGS)
 
 bf_figures: $(MODEL_BUILD)/bf_figures
 	$(MODEL_BUILD)/bf_figures 512 20000 0.001

@@ -9,6 +9,11 @@ from tvn_code import COLS, INFO_COLS, ROWS, read_shifts
 
 TAPS = (31, 21, 1, 0)
 
+# min-sum arithmetic of the decoding specification
+APP_MAX = 127
+MESSAGE_MAX = 31
+CHANNEL_SCALE = 4
+
 
 def seed(die, page_addr, cw_index):
     bits = "1" + format(page_addr, "024b") + format(die, "05b") + format(cw_index, "02b")
@@ -44,7 +49,7 @@ def fixed_min_sum(shifts, z, llr, beta, limit):
     for r in range(ROWS):
         columns = [c for c in range(COLS) if shifts[r][c] >= 0]
         layers.append(np.array([c * z + (lanes + shifts[r][c] % z) % z for c in columns]))
-    app = np.clip(llr.astype(np.int32), -7, 7)
+    app = np.clip(llr.astype(np.int32), -7, 7) * CHANNEL_SCALE
     channel = app < 0
     messages = [np.zeros(index.shape, dtype=np.int32) for index in layers]
     run = 0
@@ -52,7 +57,7 @@ def fixed_min_sum(shifts, z, llr, beta, limit):
         for r, index in enumerate(layers):
             a = app[index]
             satisfied = not np.logical_xor.reduce(a < 0, axis=0).any()
-            q = np.clip(a - messages[r], -63, 63)
+            q = np.clip(a - messages[r], -APP_MAX, APP_MAX)
             magnitude = np.abs(q)
             k1 = np.argmin(magnitude, axis=0)
             m1 = magnitude[k1, lanes]
@@ -60,11 +65,11 @@ def fixed_min_sum(shifts, z, llr, beta, limit):
             others[k1, lanes] = 1 << 20
             m2 = others.min(axis=0)
             flip = np.logical_xor.reduce(q < 0, axis=0)
-            mag1 = np.clip(m1 - beta, 0, 7)
-            mag2 = np.clip(m2 - beta, 0, 7)
+            mag1 = np.clip(m1 - beta, 0, MESSAGE_MAX)
+            mag2 = np.clip(m2 - beta, 0, MESSAGE_MAX)
             new_magnitude = np.where(np.arange(len(index))[:, None] == k1, mag2, mag1)
             message = np.where(flip ^ (q < 0), -new_magnitude, new_magnitude)
-            updated = np.clip(q + message, -63, 63)
+            updated = np.clip(q + message, -APP_MAX, APP_MAX)
             stable = not ((updated < 0) != (a < 0)).any()
             app[index] = updated
             messages[r] = message

@@ -160,7 +160,7 @@ def measure_point(settings, raw_ber):
     rng = np.random.default_rng([settings["seed"], int(round(raw_ber * 1e6))])
     sigma = sigma_of(raw_ber)
     exact = exact_llr(sigma).astype(np.float32)
-    float_fail = unquantized_fail = 0
+    float_fail = unquantized_fail = mismatches = 0
     fixed_fail = [0] * len(arith)
     for first in range(0, codewords_total, batch):
         count = min(batch, codewords_total - first)
@@ -170,8 +170,23 @@ def measure_point(settings, raw_ber):
                                   info.ctypes.data_as(ctypes.c_void_p),
                                   codewords[i].ctypes.data_as(ctypes.c_void_p))
         counts, unquantized = soft_counts(codewords, sigma, rng)
-        hard, done = float_decoder.decode(exact[counts], settings["float_offset"])
+        float_llr = exact[counts]
+        hard = np.zeros((count, n), dtype=np.uint8)
+        done = np.zeros(count, dtype=bool)
+        for i in range(count):
+            row = np.ascontiguousarray(float_llr[i])
+            done[i] = lib.tvn_ms_decode_float(row.ctypes.data_as(ctypes.c_void_p),
+                                              ctypes.c_float(settings["float_offset"]), ITER_CAP,
+                                              hard[i].ctypes.data_as(ctypes.c_void_p),
+                                              ctypes.byref(iterations))
         float_fail += int((~done | (hard != codewords).any(axis=1)).sum())
+
+        # the C copy of the floating-point decode must agree with NumPy exactly
+        checked = max(0, min(count, settings["check"] - first))
+        if checked:
+            numpy_hard, numpy_done = float_decoder.decode(float_llr[:checked], settings["float_offset"])
+            mismatches += int(((numpy_done != done[:checked]) |
+                               (numpy_hard != hard[:checked]).any(axis=1)).sum())
         fixed = table[counts]
         for a, option in enumerate(arith):
             app_bits, msg_bits, shift, offset = option
@@ -184,9 +199,14 @@ def measure_point(settings, raw_ber):
                                        ctypes.byref(iterations), ctypes.byref(corrected))
                 fixed_fail[a] += not ok or not np.array_equal(decision, codewords[i])
         if settings["unquantized"]:
-            hard, done = float_decoder.decode(unquantized, settings["float_offset"])
+            for i in range(count):
+                row = np.ascontiguousarray(unquantized[i])
+                done[i] = lib.tvn_ms_decode_float(row.ctypes.data_as(ctypes.c_void_p),
+                                                  ctypes.c_float(settings["float_offset"]), ITER_CAP,
+                                                  hard[i].ctypes.data_as(ctypes.c_void_p),
+                                                  ctypes.byref(iterations))
             unquantized_fail += int((~done | (hard != codewords).any(axis=1)).sum())
-    return float_fail, unquantized_fail, fixed_fail
+    return float_fail, unquantized_fail, fixed_fail, mismatches
 
 
 def main():
@@ -205,6 +225,8 @@ def main():
                         help="add a floating-point decode of the unquantized channel LLR")
     parser.add_argument("--float-only", action="store_true")
     parser.add_argument("--batch", type=int, default=100)
+    parser.add_argument("--check", type=int, default=50,
+                        help="codewords a point also decoded by the NumPy model")
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--jobs", type=int, default=len(BER_POINTS),
                         help="points measured side by side")
@@ -215,7 +237,7 @@ def main():
     settings = {"package": args.package, "library": args.library, "z": args.z,
                 "codewords": args.codewords, "table": args.table, "arith": arith,
                 "float_offset": args.float_offset, "unquantized": args.unquantized,
-                "batch": args.batch, "seed": args.seed}
+                "batch": args.batch, "seed": args.seed, "check": args.check}
 
     print(f"Z = {args.z}, {args.codewords} codewords a point, iteration cap {ITER_CAP}, "
           f"read step {STEP}, table {args.table:#010x} ({' '.join(f'{v:+d}' for v in table)}), "
@@ -232,7 +254,9 @@ def main():
         results = pool.starmap(measure_point, [(settings, raw_ber) for raw_ber in args.ber])
 
     passed = True
-    for raw_ber, (float_fail, unquantized_fail, fixed_fail) in zip(args.ber, results):
+    mismatch_total = 0
+    for raw_ber, (float_fail, unquantized_fail, fixed_fail, mismatches) in zip(args.ber, results):
+        mismatch_total += mismatches
         line = f"{raw_ber:9.2e} {float_fail / args.codewords:8.4f}"
         if args.unquantized:
             line += f" {unquantized_fail / args.codewords:8.4f}"
@@ -242,6 +266,9 @@ def main():
             if a == 0:
                 passed &= fixed_fail[a] <= 2 * float_fail
         print(line)
+    print(f"floating point, C against NumPy: {min(args.check, args.codewords) * len(args.ber)} "
+          f"codewords, {mismatch_total} mismatches")
+    passed &= mismatch_total == 0
     if arith:
         print("PASS ber: fixed point within a factor of two of floating point" if passed
               else "FAIL ber: fixed point fails more than twice as often as floating point")

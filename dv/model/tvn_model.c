@@ -16,9 +16,14 @@ static int block_col[MAX_BLOCKS];
 static int block_shift[MAX_BLOCKS];
 static int col_weight[TVN_COLS];
 static int col_block[TVN_COLS][TVN_ROWS];
+static int edge_bit[MAX_BLOCKS * TVN_MAX_Z];
 
-static int8_t app[MAX_N];
-static int8_t message[MAX_BLOCKS * TVN_MAX_Z];
+static int16_t app[MAX_N];
+static int16_t message[MAX_BLOCKS * TVN_MAX_Z];
+static int app_max = TVN_APP_MAX;
+static int msg_max = TVN_MSG_MAX;
+static int llr_shift = TVN_LLR_SHIFT;
+static int beta_mask = (1 << TVN_BETA_BITS) - 1;
 static uint8_t channel_hard[MAX_N];
 static uint8_t work_syndrome[TVN_ROWS * TVN_MAX_Z];
 static int bf_solved;
@@ -57,6 +62,8 @@ int tvn_init(int z) {
     }
   }
   row_first[TVN_ROWS] = block_count;
+  for (int b = 0; b < block_count; b++)
+    for (int i = 0; i < z; i++) edge_bit[b * z + i] = bit_of(b, i);
   return 0;
 }
 
@@ -174,6 +181,20 @@ int tvn_llr_map(uint32_t table, int value) {
   return llr < -TVN_LLR_MAX ? -TVN_LLR_MAX : llr;
 }
 
+int tvn_ms_arith(int app_bits, int msg_bits, int shift, int beta_bits) {
+  if (app_bits < 4 || app_bits > 12 || msg_bits < 2 || msg_bits >= app_bits || shift < 0 ||
+      TVN_LLR_MAX << shift > (1 << (app_bits - 1)) - 1 || beta_bits < 1 || beta_bits > 6) {
+    fprintf(stderr, "tvn_model: arithmetic %d/%d/%d/%d out of range\n", app_bits, msg_bits, shift,
+            beta_bits);
+    return -1;
+  }
+  app_max = (1 << (app_bits - 1)) - 1;
+  msg_max = (1 << msg_bits) - 1;
+  llr_shift = shift;
+  beta_mask = (1 << beta_bits) - 1;
+  return 0;
+}
+
 int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int *iterations,
                   int *corrected) {
   int n_bits = tvn_n();
@@ -186,13 +207,14 @@ int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int
 
   if (limit < 1) limit = 1;
   if (limit > TVN_ITER_CAP) limit = TVN_ITER_CAP;
-  beta &= 3;
+  beta &= beta_mask;
 
+  /* channel values enter the app domain scaled up, so the offset has finer steps */
   for (int n = 0; n < n_bits; n++) {
-    app[n] = (int8_t)saturate(llr[n], TVN_LLR_MAX);
+    app[n] = (int16_t)(saturate(llr[n], TVN_LLR_MAX) * (1 << llr_shift));
     channel_hard[n] = app[n] < 0;
   }
-  memset(message, 0, (size_t)block_count * z);
+  memset(message, 0, sizeof message[0] * (size_t)block_count * z);
 
   for (int iter = 1; iter <= limit && !success; iter++) {
     used = iter;
@@ -205,8 +227,8 @@ int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int
       for (int i = 0; i < z; i++) {
         int parity = 0;
         int sign = 0;
-        int m1 = 127;
-        int m2 = 127;
+        int m1 = 1 << 15;
+        int m2 = 1 << 15;
         int k1 = 0;
         int mag1;
         int mag2;
@@ -215,10 +237,10 @@ int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int
         for (int k = 0; k < degree; k++) {
           int a;
           int mag;
-          bit[k] = bit_of(first + k, i);
+          bit[k] = edge_bit[(first + k) * z + i];
           a = app[bit[k]];
           parity ^= a < 0;
-          q[k] = saturate(a - message[(first + k) * z + i], TVN_APP_MAX);
+          q[k] = saturate(a - message[(first + k) * z + i], app_max);
           sign ^= q[k] < 0;
           mag = q[k] < 0 ? -q[k] : q[k];
           if (mag < m1) {
@@ -231,18 +253,18 @@ int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int
         }
         if (parity) satisfied = 0;
 
-        mag1 = m1 - beta < 0 ? 0 : (m1 - beta > TVN_MSG_MAX ? TVN_MSG_MAX : m1 - beta);
-        mag2 = m2 - beta < 0 ? 0 : (m2 - beta > TVN_MSG_MAX ? TVN_MSG_MAX : m2 - beta);
+        mag1 = m1 - beta < 0 ? 0 : (m1 - beta > msg_max ? msg_max : m1 - beta);
+        mag2 = m2 - beta < 0 ? 0 : (m2 - beta > msg_max ? msg_max : m2 - beta);
 
         /* messages and app update */
         for (int k = 0; k < degree; k++) {
           int mag = k == k1 ? mag2 : mag1;
           int negative = sign ^ (q[k] < 0);
           int r_new = negative ? -mag : mag;
-          int a_new = saturate(q[k] + r_new, TVN_APP_MAX);
+          int a_new = saturate(q[k] + r_new, app_max);
           if ((a_new < 0) != (app[bit[k]] < 0)) stable = 0;
-          app[bit[k]] = (int8_t)a_new;
-          message[(first + k) * z + i] = (int8_t)r_new;
+          app[bit[k]] = (int16_t)a_new;
+          message[(first + k) * z + i] = (int16_t)r_new;
         }
       }
 
@@ -258,6 +280,83 @@ int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int
     if (decision) decision[n] = hard;
     *corrected += hard != channel_hard[n];
   }
+  return success;
+}
+
+/*
+ * Single precision with the operations in the order of the NumPy model, so
+ * the two agree bit for bit when built without FMA contraction.
+ */
+static float app_float[MAX_N];
+static float message_float[MAX_BLOCKS * TVN_MAX_Z];
+
+int tvn_ms_decode_float(const float *llr, float offset, int limit, uint8_t *decision,
+                        int *iterations) {
+  int n_bits = tvn_n();
+  int z = z_size;
+  int run = 0;
+  int success = 0;
+  int used = 0;
+  float q[TVN_COLS];
+  int bit[TVN_COLS];
+
+  if (limit < 1) limit = 1;
+  if (limit > TVN_ITER_CAP) limit = TVN_ITER_CAP;
+  memcpy(app_float, llr, sizeof app_float[0] * (size_t)n_bits);
+  memset(message_float, 0, sizeof message_float[0] * (size_t)block_count * z);
+
+  for (int iter = 1; iter <= limit && !success; iter++) {
+    used = iter;
+    for (int r = 0; r < TVN_ROWS && !success; r++) {
+      int first = row_first[r];
+      int degree = row_first[r + 1] - first;
+      int satisfied = 1;
+      int stable = 1;
+
+      for (int i = 0; i < z; i++) {
+        int parity = 0;
+        int sign = 0;
+        float m1 = 1e30f;
+        float m2 = 1e30f;
+        int k1 = 0;
+
+        for (int k = 0; k < degree; k++) {
+          float magnitude;
+          bit[k] = edge_bit[(first + k) * z + i];
+          parity ^= app_float[bit[k]] < 0.0f;
+          q[k] = app_float[bit[k]] - message_float[(first + k) * z + i];
+          sign ^= q[k] < 0.0f;
+          magnitude = q[k] < 0.0f ? -q[k] : q[k];
+          if (magnitude < m1) {
+            m2 = m1;
+            m1 = magnitude;
+            k1 = k;
+          } else if (magnitude < m2) {
+            m2 = magnitude;
+          }
+        }
+        if (parity) satisfied = 0;
+
+        for (int k = 0; k < degree; k++) {
+          float magnitude = (k == k1 ? m2 : m1) - offset;
+          float r_new;
+          float a_new;
+          if (magnitude < 0.0f) magnitude = 0.0f;
+          r_new = sign ^ (q[k] < 0.0f) ? -magnitude : magnitude;
+          a_new = q[k] + r_new;
+          if ((a_new < 0.0f) != (app_float[bit[k]] < 0.0f)) stable = 0;
+          app_float[bit[k]] = a_new;
+          message_float[(first + k) * z + i] = r_new;
+        }
+      }
+
+      run = satisfied && stable ? run + 1 : 0;
+      if (run >= TVN_ROWS) success = 1;
+    }
+  }
+
+  *iterations = success ? used : limit;
+  for (int n = 0; n < n_bits; n++) decision[n] = app_float[n] < 0.0f;
   return success;
 }
 

@@ -14,8 +14,12 @@ enum {
   TVN_MAX_Z = 512,
   TVN_CRC_BITS = 32,
   TVN_LLR_MAX = 7,
-  TVN_APP_MAX = 63,
-  TVN_MSG_MAX = 7,
+  TVN_APP_BITS = 8,
+  TVN_MSG_BITS = 5,
+  TVN_LLR_SHIFT = 2,
+  TVN_BETA_BITS = 2,
+  TVN_APP_MAX = (1 << (TVN_APP_BITS - 1)) - 1,
+  TVN_MSG_MAX = (1 << TVN_MSG_BITS) - 1,
   TVN_ITER_CAP = 20,
   TVN_BF_PASS_CAP = 8,
   TVN_BF_DELAY = 4,
@@ -47,6 +51,12 @@ int tvn_llr_map(uint32_t table, int value);
 /* decoders */
 int tvn_ms_decode(const int8_t *llr, int beta, int limit, uint8_t *decision, int *iterations,
                   int *corrected);
+/* floating-point layered offset min-sum with the same order and stop rule */
+int tvn_ms_decode_float(const float *llr, float offset, int limit, uint8_t *decision,
+                        int *iterations);
+
+/* arithmetic of the min-sum decode, the RTL's by default, others for width sweeps */
+int tvn_ms_arith(int app_bits, int msg_bits, int llr_shift, int beta_bits);
 int tvn_bf_decode(const uint8_t *hard, int limit, uint8_t *decision, int *passes);
 int tvn_bf_last_solved(void);
 

@@ -57,8 +57,8 @@ static void test_crc(void) {
 }
 
 static void test_llr_map(void) {
-  static const int expected[8] = {7, 5, 3, 1, -1, -3, -5, -7};
-  for (int v = 0; v < 8; v++) expect(tvn_llr_map(0x9BDF1357u, v) == expected[v], "3-bit soft table", 0);
+  static const int expected[8] = {6, 3, 2, 1, -1, -2, -3, -6};
+  for (int v = 0; v < 8; v++) expect(tvn_llr_map(0xADEF1236u, v) == expected[v], "3-bit soft table", 0);
   expect(tvn_llr_map(0x000000C4u, 0) == 4 && tvn_llr_map(0x000000C4u, 1) == -4, "hard table", 0);
   expect(tvn_llr_map(0x00000008u, 0) == -7, "table value -8 used as -7", 0);
 }

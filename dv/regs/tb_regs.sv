@@ -191,11 +191,11 @@ module tb_regs;
       end
     end
     for (int w = 0; w < 168; w++) begin
-      llr_memory[w] = w % 3 == 0 ? 32'h000000C4 : w % 3 == 1 ? 32'h0000AE26 : 32'h9BDF1357;
+      llr_memory[w] = w % 3 == 0 ? 32'h000000C4 : w % 3 == 1 ? 32'h0000AE26 : 32'hADEF1236;
     end
 
     config_regs[0] = '{12'h020, 32'h00000100, 32'h0000FFFF, "ERASED_THRESHOLD"};
-    config_regs[1] = '{12'h024, 32'h00000001, 32'h00000003, "MS_CONFIG"};
+    config_regs[1] = '{12'h024, 32'h00000003, 32'h00000003, "MS_CONFIG"};
     config_regs[2] = '{12'h028, 32'h00141410, 32'h003F3F3F, "ITER_LIMITS"};
     config_regs[3] = '{12'h02C, 32'h04444444, 32'h0FFFFFFF, "RETRY_ENTRIES"};
 
@@ -246,7 +246,7 @@ module tb_regs;
     foreach (config_regs[r])
     expect_read(config_regs[r].addr, config_regs[r].reset, config_regs[r].name);
     foreach (counter_addr[c]) expect_read(counter_addr[c], 32'h0, "counter");
-    if (config_bus.cfg.erased_threshold != 16'h100 || config_bus.cfg.ms_offset != 2'd1 ||
+    if (config_bus.cfg.erased_threshold != 16'h100 || config_bus.cfg.ms_offset != 2'd3 ||
         config_bus.cfg.iter_hard != 6'd16 || config_bus.cfg.iter_soft2 != 6'd20 ||
         config_bus.cfg.iter_soft3 != 6'd20 || config_bus.cfg.retry_entries != {7{4'd4}})
       error("configuration outputs differ from the reset values");
@@ -304,7 +304,7 @@ module tb_regs;
     // tables, one wait state on reads
     expect_read(12'h200 + 4 * 9, retry_memory[9], "RETRY_TABLE reset entry");
     if (last_waits != 1) error($sformatf("table read took %0d wait states", last_waits));
-    expect_read(12'h69C, 32'h9BDF1357, "LLR_TABLE last word");
+    expect_read(12'h69C, 32'hADEF1236, "LLR_TABLE last word");
     for (int n = 0; n < 20; n++) begin
       int word;
       bit llr;

@@ -22,7 +22,7 @@ class tvn_tb_config;
   function void reset();
     int offset;
     erased_threshold = 32'h100;
-    ms_config = 32'h1;
+    ms_config = 32'h3;
     iter_limits = 32'h141410;
     retry_entries = 32'h4444444;
     irq_enable = 0;
@@ -34,7 +34,7 @@ class tvn_tb_config;
       for (int w = 0; w < 8; w++) begin
         llr_table[p][w][0] = 32'h000000C4;
         llr_table[p][w][1] = 32'h0000AE26;
-        llr_table[p][w][2] = 32'h9BDF1357;
+        llr_table[p][w][2] = 32'hADEF1236;
       end
     end
   endfunction

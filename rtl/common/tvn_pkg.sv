@@ -26,8 +26,8 @@ package tvn_pkg;
 
   // decoding
   localparam int unsigned LlrWidth = 4;
-  localparam int unsigned AppWidth = 7;
-  localparam int unsigned MsgMagWidth = 3;
+  localparam int unsigned AppWidth = 8;
+  localparam int unsigned MsgMagWidth = 5;
   localparam int unsigned OffsetBetaWidth = 2;
   localparam int unsigned IterCap = 20;
   localparam int unsigned IterWidth = 6;

@@ -22,7 +22,7 @@ module tvn_llr
   // reset tables, the same for every page type and wordline group
   localparam logic [WordWidth-1:0] ResetHard = 32'h0000_00C4;
   localparam logic [WordWidth-1:0] ResetSoft2 = 32'h0000_AE26;
-  localparam logic [WordWidth-1:0] ResetSoft3 = 32'h9BDF_1357;
+  localparam logic [WordWidth-1:0] ResetSoft3 = 32'hADEF_1236;
 
   typedef logic [(1<<PortAddrWidth)-1:0][1:0] word_depths_t;
 

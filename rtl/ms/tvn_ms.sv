@@ -23,6 +23,9 @@ module tvn_ms
         "tvn_ms: pipeline lag %0d differs from the schedule ROM lag %0d", WriteLag, ReadToWriteLag
     );
   end
+  if ((7 << LlrShift) > AppMaxValue) begin : g_bad_shift
+    $error("tvn_ms: channel LLRs times %0d overflow the APP range", 1 << LlrShift);
+  end
   if (Z < 8 || Z > tvn_code_pkg::MaxCirculant || (Z & (Z - 1)) != 0) begin : g_bad_z
     $error("tvn_ms: Z must be a power of two from 8 to 512");
   end
@@ -51,7 +54,7 @@ module tvn_ms
       if (llr == -LlrWidth'(8)) begin
         llr = -LlrWidth'(7);
       end
-      load_app[i*AppWidth+:AppWidth] = AppWidth'(llr);
+      load_app[i*AppWidth+:AppWidth] = AppWidth'(llr) << LlrShift;
       load_sign[i] = llr[LlrWidth-1];
     end
   end

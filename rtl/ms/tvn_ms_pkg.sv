@@ -10,7 +10,10 @@ package tvn_ms_pkg;
   localparam int unsigned AppBankDepth = Columns / 2;
   localparam int unsigned AppBankAddrWidth = $clog2(AppBankDepth);
   localparam int unsigned MagWidth = AppWidth - 1;
-  localparam int unsigned AppMaxValue = 63;
+  localparam int unsigned AppMaxValue = (1 << (AppWidth - 1)) - 1;
+
+  // channel LLRs enter the APP domain times four, so the offset has quarter steps
+  localparam int unsigned LlrShift = 2;
   localparam int unsigned QWidth = AppWidth + 1;
   localparam int unsigned QBanks = 3;
   localparam int unsigned RunWidth = $clog2(Rows + 1);
@@ -51,7 +54,7 @@ package tvn_ms_pkg;
   typedef enum logic [2:0] {
     SlotFree = 3'd0,
     SlotLoading = 3'd1,
-    SlotLoaded = 3'd2,
+    SlotDiscarding = 3'd2,
     SlotDecoding = 3'd3,
     SlotFinishing = 3'd4
   } slot_state_e;

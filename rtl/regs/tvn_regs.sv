@@ -56,7 +56,7 @@ module tvn_regs
   // reset values
   localparam logic [ApbDataWidth-1:0] IdValue = 32'h54564E01;
   localparam logic [CountWidth-1:0] ErasedThresholdReset = 16'h0100;
-  localparam logic [OffsetBetaWidth-1:0] MsOffsetReset = 2'd1;
+  localparam logic [OffsetBetaWidth-1:0] MsOffsetReset = 2'd3;
   localparam logic [IterWidth-1:0] IterHardReset = 6'd16;
   localparam logic [IterWidth-1:0] IterSoftReset = 6'd20;
   localparam logic [RetryEntryWidth-1:0] RetryEntriesReset = 4'd4;
