@@ -116,8 +116,12 @@ Unit interfaces
      - Columns 0 to 71 of one codeword in order, ``last`` on column 71.
    * - ``tvn_ms_ctrl_if``
      - sched and ms
-     - ``slot_free`` tells which slot may be loaded. A start follows a
-       complete load. Every decode that is not killed gives a result.
+     - ``slot_free`` tells which slot may take a start. The start of a job
+       is taken for a free slot before its first load column, and the
+       columns follow. The decode begins after the last column. A kill of
+       the job's tag and generation after its start was taken drops the
+       job: its remaining columns are still taken, the slot frees and no
+       result is given. Every other decode gives a result.
    * - ``tvn_source_if``
      - sched or ms to out
      - A header, then information columns 0 to 63 with ``data_last`` and

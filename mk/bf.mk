@@ -24,7 +24,8 @@ BF_VERILATOR := verilator --binary --timing --assert -j 0 -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS "-O1 -I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
 
-BF_SOURCES := $(BF_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_BF) dv/bf/tb_bf.sv
+BF_SOURCES := $(BF_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_BF) rtl/bf/tvn_bf_bind.sv \
+	dv/bf/tb_bf.sv
 
 TESTS += bf_z64 bf_z512
 

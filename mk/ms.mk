@@ -35,7 +35,8 @@ MS_VERILATOR := verilator --binary --timing --assert -j 0 -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS "-O1 -I$(abspath $(MS_BUILD)/include) -I$(abspath dv/model)"
 
-MS_SOURCES := $(MS_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_MS) dv/ms/tvn_ms_tb.sv
+MS_SOURCES := $(MS_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_MS) rtl/ms/tvn_ms_bind.sv \
+	dv/ms/tvn_ms_tb.sv
 
 TESTS += ms_schedule ms_z64 ms_z512
 

@@ -52,7 +52,7 @@ test-llr_unit:
 	@mkdir -p $(SYN_BUILD)/llr_unit
 	$(SYN_VERILATOR) --Mdir $(SYN_BUILD)/llr_unit --top-module tb_llr -o tb_llr -GZ=512 \
 		$(SYN_PACKAGES) $(SYN_RAM_FILES) $(filter-out rtl/syn/%,$(LINT_FILES_SYN)) \
-		dv/llr/tb_llr.sv
+		rtl/llr/tvn_llr_bind.sv dv/llr/tb_llr.sv
 	$(SYN_BUILD)/llr_unit/tb_llr $(SYN_RUN_FLAGS) +verilator+seed+23 \
 		| tee $(SYN_BUILD)/llr_unit/run.log
 	@grep -q "llr_unit: PASS" $(SYN_BUILD)/llr_unit/run.log

@@ -9,4 +9,7 @@ rtl/regs/tvn_regs_checker.sv
 rtl/sched/tvn_sched_checker.sv
 rtl/seq/tvn_seq_checker.sv
 rtl/syn/tvn_syn_checker.sv
+rtl/bf/tvn_bf_bind.sv
+rtl/llr/tvn_llr_bind.sv
+rtl/ms/tvn_ms_bind.sv
 rtl/top/tvn_top_bind.sv

@@ -93,8 +93,6 @@ module tb_bf #(
       .busy_tag(busy_tag)
   );
 
-  bind tvn_bf tvn_bf_checker #(.Z(Z)) u_checker (.*);
-
   // syndrome store of the scheduler, one read a cycle
   logic [Z-1:0] syndrome_rows[Rows];
 

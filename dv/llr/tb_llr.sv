@@ -48,7 +48,7 @@ module tb_llr;
     case (word % 3)
       0: return 32'h0000_00C4;
       1: return 32'h0000_AE26;
-      default: return 32'h9BDF_1357;
+      default: return 32'hADEF_1236;
     endcase
   endfunction
 
@@ -319,25 +319,3 @@ module tb_llr;
   end
 
 endmodule
-
-bind tvn_llr tvn_llr_checker #(
-    .Z(Z)
-) u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .map_valid(map.valid),
-    .map_ready(map.ready),
-    .map_slot(map.slot),
-    .map_col(map.col),
-    .map_last(map.last),
-    .map_depth(map.depth),
-    .map_page_type(map.page_type),
-    .map_wl_group(map.wl_group),
-    .map_cells(map.cells),
-    .load_valid(load.valid),
-    .load_ready(load.ready),
-    .load_slot(load.slot),
-    .load_col(load.col),
-    .load_last(load.last),
-    .load_llr(load.llr)
-);

@@ -13,6 +13,7 @@ module tvn_ms_tb;
     KindHard,
     KindSoft,
     KindSaturated,
+    KindStrongWrong,
     KindGarbage
   } kind_e;
 
@@ -31,6 +32,9 @@ module tvn_ms_tb;
     int iterations;
     int corrected;
     longint kill_after;
+    int kill_after_last;
+    bit kill_at_start;
+    bit start_with_column;
     bit killed;
     longint kill_cycle;
     bit result_presented;
@@ -55,6 +59,13 @@ module tvn_ms_tb;
   int kills_sent;
   int kills_dropped;
   int kills_after_result;
+  int kills_at_start;
+  int kills_in_load;
+  int kills_after_last;
+  int strong_successes;
+  int strong_failures;
+  int saturated_writes;
+  bit watch_saturation;
   int streams_after_kill;
   int preemptions;
   int failures_checked;
@@ -85,41 +96,6 @@ module tvn_ms_tb;
       .soft_out(soft_out),
       .kill(kill),
       .config_bus(config_bus)
-  );
-
-  bind tvn_ms tvn_ms_checker #(
-      .Z(Z)
-  ) u_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .result_valid(ctrl.result_valid),
-      .result_ready(ctrl.result_ready),
-      .result_slot(ctrl.result_slot),
-      .result_tag(ctrl.result_tag),
-      .result_gen(ctrl.result_gen),
-      .result_success(ctrl.result_success),
-      .result_iterations(ctrl.result_iterations),
-      .kill_valid(kill.valid),
-      .kill_tag(kill.tag),
-      .kill_gen(kill.gen),
-      .header_valid({soft_out.header_valid, hard_out.header_valid}),
-      .header_ready({soft_out.header_ready, hard_out.header_ready}),
-      .header({soft_out.header, hard_out.header}),
-      .data_valid({soft_out.data_valid, hard_out.data_valid}),
-      .data_ready({soft_out.data_ready, hard_out.data_ready}),
-      .data({soft_out.data, hard_out.data}),
-      .data_last({soft_out.data_last, hard_out.data_last}),
-      .issue(issue),
-      .q_write_block(read_stage[3]),
-      .q_read_block(q_read_block),
-      .write_block(write_stage[4]),
-      .halt_write(halt_write),
-      .load_fire(load_fire),
-      .load_slot(load.slot),
-      .out_en(out_en),
-      .limit(u_control.limit_q),
-      .iter_issued(u_control.iter_issued),
-      .iter_done(u_control.iter_done)
   );
 
   // clock and cycle count
@@ -200,6 +176,13 @@ module tvn_ms_tb;
             value = 2 * sign;
           end
         end
+        KindStrongWrong: begin
+          if ((random_word() % 100000) < level) begin
+            value = sign > 0 ? -8 + int'(random_word() % 2) : 7;
+          end else begin
+            value = 7 * sign;
+          end
+        end
         default:   value = random_range(-8, 7);
       endcase
       job.llr[n] = byte'(value);
@@ -218,6 +201,8 @@ module tvn_ms_tb;
     job.limit = limit;
     job.beta = beta;
     job.kill_after = -1;
+    job.kill_after_last = -1;
+    job.start_with_column = random_word() % 2;
     make_llr(job, level);
     foreach (model_llr[n]) model_llr[n] = job.llr[n];
     ok = tvn_model_ms_decode(model_llr, beta, limit, model_decision, job.iterations, job.corrected);
@@ -229,40 +214,16 @@ module tvn_ms_tb;
   endfunction
 
   // drivers
-  task automatic load_job(ms_job job);
-    load_lock.get(1);
-    while (!ctrl.slot_free[job.slot]) @(posedge clk);
-    for (int c = 0; c < 72; c++) begin
-      logic [Z*LlrWidth-1:0] beat;
-      for (int i = 0; i < Z; i++) begin
-        beat[i*LlrWidth+:LlrWidth] = LlrWidth'(job.llr[c*Z+i]);
-      end
-      load.valid <= 1'b1;
-      load.slot  <= job.slot;
-      load.col   <= 7'(c);
-      load.last  <= c == 71;
-      load.llr   <= beat;
-      do @(posedge clk); while (!load.ready);
+  task automatic drive_column(ms_job job, int c);
+    logic [Z*LlrWidth-1:0] beat;
+    for (int i = 0; i < Z; i++) begin
+      beat[i*LlrWidth+:LlrWidth] = LlrWidth'(job.llr[c*Z+i]);
     end
-    load.valid <= 1'b0;
-    load_lock.put(1);
-  endtask
-
-  task automatic start_job(ms_job job);
-    ctrl.start_valid <= 1'b1;
-    ctrl.start_slot  <= job.slot;
-    ctrl.start_tag   <= job.tag;
-    ctrl.start_gen   <= job.gen;
-    ctrl.start_seed  <= job.seed;
-    ctrl.start_limit <= IterWidth'(job.limit);
-    do @(posedge clk); while (!ctrl.start_ready);
-    ctrl.start_valid <= 1'b0;
-    job.start_cycle = cycle;
-    job.solo = active[!job.slot] == null;
-    active[job.slot] = job;
-    if (active[!job.slot] != null) begin
-      active[!job.slot].solo = 1'b0;
-    end
+    load.valid <= 1'b1;
+    load.slot  <= job.slot;
+    load.col   <= 7'(c);
+    load.last  <= c == 71;
+    load.llr   <= beat;
   endtask
 
   task automatic kill_job(ms_job job);
@@ -277,13 +238,63 @@ module tvn_ms_tb;
     kills_sent++;
   endtask
 
+  task automatic kill_later(ms_job job, longint delay);
+    repeat (delay) @(posedge clk);
+    kill_job(job);
+  endtask
+
+  // the start goes first or with column 0, and the columns follow
   task automatic run_job(ms_job job);
-    load_job(job);
-    start_job(job);
+    longint last_cycle;
+    load_lock.get(1);
+    while (!ctrl.slot_free[job.slot]) @(posedge clk);
+    ctrl.start_valid <= 1'b1;
+    ctrl.start_slot  <= job.slot;
+    ctrl.start_tag   <= job.tag;
+    ctrl.start_gen   <= job.gen;
+    ctrl.start_seed  <= job.seed;
+    ctrl.start_limit <= IterWidth'(job.limit);
+    if (job.kill_at_start) begin
+      kill.valid <= 1'b1;
+      kill.tag   <= job.tag;
+      kill.gen   <= job.gen;
+    end
+    if (job.start_with_column) drive_column(job, 0);
+    do @(posedge clk); while (!ctrl.start_ready);
+    ctrl.start_valid <= 1'b0;
+    job.start_cycle = cycle;
+    job.solo = active[!job.slot] == null;
+    active[job.slot] = job;
+    if (active[!job.slot] != null) begin
+      active[!job.slot].solo = 1'b0;
+    end
+    if (job.kill_at_start) begin
+      kill.valid <= 1'b0;
+      job.killed = 1'b1;
+      job.kill_cycle = cycle;
+      kills_sent++;
+      kills_at_start++;
+    end
     if (job.kill_after >= 0) begin
-      repeat (job.kill_after) @(posedge clk);
+      fork
+        kill_later(job, job.kill_after);
+      join_none
+    end
+
+    for (int c = 0; c < 72; c++) begin
+      if (c > 0 || !job.start_with_column) drive_column(job, c);
+      do @(posedge clk); while (!load.ready);
+    end
+    load.valid <= 1'b0;
+    last_cycle = cycle;
+    load_lock.put(1);
+
+    if (job.kill_after_last >= 0) begin
+      repeat (job.kill_after_last) @(posedge clk);
+      if (!job.killed) kills_after_last++;
       kill_job(job);
     end
+    if (job.killed && job.kill_cycle <= last_cycle && !job.kill_at_start) kills_in_load++;
   endtask
 
   task automatic wait_slot(bit slot);
@@ -454,6 +465,20 @@ module tvn_ms_tb;
     end
   end
 
+  // APP values written at the limit during the directed run
+  always @(posedge clk) begin
+    if (rst_n && watch_saturation && dut.write_stage[4].valid) begin
+      for (int i = 0; i < Z; i++) begin
+        logic signed [AppWidth-1:0] value;
+        value = dut.app_wdata[i*AppWidth+:AppWidth];
+        if (value == AppWidth'(tvn_ms_pkg::AppMaxValue) ||
+            value == -AppWidth'(tvn_ms_pkg::AppMaxValue)) begin
+          saturated_writes++;
+        end
+      end
+    end
+  end
+
   // slot and handshake trace on +trace
   bit trace;
   initial trace = $test$plusargs("trace");
@@ -495,7 +520,7 @@ module tvn_ms_tb;
       int limit = (random_word() % 4) == 0 ? random_range(1, 20) : 20;
       ms_job job = new_job(kind, level, slot, limit, beta);
       if (int'(random_word() % 100) < kill_percent) begin
-        job.kill_after = random_range(0, 12 * ScheduleLength);
+        job.kill_after = random_range(0, 72 + 12 * ScheduleLength);
       end
       wait_slot(slot);
       fork
@@ -567,12 +592,13 @@ module tvn_ms_tb;
     int hard_base = Z > 64 ? 100 : 200;
     int hard_step = Z > 64 ? 100 : 200;
     int soft_base = Z > 64 ? 90 : 100;
+    int strong_levels[4] = '{500, 2000, 4000, 7000};
     int soft_step = Z > 64 ? 12 : 20;
-    set_beta(1);
+    set_beta(3);
 
     // clean codewords stop in the first iteration
     for (int j = 0; j < 6; j++) begin
-      job = new_job(KindClean, 0, j % 2, 20, 1);
+      job = new_job(KindClean, 0, j % 2, 20, 3);
       wait_slot(job.slot);
       run_job(job);
       wait_slot(job.slot);
@@ -580,31 +606,46 @@ module tvn_ms_tb;
 
     // hard reads at several raw error rates
     for (int step = 0; step < 4; step++) begin
-      run_mixed(KindHard, hard_base + step * hard_step, 10, 1, 0);
+      run_mixed(KindHard, hard_base + step * hard_step, 10, 3, 0);
     end
 
     // soft reads at several noise levels
     for (int step = 0; step < 4; step++) begin
-      run_mixed(KindSoft, soft_base + step * soft_step, 8, 1, 0);
+      run_mixed(KindSoft, soft_base + step * soft_step, 8, 3, 0);
     end
 
     // strong wrong values, then values that never converge
-    run_mixed(KindSaturated, 300, 6, 1, 0);
-    run_mixed(KindSaturated, 800, 4, 1, 0);
-    run_mixed(KindGarbage, 0, 3, 1, 0);
+    run_mixed(KindSaturated, 300, 6, 3, 0);
+    run_mixed(KindSaturated, 800, 4, 3, 0);
+    run_mixed(KindGarbage, 0, 3, 3, 0);
+
+    // every cell at full confidence, some on the wrong side
+    wait_idle();
+    watch_saturation = 1'b1;
+    for (int step = 0; step < 4; step++) begin
+      for (int j = 0; j < 3; j++) begin
+        job = new_job(KindStrongWrong, strong_levels[step], j % 2, 20, 3);
+        if (job.success) strong_successes++;
+        else strong_failures++;
+        wait_slot(job.slot);
+        run_job(job);
+      end
+    end
+    wait_idle();
+    watch_saturation = 1'b0;
 
     // preemption of a soft decode by a hard one
     for (int j = 0; j < 8; j++) begin
-      run_preemption(140 + 5 * j, 1, random_range(50, 6 * ScheduleLength));
+      run_preemption(140 + 5 * j, 3, random_range(50, 6 * ScheduleLength));
     end
 
     // kills at random points, some during preemption
-    run_mixed(KindSoft, 150, 16, 1, 70);
+    run_mixed(KindSoft, 150, 16, 3, 70);
     for (int j = 0; j < 4; j++) begin
-      soft_job = new_job(KindSoft, 170, 1'b1, 20, 1);
-      hard_job = new_job(KindSoft, 150, 1'b0, 20, 1);
-      soft_job.kill_after = random_range(ScheduleLength, 5 * ScheduleLength);
-      hard_job.kill_after = random_range(0, 3 * ScheduleLength);
+      soft_job = new_job(KindSoft, 170, 1'b1, 20, 3);
+      hard_job = new_job(KindSoft, 150, 1'b0, 20, 3);
+      soft_job.kill_after = random_range(72 + ScheduleLength, 72 + 5 * ScheduleLength);
+      hard_job.kill_after = random_range(0, 72 + 3 * ScheduleLength);
       wait_idle();
       fork
         run_job(soft_job);
@@ -616,10 +657,26 @@ module tvn_ms_tb;
       @(posedge clk);
     end
 
+    // kills in the start cycle, during the load and just after its last column
+    for (int j = 0; j < 12; j++) begin
+      job = new_job(KindSoft, 150, j % 2, 20, 3);
+      case (j % 3)
+        0: job.kill_at_start = 1'b1;
+        1: job.kill_after = random_range(0, 70);
+        default: job.kill_after_last = random_range(0, 3);
+      endcase
+      wait_slot(job.slot);
+      fork
+        run_job(job);
+      join_none
+      @(posedge clk);
+      while (active[job.slot] != job && !job.finished) @(posedge clk);
+    end
+
     // kills near the end of short decodes reach presented results and offers
     for (int j = 0; j < 16; j++) begin
-      job = new_job(j % 4 == 0 ? KindHard : KindClean, 200, j % 2, 20, 1);
-      job.kill_after = random_range(ScheduleLength - 20, ScheduleLength + 140);
+      job = new_job(j % 4 == 0 ? KindHard : KindClean, 200, j % 2, 20, 3);
+      job.kill_after = random_range(72 + ScheduleLength - 20, 72 + ScheduleLength + 140);
       wait_slot(job.slot);
       fork
         run_job(job);
@@ -629,8 +686,7 @@ module tvn_ms_tb;
     end
 
     // other offsets
-    for (int beta = 0; beta < 4; beta++) begin
-      if (beta == 1) continue;
+    for (int beta = 0; beta < 3; beta++) begin
       set_beta(beta);
       run_mixed(KindSoft, 130, 5, beta, 0);
       run_mixed(KindHard, 500, 4, beta, 0);
@@ -656,7 +712,7 @@ module tvn_ms_tb;
     ctrl.start_valid = 1'b0;
     kill.valid = 1'b0;
     config_bus.cfg = '0;
-    config_bus.cfg.ms_offset = 2'd1;
+    config_bus.cfg.ms_offset = 2'd3;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -688,6 +744,10 @@ module tvn_ms_tb;
     $display(
         "ms_z%0d: %0d kills sent, %0d jobs dropped with no result, %0d after their result, %0d streams finished after a kill",
         Z, kills_sent, kills_dropped, kills_after_result, streams_after_kill);
+    $display("ms_z%0d: %0d kills in the start cycle, %0d during the load, %0d just after the last column",
+             Z, kills_at_start, kills_in_load, kills_after_last);
+    $display("ms_z%0d: full-confidence wrong cells, %0d decodes corrected and %0d failed, %0d saturated APP writes",
+             Z, strong_successes, strong_failures, saturated_writes);
     $display("ms_z%0d: %0d preemptions in mid-decode", Z, preemptions);
     if (period_count > 0) begin
       $display(
@@ -698,7 +758,9 @@ module tvn_ms_tb;
     $display("ms_z%0d: schedule ROM iteration length %0d cycles, %0d cycles simulated", Z,
              ScheduleLength, cycle);
     if (results_checked == 0 || decisions_checked == 0 || kills_dropped == 0 ||
-        kills_after_result == 0 || streams_after_kill == 0 || preemptions == 0) begin
+        kills_after_result == 0 || streams_after_kill == 0 || preemptions == 0 ||
+        kills_at_start == 0 || kills_in_load == 0 || kills_after_last == 0 ||
+        strong_successes == 0 || strong_failures == 0 || saturated_writes == 0) begin
       error("a scenario did not run");
     end
     if (errors == 0) $display("ms_z%0d: PASS", Z);

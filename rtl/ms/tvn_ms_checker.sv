@@ -7,6 +7,14 @@ module tvn_ms_checker
     input logic clk,
     input logic rst_n,
 
+    // start
+    input logic [1:0] slot_free,
+    input logic start_valid,
+    input logic start_ready,
+    input logic start_slot,
+    input tag_t start_tag,
+    input gen_t start_gen,
+
     // result
     input logic result_valid,
     input logic result_ready,
@@ -20,6 +28,7 @@ module tvn_ms_checker
     input logic kill_valid,
     input tag_t kill_tag,
     input gen_t kill_gen,
+    input logic [TagCount-1:0] kill_busy,
 
     // sources, slot H then slot S
     input logic [1:0] header_valid,
@@ -38,7 +47,15 @@ module tvn_ms_checker
     input logic [1:0] halt_write,
     input logic load_fire,
     input logic load_slot,
+    input logic load_last,
     input logic [1:0] out_en,
+
+    // slot control
+    input slot_state_e state[2],
+    input tag_t owner_tag[2],
+    input gen_t owner_gen[2],
+    input logic result_load,
+    input logic result_slot_pick,
 
     // iteration counters
     input logic [IterWidth-1:0] limit[2],
@@ -52,6 +69,58 @@ module tvn_ms_checker
     for (int s = 0; s < 2; s++) begin
       kill_names_header[s] = kill_valid && kill_tag == header[s].tag && kill_gen == header[s].gen;
     end
+  end
+
+  // start protocol
+  start_to_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && start_ready |->
+      slot_free[start_slot]);
+
+  start_held :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && !start_ready |=>
+      start_valid && $stable(
+      {start_slot, start_tag, start_gen}
+  ));
+
+  load_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) load_fire |->
+      state[load_slot] == SlotLoading || state[load_slot] == SlotDiscarding);
+
+  // a job killed after its start was taken never gives a result
+  logic [1:0] dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (start_valid && start_ready && start_slot == s[0]) begin
+          dropped[s] <= kill_valid && kill_tag == start_tag && kill_gen == start_gen;
+        end else if (kill_valid && kill_tag == owner_tag[s] && kill_gen == owner_gen[s] &&
+                     state[s] != SlotFree) begin
+          dropped[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  no_result_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) result_load |->
+      !dropped[result_slot_pick] && state[result_slot_pick] == SlotFinishing);
+
+  for (genvar s = 0; s < 2; s++) begin : g_load_slot
+    discard_frees_at_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state[s] == SlotDiscarding && load_fire && load_slot == s && load_last |=>
+        state[s] == SlotFree);
+
+    dropped_never_decodes :
+    assert property (@(posedge clk) disable iff (!rst_n) dropped[s] && state[s] != SlotFinishing
+        |-> state[s] != SlotDecoding);
+
+    busy_while_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) state[s] != SlotFree |->
+        kill_busy[owner_tag[s]]);
   end
 
   // result handshake

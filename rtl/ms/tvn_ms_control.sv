@@ -54,6 +54,9 @@ module tvn_ms_control
   logic [1:0] offer_pending;
   logic [DrainWidth-1:0] drain[2];
   logic [1:0] kill_hit;
+  logic [1:0] kill_load;
+  logic start_fire;
+  logic kill_start;
   logic [1:0] can_run;
   logic [1:0] decided;
   logic [1:0] drained;
@@ -75,10 +78,15 @@ module tvn_ms_control
   logic result_load;
 
   // kill matches
+  assign start_fire = ctrl.start_valid && ctrl.start_ready;
+  assign kill_start = kill.valid && kill.tag == ctrl.start_tag && kill.gen == ctrl.start_gen;
+
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       kill_hit[s] = kill.valid && kill.tag == tag_q[s] && kill.gen == gen_q[s] &&
           (state[s] == SlotDecoding || state[s] == SlotFinishing);
+      kill_load[s] = kill.valid && kill.tag == tag_q[s] && kill.gen == gen_q[s] &&
+          state[s] == SlotLoading;
     end
   end
 
@@ -187,14 +195,9 @@ module tvn_ms_control
     end else begin
       halt_write <= halt;
       for (int s = 0; s < 2; s++) begin
-        // loads
-        if (load_fire && load_slot == s[0]) begin
-          state[s] <= load_last ? SlotLoaded : SlotLoading;
-        end
-
-        // start
-        if (ctrl.start_valid && ctrl.start_ready && ctrl.start_slot == s[0]) begin
-          state[s]  <= SlotDecoding;
+        // start, the load follows
+        if (start_fire && ctrl.start_slot == s[0]) begin
+          state[s]  <= kill_start ? SlotDiscarding : SlotLoading;
           tag_q[s]  <= ctrl.start_tag;
           gen_q[s]  <= ctrl.start_gen;
           seed_q[s] <= ctrl.start_seed;
@@ -211,6 +214,19 @@ module tvn_ms_control
           halt[s] <= 1'b0;
           halt_write[s] <= 1'b0;
           reads_done[s] <= 1'b0;
+        end
+
+        // A killed job still takes its remaining columns, because the mapper
+        // keeps sending them. The slot frees at the last one.
+        if (kill_load[s]) begin
+          state[s] <= SlotDiscarding;
+        end
+        if (load_fire && load_slot == s[0] && load_last) begin
+          if (state[s] == SlotDiscarding || kill_load[s]) begin
+            state[s] <= SlotFree;
+          end else begin
+            state[s] <= SlotDecoding;
+          end
         end
 
         // reads issued
@@ -316,12 +332,12 @@ module tvn_ms_control
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       ctrl.slot_free[s] = state[s] == SlotFree;
-      load_open[s] = state[s] == SlotFree || state[s] == SlotLoading;
+      load_open[s] = state[s] == SlotLoading || state[s] == SlotDiscarding;
     end
-    ctrl.start_ready = state[ctrl.start_slot] == SlotLoaded;
+    ctrl.start_ready = rst_n && state[ctrl.start_slot] == SlotFree;
     kill.busy = '0;
     for (int s = 0; s < 2; s++) begin
-      if (state[s] == SlotDecoding || state[s] == SlotFinishing) begin
+      if (state[s] != SlotFree) begin
         kill.busy[tag_q[s]] = 1'b1;
       end
     end

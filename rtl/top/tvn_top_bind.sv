@@ -150,63 +150,6 @@ bind tvn_syn tvn_syn_checker u_checker (
     .free_buf(hard_buf.free_buf)
 );
 
-bind tvn_llr tvn_llr_checker #(
-    .Z(Z)
-) u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .map_valid(map.valid),
-    .map_ready(map.ready),
-    .map_slot(map.slot),
-    .map_col(map.col),
-    .map_last(map.last),
-    .map_depth(map.depth),
-    .map_page_type(map.page_type),
-    .map_wl_group(map.wl_group),
-    .map_cells(map.cells),
-    .load_valid(load.valid),
-    .load_ready(load.ready),
-    .load_slot(load.slot),
-    .load_col(load.col),
-    .load_last(load.last),
-    .load_llr(load.llr)
-);
-
-bind tvn_ms tvn_ms_checker #(
-    .Z(Z)
-) u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .result_valid(ctrl.result_valid),
-    .result_ready(ctrl.result_ready),
-    .result_slot(ctrl.result_slot),
-    .result_tag(ctrl.result_tag),
-    .result_gen(ctrl.result_gen),
-    .result_success(ctrl.result_success),
-    .result_iterations(ctrl.result_iterations),
-    .kill_valid(kill.valid),
-    .kill_tag(kill.tag),
-    .kill_gen(kill.gen),
-    .header_valid({soft_out.header_valid, hard_out.header_valid}),
-    .header_ready({soft_out.header_ready, hard_out.header_ready}),
-    .header({soft_out.header, hard_out.header}),
-    .data_valid({soft_out.data_valid, hard_out.data_valid}),
-    .data_ready({soft_out.data_ready, hard_out.data_ready}),
-    .data({soft_out.data, hard_out.data}),
-    .data_last({soft_out.data_last, hard_out.data_last}),
-    .issue(issue),
-    .q_write_block(read_stage[3]),
-    .q_read_block(q_read_block),
-    .write_block(write_stage[4]),
-    .halt_write(halt_write),
-    .load_fire(load_fire),
-    .load_slot(load.slot),
-    .out_en(out_en),
-    .limit(u_control.limit_q),
-    .iter_issued(u_control.iter_issued),
-    .iter_done(u_control.iter_done)
-);
-
 bind tvn_out tvn_out_checker #(
     .Z(Z)
 ) u_out_checker (
@@ -319,7 +262,3 @@ bind tvn_top tvn_sched_checker #(
     .kill_tag(kill_sched.tag),
     .kill_gen(kill_sched.gen)
 );
-
-bind tvn_bf tvn_bf_checker #(
-    .Z(Z)
-) u_checker (.*);

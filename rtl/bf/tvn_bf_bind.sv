@@ -1,0 +1,30 @@
+bind tvn_bf tvn_bf_checker #(
+    .Z(Z)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start_valid(start_valid),
+    .start_ready(start_ready),
+    .start_tag(start_tag),
+    .start_gen(start_gen),
+    .kill_valid(kill_valid),
+    .result_valid(result_valid),
+    .result_ready(result_ready),
+    .result_success(result_success),
+    .result_killed(result_killed),
+    .result_solved(result_solved),
+    .result_passes(result_passes),
+    .result_corrected(result_corrected),
+    .release_valid(release_valid),
+    .release_set(release_set),
+    .mask_read_en(mask_read_en),
+    .mask_read_set(mask_read_set),
+    .mask_read_col(mask_read_col),
+    .held(held),
+    .job_set(job_set),
+    .busy(busy),
+    .advance(advance),
+    .running(running),
+    .decode_read_en(decode_read_en),
+    .syndrome_read_en(syndrome_read_en)
+);
