@@ -17,6 +17,9 @@ rtl/trk/tvn_trk_checker.sv
 rtl/stats/tvn_stats_checker.sv
 rtl/stats/tvn_stats_group_checker.sv
 rtl/syn/tvn_syn_bind.sv
+rtl/bf/tvn_bf_bind.sv
+rtl/llr/tvn_llr_bind.sv
+rtl/ms/tvn_ms_bind.sv
 rtl/top/tvn_top_bind.sv
 rtl/trk/tvn_trk_bind.sv
 rtl/stats/tvn_stats_bind.sv
