@@ -8,6 +8,9 @@ class tvn_tb_config;
   int unsigned iter_limits;
   int unsigned retry_entries;
   int unsigned irq_enable;
+  int unsigned soft_steps;
+  int unsigned sweep_config;
+  int unsigned bf_config;
   int unsigned retry_table[PageTypeCount][8];
   int unsigned llr_table[PageTypeCount][8][3];
 
@@ -26,6 +29,9 @@ class tvn_tb_config;
     iter_limits = 32'h141410;
     retry_entries = 32'h4444444;
     irq_enable = 0;
+    soft_steps = 32'h404;
+    sweep_config = 32'h200409;
+    bf_config = 32'h8;
     for (int p = 0; p < PageTypeCount; p++) begin
       for (int e = 0; e < 8; e++) begin
         offset = ((e / 2) + 1) * 4 * ((e % 2 == 0) ? -1 : 1);
@@ -51,6 +57,30 @@ class tvn_tb_config;
     if (value < 1) value = 1;
     if (value > 20) value = 20;
     return value;
+  endfunction
+
+  function int clamp(int value, int low, int high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  function int soft_step(int depth);
+    return int'((soft_steps >> (depth == DepthSoft3 ? 8 : 0)) & 4'hF);
+  endfunction
+
+  function int sweep_steps();
+    return clamp(int'(sweep_config & 4'hF), 2, 15);
+  endfunction
+
+  function int sweep_step();
+    return int'((sweep_config >> 8) & 4'hF);
+  endfunction
+
+  function int sweep_margin();
+    return int'((sweep_config >> 16) & 16'hFFFF);
+  endfunction
+
+  function int bf_pass_cap();
+    return clamp(int'(bf_config & 4'hF), 1, 8);
   endfunction
 
   function int beta();

@@ -15,13 +15,16 @@ class tvn_tb_page;
   real disturb;
   bits_t info;
   bits_t codeword;
+  int state[];
   real threshold[];
 endclass
 
+// threshold voltages are in DAC steps, the unit of a read offset
 class tvn_tb_nand;
   int n;
   int k;
   real spacing = 64.0;
+  real erased_width = 1.25;
   tvn_tb_rng rng;
   tvn_tb_page pages[longint];
 
@@ -31,34 +34,58 @@ class tvn_tb_nand;
     rng = new(seed);
   endfunction
 
-  // sigma that gives the raw bit error rate at nominal levels on an unshifted page
-  function real sigma_for(int page_type, real raw_ber);
-    real target;
-    target = raw_ber / crossing_factor(page_type);
-    if (target >= 0.5) target = 0.49;
-    return (spacing / 2.0) / q_inverse(target);
+  function real state_sigma(int state, real sigma);
+    return state == 0 ? sigma * erased_width : sigma;
   endfunction
 
-  // the error rate per unit tail probability, with page bits equally likely and the state
-  // drawn evenly among those that carry the bit
-  function real crossing_factor(int page_type);
-    int pairs [2];
-    int states[2];
-    int value;
-    pairs  = '{0, 0};
-    states = '{0, 0};
-    for (int s = 0; s < state_count(page_type); s++) begin
-      value = bit_of_state(page_type, s);
-      states[value]++;
-      if (s > 0 && bit_of_state(page_type, s - 1) != value) pairs[value]++;
-      if (s + 1 < state_count(page_type) && bit_of_state(page_type, s + 1) != value) pairs[value]++;
-    end
-    return 0.5 * (real'(pairs[0]) / real'(states[0]) + real'(pairs[1]) / real'(states[1]));
-  endfunction
-
-  // retention moves every state down and read disturb moves the erased state up
+  // retention pulls every programmed state down in proportion to its height, and read
+  // disturb pushes the erased state up, and the next two states by half and a quarter
   function real state_mean(int state, tvn_tb_page page);
-    return real'(state) * spacing - page.retention + (state == 0 ? page.disturb : 0.0);
+    real mean;
+    mean = real'(state) * spacing;
+    mean -= page.retention * real'(state) / real'(state_count(page.page_type) - 1);
+    if (state < 3) mean += page.disturb / real'(1 << state);
+    return mean;
+  endfunction
+
+  function real level_position(int level);
+    return (real'(level) - 0.5) * spacing;
+  endfunction
+
+  // raw bit error rate of a read at nominal levels, counting the nearest page level on
+  // each side of every state
+  function real nominal_ber(int page_type, real sigma);
+    int states;
+    int levels[$];
+    real total;
+    real mean;
+    states = state_count(page_type);
+    levels = page_levels(page_type);
+    total  = 0.0;
+    for (int s = 0; s < states; s++) begin
+      mean = real'(s) * spacing;
+      foreach (levels[i]) begin
+        if (levels[i] <= s && (i + 1 == levels.size() || levels[i+1] > s))
+          total += q_function((mean - level_position(levels[i])) / state_sigma(s, sigma));
+        if (levels[i] > s && (i == 0 || levels[i-1] <= s))
+          total += q_function((level_position(levels[i]) - mean) / state_sigma(s, sigma));
+      end
+    end
+    return total / real'(states);
+  endfunction
+
+  function real sigma_for(int page_type, real raw_ber);
+    real low;
+    real high;
+    real middle;
+    low  = 0.01;
+    high = spacing;
+    repeat (60) begin
+      middle = (low + high) / 2.0;
+      if (nominal_ber(page_type, middle) > raw_ber) high = middle;
+      else low = middle;
+    end
+    return middle;
   endfunction
 
   function tvn_tb_page write_page(int die, int page_addr, int cw_index, int page_type,
@@ -66,7 +93,6 @@ class tvn_tb_nand;
                                   real disturb = 0.0, int unsigned data_seed = 0);
     tvn_tb_page page;
     int states;
-    int state;
     page = new();
     page.die = die;
     page.page_addr = page_addr;
@@ -78,17 +104,53 @@ class tvn_tb_nand;
     page.sigma = (cells == CellsNormal) ? sigma_for(page_type, raw_ber) : 0.0;
     model_make_codeword(die, page_addr, cw_index, data_seed, n, k, page.info, page.codeword);
     states = state_count(page_type);
+    page.state = new[n];
     page.threshold = new[n];
 
     // the other pages of the wordline carry random bits
     for (int i = 0; i < n; i++) begin
-      if (cells == CellsErased) state = 0;
-      else state = state_with_bit(page_type, int'(page.codeword[i]), int'(rng.below(states)));
-      page.threshold[i] = state_mean(state, page) + page.sigma * rng.gauss();
+      if (cells == CellsErased) page.state[i] = 0;
+      else page.state[i] = state_with_bit(page_type, int'(page.codeword[i]), int'(rng.below(states)));
+      page.threshold[i] = state_mean(page.state[i], page) +
+          state_sigma(page.state[i], page.sigma) * rng.gauss();
     end
 
     pages[page_key(die, page_addr, cw_index)] = page;
     return page;
+  endfunction
+
+  // moves cells to the centre of the nearest state that reads the other bit, so every read
+  // near the nominal levels gets them wrong
+  function void strong_errors(tvn_tb_page page, int count);
+    int victim;
+    int target;
+    for (int c = 0; c < count; c++) begin
+      victim   = int'(rng.below(n));
+      target = -1;
+      for (int distance = 1; target < 0; distance++) begin
+        if (page.state[victim] - distance >= 0 &&
+            bit_of_state(page.page_type, page.state[victim] - distance) != page.codeword[victim])
+          target = page.state[victim] - distance;
+        else if (page.state[victim] + distance < state_count(page.page_type) &&
+                 bit_of_state(page.page_type, page.state[victim] + distance) != page.codeword[victim])
+          target = page.state[victim] + distance;
+      end
+      page.threshold[victim] = state_mean(target, page);
+    end
+  endfunction
+
+  // places cells of the two states around a read level at a given threshold
+  function void place_cells(tvn_tb_page page, int level, real position, int count);
+    int victim;
+    int placed;
+    placed = 0;
+    for (int tries = 0; placed < count && tries < 100 * n; tries++) begin
+      victim = int'(rng.below(n));
+      if (page.state[victim] != level - 1 && page.state[victim] != level) continue;
+      if (page.threshold[victim] != state_mean(page.state[victim], page)) continue;
+      page.threshold[victim] = position;
+      placed++;
+    end
   endfunction
 
   function bit exists(int die, int page_addr, int cw_index);
@@ -107,8 +169,7 @@ class tvn_tb_nand;
     int crossed;
     if (page.threshold.size() == 0) return page.codeword;
     levels = page_levels(page_type);
-    foreach (levels[i])
-    position.push_back((real'(levels[i]) - 0.5) * spacing + real'(offsets[levels[i]-1]));
+    foreach (levels[i]) position.push_back(level_position(levels[i]) + real'(offsets[levels[i]-1]));
     bits = new[n];
     for (int i = 0; i < n; i++) begin
       crossed = 0;

@@ -14,7 +14,6 @@ package tvn_tb_pkg;
   byte dpi_out[MaxBits];
   byte dpi_info[MaxBits];
   localparam int ReadLevelCount = 15;
-  localparam int BitFlipPassCap = 8;
 
   function automatic int state_count(int page_type);
     return page_type < 3 ? 8 : 16;
@@ -180,11 +179,11 @@ package tvn_tb_pkg;
     return success;
   endfunction
 
-  function automatic int model_bf_decode(bits_t hard, output bits_t decision, output int passes,
-                                         output bit solved);
+  function automatic int model_bf_decode(bits_t hard, int cap, output bits_t decision,
+                                         output int passes, output bit solved);
     int success;
     foreach (hard[i]) dpi_in[i] = hard[i];
-    success  = tvn_model_bf_decode(dpi_in, BitFlipPassCap, dpi_out, passes);
+    success  = tvn_model_bf_decode(dpi_in, cap, dpi_out, passes);
     solved   = tvn_model_bf_solved() != 0;
     decision = new[hard.size()];
     foreach (decision[i]) decision[i] = dpi_out[i];

@@ -5,7 +5,9 @@ typedef enum int {
   AttemptBypass,
   AttemptDecoded,
   AttemptDecodeFail,
-  AttemptCrcFail
+  AttemptCrcFail,
+  AttemptSwept,
+  AttemptMerged
 } attempt_e;
 
 class tvn_tb_attempt;
@@ -15,8 +17,14 @@ class tvn_tb_attempt;
   int zero_count;
   int syndrome_weight;
   int raw_errors;
+  int ones_count;
   bit bit_flip;
   bit solved;
+  bit bf_ran;
+  int bf_passes;
+  bit ms_ran;
+  int ms_iterations;
+  int depth;
   bits_t data;
 
   function bit success();
@@ -39,6 +47,10 @@ class tvn_tb_read;
   int offsets[ReadLevelCount];
   tvn_tb_request request;
   int index;
+  int tier;
+  int tier_index;
+  bit discarded;
+  longint present_cycle;
   longint issue_cycle;
   longint ready_cycle;
   longint last_cycle = -1;
@@ -76,6 +88,28 @@ class tvn_tb_request;
   int reads_used;
   int corrected;
   longint complete_cycle;
+
+  // reference ladder
+  int tier_now;
+  int tier_index;
+  int tier_size;
+  bit tier_failed;
+  int leftover;
+  int centre[PageLevelsMax];
+  int valley[PageLevelsMax];
+  bit valley_valid;
+  int soft_centre[PageLevelsMax];
+  int ones[PageLevelsMax][SweepStepsMax];
+  int weight[PageLevelsMax][SweepStepsMax];
+  int figures;
+  byte counts[];
+  int merged;
+  tvn_tb_attempt outcome;
+  tvn_tb_read outcome_read;
+  int outcome_tier;
+  int delivered[PageLevelsMax];
+  tvn_tb_attempt decodes[$];
+  bit stats_counted;
 
   function bit [127:0] command();
     bit [127:0] beat;

@@ -10,11 +10,29 @@ typedef enum int {
   CountKinds
 } count_e;
 
+// statistics window, word index = (byte address - 0x800) / 4
+localparam int StatsWords = 128;
+localparam int StatsTier = 0;
+localparam int StatsStatus = 8;
+localparam int StatsPasses = 16;
+localparam int StatsIterations = 32;
+localparam int StatsDie = 64;
+
+// leftover reads of a failed multi-read tier: four queued commands and one being formed
+localparam int LeftoverMax = 5;
+
+class tvn_tb_history_version;
+  int offsets[ReadLevelCount];
+  longint earliest;
+  longint latest;
+endclass
+
 class tvn_tb_scoreboard;
   tvn_tb_config cfg;
   tvn_tb_nand flash;
   bit tracker_built;
   bit bit_flip_built;
+  bit stats_built;
   bit counts_exact = 1;
   bit release_memory;
   int errors;
@@ -29,31 +47,64 @@ class tvn_tb_scoreboard;
   // expected counter values as a range, because a kill racing a burst may or may not count it
   int count_low[CountKinds];
   int count_high[CountKinds];
+  int stats_low[StatsWords];
+  int stats_high[StatsWords];
   int event_seen[7];
+
+  // offset history by die, every version with the window in which its write can land
+  tvn_tb_history_version offset_history[32][$];
+  bit history_unknown[32];
 
   int completions[8];
   int tier_ok[6];
-  int attempts[AttemptCrcFail+1];
+  int tier_entered[6];
+  int attempts[AttemptMerged+1];
   int max_iterations;
   int bit_flip_ok;
   int bit_flip_solved;
   int bit_flip_failed;
+  int soft_decodes;
+  int leftovers;
   longint raw_errors;
   longint raw_bits;
   longint data_beats;
 
-  function new(tvn_tb_config cfg, tvn_tb_nand flash, bit tracker_built, bit bit_flip_built = 0);
+  function new(tvn_tb_config cfg, tvn_tb_nand flash, bit tracker_built, bit bit_flip_built = 0,
+               bit stats_built = 0);
     this.cfg = cfg;
     this.flash = flash;
     this.tracker_built = tracker_built;
     this.bit_flip_built = bit_flip_built;
+    this.stats_built = stats_built;
     clear_counts();
+    clear_stats();
+    clear_history();
   endfunction
 
   function void clear_counts();
     foreach (count_low[i]) begin
       count_low[i]  = 0;
       count_high[i] = 0;
+    end
+  endfunction
+
+  function void clear_stats();
+    foreach (stats_low[i]) begin
+      stats_low[i]  = 0;
+      stats_high[i] = 0;
+    end
+  endfunction
+
+  function void clear_history();
+    tvn_tb_history_version version;
+    for (int d = 0; d < 32; d++) begin
+      offset_history[d].delete();
+      version = new();
+      foreach (version.offsets[i]) version.offsets[i] = 0;
+      version.earliest = -1;
+      version.latest = -1;
+      offset_history[d].push_back(version);
+      history_unknown[d] = 0;
     end
   endfunction
 
@@ -68,14 +119,13 @@ class tvn_tb_scoreboard;
     count_high[kind]++;
   endfunction
 
-  function int tier_of(int index);
-    return index == 0 ? 0 : 1;
+  function void bump_stats(int word, bit certain);
+    if (certain) stats_low[word]++;
+    stats_high[word]++;
   endfunction
 
   function int reads_allowed(tvn_tb_request request);
-    int retries;
-    retries = cfg.retry_count(request.page_type);
-    return 1 + (request.retry_budget < retries ? request.retry_budget : retries);
+    return 1 + request.retry_budget;
   endfunction
 
   // reset ends every request without a completion
@@ -89,6 +139,8 @@ class tvn_tb_scoreboard;
       all[i].status = -1;
     end
     clear_counts();
+    clear_stats();
+    clear_history();
   endfunction
 
   function void on_accept(tvn_tb_request request, longint cycle, longint stalls);
@@ -96,6 +148,10 @@ class tvn_tb_scoreboard;
     request.accept_cycle = cycle;
     request.stall_at_accept = stalls;
     request.data = new[cfg.k];
+    request.tier_now = 0;
+    request.tier_index = 0;
+    request.tier_size = 1;
+    request.outcome_tier = -1;
     busy[request.tag] = request;
     by_page[page_key(request.die, request.page_addr, request.cw_index)] = request;
     all.push_back(request);
@@ -112,10 +168,206 @@ class tvn_tb_scoreboard;
     end
   endfunction
 
+  // ladder arithmetic
+
+  function int saturate(int value);
+    return value < -128 ? -128 : (value > 127 ? 127 : value);
+  endfunction
+
+  function void level_offsets(int page_type, int page_offsets[PageLevelsMax],
+                              output int offsets[ReadLevelCount]);
+    int levels[$];
+    levels = page_levels(page_type);
+    foreach (offsets[i]) offsets[i] = 0;
+    foreach (levels[i]) offsets[levels[i]-1] = page_offsets[i];
+  endfunction
+
+  function void page_offsets_of(int page_type, int offsets[ReadLevelCount],
+                                output int page_offsets[PageLevelsMax]);
+    int levels[$];
+    levels = page_levels(page_type);
+    foreach (page_offsets[i]) page_offsets[i] = 0;
+    foreach (levels[i]) page_offsets[i] = offsets[levels[i]-1];
+  endfunction
+
+  function int sweep_reads(tvn_tb_request request);
+    return page_level_count(request.page_type) * cfg.sweep_steps();
+  endfunction
+
+  function int tier_reads(tvn_tb_request request, int tier, int remaining);
+    case (tier)
+      TierRetry: return cfg.retry_count(request.page_type) < remaining ?
+          cfg.retry_count(request.page_type) : remaining;
+      TierValley: return sweep_reads(request) + 1;
+      TierSoft2: return Soft2Reads;
+      TierSoft3: return Soft3Reads;
+      default: return 1;
+    endcase
+  endfunction
+
+  function bit tier_fits(tvn_tb_request request, int tier, int remaining);
+    if (tier == TierRetry) return tier_reads(request, tier, remaining) > 0;
+    if (tier == TierValley && !tracker_built) return 0;
+    return tier_reads(request, tier, remaining) <= remaining;
+  endfunction
+
+  // the tier the ladder enters when the current one has failed, given the reads sent
+  function int next_tier(tvn_tb_request request, int from);
+    int remaining;
+    remaining = reads_allowed(request) - request.reads.size();
+    for (int t = from + 1; t < TierFail; t++) if (tier_fits(request, t, remaining)) return t;
+    return TierFail;
+  endfunction
+
+  function void enter_tier(tvn_tb_request request, int tier);
+    request.tier_now = tier;
+    request.tier_index = 0;
+    request.tier_failed = 0;
+    request.leftover = 0;
+    request.tier_size = tier_reads(request, tier, reads_allowed(request) - request.reads.size());
+    tier_entered[tier]++;
+    if (tier == TierValley) begin
+      request.figures = 0;
+      request.valley_valid = 0;
+    end
+    if (tier == TierSoft2 || tier == TierSoft3) begin
+      if (request.valley_valid) request.soft_centre = request.valley;
+      else request.soft_centre = request.centre;
+      request.counts = new[cfg.n];
+      foreach (request.counts[i]) request.counts[i] = 0;
+      request.merged = 0;
+    end
+  endfunction
+
+  function bit multi_read(int tier);
+    return tier == TierValley || tier == TierSoft2 || tier == TierSoft3;
+  endfunction
+
+  function bit hard_read(tvn_tb_read read);
+    return read.tier <= TierRetry || (read.tier == TierValley &&
+                                      read.tier_index == sweep_reads(read.request));
+  endfunction
+
+  // page offsets of read index of a tier, tier 0 excepted
+  function void planned_offsets(tvn_tb_request request, int tier, int index,
+                                output int page_offsets[PageLevelsMax]);
+    int retry[ReadLevelCount];
+    int steps;
+    foreach (page_offsets[i]) page_offsets[i] = 0;
+    case (tier)
+      TierRetry: begin
+        cfg.retry_offsets(request.page_type, index, retry);
+        page_offsets_of(request.page_type, retry, page_offsets);
+      end
+      TierValley: begin
+        steps = cfg.sweep_steps();
+        if (index < sweep_reads(request)) begin
+          page_offsets = request.centre;
+          page_offsets[index/steps] = saturate(
+              request.centre[index/steps] + (index % steps - steps / 2) * cfg.sweep_step());
+        end else page_offsets = request.valley;
+      end
+      TierSoft2, TierSoft3: begin
+        for (int l = 0; l < page_level_count(request.page_type); l++)
+        page_offsets[l] = saturate(request.soft_centre[l] + (tier == TierSoft2 ?
+            (index - 1) * cfg.soft_step(DepthSoft2) : (index - 3) * cfg.soft_step(DepthSoft3)));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // valley rule over the figures of a complete sweep
+  function void find_valley(tvn_tb_request request);
+    int steps;
+    int step;
+    int margin;
+    int bin_counts[SweepStepsMax];
+    int best;
+    int lowest;
+    int lowest_count;
+    steps  = cfg.sweep_steps();
+    step   = cfg.sweep_step();
+    margin = cfg.sweep_margin();
+    foreach (request.valley[l]) request.valley[l] = 0;
+    for (int l = 0; l < page_level_count(request.page_type); l++) begin
+      for (int i = 0; i + 1 < steps; i++) begin
+        bin_counts[i] = request.ones[l][i+1] - request.ones[l][i];
+        if (bin_counts[i] < 0) bin_counts[i] = -bin_counts[i];
+      end
+      best = -1;
+      for (int i = 1; i < steps - 2; i++)
+      if (bin_counts[i] + margin <= bin_counts[i-1] && bin_counts[i] + margin <= bin_counts[i+1] &&
+          (best < 0 || bin_counts[i] < bin_counts[best]))
+        best = i;
+      if (best >= 0) begin
+        request.valley[l] = saturate(request.centre[l] + (best - steps / 2) * step + step / 2);
+        continue;
+      end
+      lowest = 0;
+      lowest_count = 0;
+      for (int i = 0; i < steps; i++)
+      if (i == 0 || request.weight[l][i] < request.weight[l][lowest]) begin
+        lowest = i;
+        lowest_count = 1;
+      end else if (request.weight[l][i] == request.weight[l][lowest]) lowest_count++;
+      request.valley[l] = lowest_count > 1 ? request.centre[l] :
+          saturate(request.centre[l] + (lowest - steps / 2) * step);
+    end
+    request.valley_valid = 1;
+  endfunction
+
+  // tier 0 offsets must be a version of the die's history that can be current between the
+  // acceptance and the command
+  function bit history_matches(tvn_tb_request request, int offsets[ReadLevelCount],
+                               longint cycle);
+    int expected[ReadLevelCount];
+    int page_offsets[PageLevelsMax];
+    if (history_unknown[request.die]) return 1;
+    foreach (offset_history[request.die][v]) begin
+      if (offset_history[request.die][v].earliest > cycle) continue;
+      if (v + 1 < offset_history[request.die].size() &&
+          offset_history[request.die][v+1].latest < request.accept_cycle)
+        continue;
+      page_offsets_of(request.page_type, offset_history[request.die][v].offsets, page_offsets);
+      level_offsets(request.page_type, page_offsets, expected);
+      if (same_offsets(expected, offsets)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void write_history(tvn_tb_request request, longint cycle);
+    tvn_tb_history_version version;
+    int levels[$];
+    if (!tracker_built) return;
+    version = new();
+    version.offsets = offset_history[request.die][$].offsets;
+    levels = page_levels(request.page_type);
+    foreach (levels[i]) version.offsets[levels[i]-1] = request.delivered[i];
+    version.earliest = request.outcome_read.last_cycle;
+    version.latest = cycle;
+    offset_history[request.die].push_back(version);
+  endfunction
+
+  function bit same_offsets(int left[ReadLevelCount], int right[ReadLevelCount]);
+    foreach (left[i]) if (left[i] != right[i]) return 0;
+    return 1;
+  endfunction
+
+  function string offsets_text(int offsets[ReadLevelCount]);
+    string text;
+    text = "";
+    foreach (offsets[i]) text = {text, $sformatf("%0s%0d", i == 0 ? "" : " ", offsets[i])};
+    return text;
+  endfunction
+
+  // the reference ladder places every flash command in its tier and checks its offsets
   function void on_flash_command(tvn_tb_read read);
     tvn_tb_request request;
     tvn_tb_read previous;
     int expected[ReadLevelCount];
+    int page_offsets[PageLevelsMax];
+    int in_flight;
+    int tier;
     longint key;
 
     key = page_key(read.die, read.page_addr, read.cw_index);
@@ -134,51 +386,99 @@ class tvn_tb_scoreboard;
     request = by_page[key];
     read.request = request;
     read.index = request.reads.size();
-    request.reads.push_back(read);
-    if (request.loose) return;
+    if (request.loose) begin
+      request.reads.push_back(read);
+      return;
+    end
 
     if (read.page_type != request.page_type)
       error($sformatf("%s read with page type %0d", request.name(), read.page_type));
     if (read.index >= reads_allowed(request))
       error($sformatf(
-            "%s sent read %0d, only %0d allowed",
-            request.name(),
-            read.index + 1,
-            reads_allowed(
-                request
-            )
-            ));
-    if (request.done && request.status inside {StatusOk, StatusErased, StatusUncorrectable})
+            "%s sent read %0d, only %0d allowed", request.name(), read.index + 1, reads_allowed(
+            request)));
+
+    // a read of a failed tier that was already on its way, then the tier's next read, then
+    // the next tier that fits
+    previous = read.index > 0 ? request.reads[read.index-1] : null;
+    if (read.index == 0) begin
+      read.tier = TierHard;
+      read.tier_index = 0;
+      tier_entered[TierHard]++;
+      request.tier_index = 1;
+    end else begin
+      planned_offsets(request, request.tier_now, request.tier_index, page_offsets);
+      level_offsets(request.page_type, page_offsets, expected);
+      if (multi_read(request.tier_now) && request.tier_failed && request.leftover > 0 &&
+          request.tier_index < request.tier_size && same_offsets(expected, read.offsets)) begin
+        read.discarded = 1;
+        request.leftover--;
+        leftovers++;
+      end else if (!request.tier_failed && request.tier_index < request.tier_size &&
+                   !(request.tier_now == TierValley && request.tier_index == sweep_reads(request) &&
+                     !request.valley_valid)) begin
+        if (multi_read(request.tier_now)) begin
+          in_flight = 0;
+          foreach (request.reads[i])
+          if (request.reads[i].tier == request.tier_now && request.reads[i].last_cycle < 0 &&
+              !request.reads[i].discarded)
+            in_flight++;
+          if (in_flight >= ReadsInFlightMax)
+            error($sformatf(
+                  "%s sent a ninth read of tier %0d while eight were outstanding",
+                  request.name(),
+                  request.tier_now
+                  ));
+        end
+      end else begin
+        if (request.tier_now == TierValley && !request.tier_failed && !request.valley_valid &&
+            request.tier_index == sweep_reads(request))
+          error($sformatf("%s sent read %0d before its sweep was complete", request.name(),
+                          read.index + 1));
+        tier = next_tier(request, request.tier_now);
+        if (tier == TierFail)
+          error($sformatf("%s sent read %0d after its ladder ran out", request.name(),
+                          read.index + 1));
+        else enter_tier(request, tier);
+        planned_offsets(request, request.tier_now, 0, page_offsets);
+        level_offsets(request.page_type, page_offsets, expected);
+      end
+      read.tier = request.tier_now;
+      read.tier_index = request.tier_index;
+      request.tier_index++;
+    end
+    request.reads.push_back(read);
+
+    if (request.done && request.status inside {StatusOk, StatusErased, StatusUncorrectable} &&
+        !read.discarded)
       error($sformatf("%s sent a read after it completed", request.name()));
-    if (read.index > 0) begin
-      previous = request.reads[read.index-1];
+    if (hard_read(read) && previous != null && !read.discarded && previous.tier == read.tier) begin
       if (previous.attempt == null)
-        error(
-            $sformatf(
-            "%s sent read %0d before read %0d returned", request.name(), read.index + 1, read.index
-            ));
+        error($sformatf("%s sent read %0d before read %0d returned", request.name(),
+                        read.index + 1, read.index));
       else if (previous.attempt.terminal())
-        error($sformatf(
-              "%s sent read %0d after attempt %0d ended the request",
-              request.name(),
-              read.index + 1,
-              read.index
-              ));
+        error($sformatf("%s sent read %0d after attempt %0d ended the request", request.name(),
+                        read.index + 1, read.index));
     end
 
-    if (read.index == 0) foreach (expected[i]) expected[i] = 0;
-    else if (read.index <= 8) cfg.retry_offsets(request.page_type, read.index - 1, expected);
-    if (read.index > 0 || !tracker_built)
-      foreach (expected[i])
-      if (expected[i] != read.offsets[i])
-        error($sformatf(
-              "%s read %0d level %0d offset %0d, expected %0d",
-              request.name(),
-              read.index + 1,
-              i + 1,
-              read.offsets[i],
-              expected[i]
-              ));
+    if (read.index == 0) begin
+      if (!history_matches(request, read.offsets, read.present_cycle)) begin
+        page_offsets_of(request.page_type, offset_history[request.die][$].offsets, page_offsets);
+        level_offsets(request.page_type, page_offsets, expected);
+        error($sformatf("%s tier 0 offsets %s, expected the die history %s", request.name(),
+                        offsets_text(read.offsets), offsets_text(expected)));
+      end
+      page_offsets_of(request.page_type, read.offsets, request.centre);
+    end else if (!same_offsets(expected, read.offsets))
+      error($sformatf(
+            "%s read %0d (tier %0d read %0d) offsets %s, expected %s",
+            request.name(),
+            read.index + 1,
+            read.tier,
+            read.tier_index,
+            offsets_text(read.offsets),
+            offsets_text(expected)
+            ));
   endfunction
 
   function tvn_tb_attempt evaluate(tvn_tb_request request, bits_t bits, bit fault, bit bad_length);
@@ -220,7 +520,9 @@ class tvn_tb_scoreboard;
     if (bit_flip_built) begin
       int passes;
       bit solved;
-      success = model_bf_decode(bits, decision, passes, solved);
+      success = model_bf_decode(bits, cfg.bf_pass_cap(), decision, passes, solved);
+      attempt.bf_ran = 1;
+      attempt.bf_passes = passes;
       if (success != 0) begin
         attempt.bit_flip = 1;
         attempt.solved = solved;
@@ -237,8 +539,20 @@ class tvn_tb_scoreboard;
     llr = new[cfg.n];
     foreach (bits[i])
     llr[i] = byte'(cfg.llr(request.page_type, request.wl_group, DepthHard, int'(bits[i])));
-    success = model_ms_decode(llr, cfg.beta(), cfg.iter_limit(DepthHard), decision, iterations,
+    return decode(request, llr, DepthHard, attempt);
+  endfunction
+
+  function tvn_tb_attempt decode(tvn_tb_request request, bits_t llr, int depth,
+                                 tvn_tb_attempt attempt);
+    bits_t decision;
+    int iterations;
+    int corrected;
+    int success;
+    success = model_ms_decode(llr, cfg.beta(), cfg.iter_limit(depth), decision, iterations,
                               corrected);
+    attempt.depth = depth;
+    attempt.ms_ran = 1;
+    attempt.ms_iterations = iterations;
     attempt.iterations = iterations;
     attempt.corrected = corrected;
     if (success == 0) begin
@@ -250,6 +564,18 @@ class tvn_tb_scoreboard;
     return attempt;
   endfunction
 
+  // counts of a soft tier through the LLR table of its depth
+  function tvn_tb_attempt evaluate_soft(tvn_tb_request request, int depth);
+    tvn_tb_attempt attempt;
+    bits_t llr;
+    attempt = new();
+    llr = new[cfg.n];
+    foreach (llr[i])
+    llr[i] = byte'(cfg.llr(request.page_type, request.wl_group, depth, int'(request.counts[i])));
+    soft_decodes++;
+    return decode(request, llr, depth, attempt);
+  endfunction
+
   function bits_t information(bits_t codeword, tvn_tb_request request);
     bits_t data;
     data = new[cfg.k];
@@ -258,12 +584,27 @@ class tvn_tb_scoreboard;
     return data;
   endfunction
 
+  function void finish_tier(tvn_tb_request request, tvn_tb_read read, tvn_tb_attempt attempt);
+    if (attempt.terminal()) begin
+      request.outcome = attempt;
+      request.outcome_read = read;
+      request.outcome_tier = read.tier;
+      if (read.tier == TierSoft2 || read.tier == TierSoft3) request.delivered = request.soft_centre;
+      else page_offsets_of(request.page_type, read.offsets, request.delivered);
+    end else if (multi_read(read.tier)) begin
+      request.tier_failed = 1;
+      request.leftover = LeftoverMax;
+    end else if (read.tier_index + 1 >= request.tier_size) request.tier_failed = 1;
+  endfunction
+
   // the burst is charged to whichever read held its ID when the burst started
   function void on_burst(int read_id, tvn_tb_read sent, bits_t bits, bit fault, int length_delta,
                          longint cycle);
     tvn_tb_read read;
     tvn_tb_request request;
+    tvn_tb_attempt attempt;
     bit active;
+    bit current;
 
     if (!owner.exists(read_id)) begin
       bump(CountUnknownId, counts_exact);
@@ -275,19 +616,57 @@ class tvn_tb_scoreboard;
     request = read.request;
     if (request == null) return;
     if (sent != read) request.loose = 1;
+    current = !read.discarded && read.tier == request.tier_now && !request.tier_failed &&
+        request.outcome == null;
+    if (!current) read.discarded = 1;
     active = counts_exact && !request.done && request.cancel_cycle < 0 &&
-        cycle < request.accept_cycle + cfg.fire_delay(request.budget_code);
+        cycle < request.accept_cycle + cfg.fire_delay(request.budget_code) && current;
 
-    read.attempt = evaluate(request, bits, fault, length_delta != 0);
+    // sweep and soft reads give figures or counts, hard reads an attempt
+    if (request.loose || hard_read(read) || fault || length_delta != 0 || !current)
+      read.attempt = evaluate(request, bits, fault, length_delta != 0);
+    else begin
+      read.attempt = new();
+      read.attempt.kind = read.tier == TierValley ? AttemptSwept : AttemptMerged;
+      read.attempt.zero_count = count_zeros(bits);
+      if (request.page != null) read.attempt.raw_errors = flash.errors(request.page, bits);
+    end
     attempts[read.attempt.kind]++;
-    if (!fault && length_delta == 0 && request.page != null && request.page.cells == CellsNormal)
-    begin
+    if (!fault && length_delta == 0 && request.page != null && request.page.cells == CellsNormal &&
+        hard_read(read)) begin
       raw_errors += read.attempt.raw_errors;
       raw_bits += cfg.n;
     end
     if (length_delta != 0) bump(CountBadLength, active);
     if (fault) bump(CountReadFault, active);
     if (read.attempt.kind == AttemptCrcFail) bump(CountMiscorrection, active);
+    if (!current || request.loose) return;
+    if (read.attempt.bf_ran || read.attempt.ms_ran) request.decodes.push_back(read.attempt);
+
+    if (hard_read(read) || fault || length_delta != 0) begin
+      finish_tier(request, read, read.attempt);
+      return;
+    end
+    if (read.tier == TierValley) begin
+      read.attempt.ones_count = cfg.n - read.attempt.zero_count;
+      read.attempt.syndrome_weight = model_syndrome_weight(bits);
+      request.ones[read.tier_index/cfg.sweep_steps()][read.tier_index%cfg.sweep_steps()] =
+          read.attempt.ones_count;
+      request.weight[read.tier_index/cfg.sweep_steps()][read.tier_index%cfg.sweep_steps()] =
+          read.attempt.syndrome_weight;
+      request.figures++;
+      if (request.figures == sweep_reads(request)) find_valley(request);
+      return;
+    end
+    foreach (bits[i]) request.counts[i] += bits[i];
+    request.merged++;
+    if (request.merged == request.tier_size) begin
+      attempt = evaluate_soft(request, read.tier == TierSoft2 ? DepthSoft2 : DepthSoft3);
+      attempts[attempt.kind]++;
+      request.decodes.push_back(attempt);
+      if (attempt.kind == AttemptCrcFail) bump(CountMiscorrection, active);
+      finish_tier(request, read, attempt);
+    end
   endfunction
 
   function void on_output(int tag, bit [127:0] data, bit last, longint cycle);
@@ -319,19 +698,43 @@ class tvn_tb_scoreboard;
   function void free_request(tvn_tb_request request);
     if (request.page != null) begin
       request.page.threshold.delete();
+      request.page.state.delete();
       request.page.codeword.delete();
       request.page.info.delete();
       flash.pages.delete(page_key(request.die, request.page_addr, request.cw_index));
     end
     request.data.delete();
+    request.counts.delete();
     foreach (request.reads[i])
     if (request.reads[i].attempt != null) request.reads[i].attempt.data.delete();
+    foreach (request.decodes[i]) request.decodes[i].data.delete();
+  endfunction
+
+  // completions count at once, decodes of a request that was not cancelled or timed out too
+  function void count_stats(tvn_tb_request request, bit certain);
+    bit exact;
+    exact = certain && request.status inside {StatusOk, StatusErased, StatusUncorrectable} &&
+        !request.loose;
+    if (request.tier >= 0 && request.tier < 6) bump_stats(StatsTier + request.tier, certain);
+    if (request.status >= 0 && request.status < 5) bump_stats(StatsStatus + request.status, certain);
+    bump_stats(StatsDie + request.die, certain);
+    foreach (request.decodes[i]) begin
+      if (request.decodes[i].bf_ran) bump_stats(StatsPasses + request.decodes[i].bf_passes, exact);
+      if (request.decodes[i].ms_ran)
+        bump_stats(StatsIterations + request.decodes[i].ms_iterations, exact);
+    end
+    request.stats_counted = 1;
+  endfunction
+
+  function int allowed_tier_high(tvn_tb_request request);
+    if (!request.tier_failed) return request.tier_now;
+    return next_tier(request, request.tier_now);
   endfunction
 
   function tvn_tb_request check_completion(bit [63:0] word, longint presented, longint cycle,
                                            longint stalls);
     tvn_tb_request request;
-    tvn_tb_read last;
+    tvn_tb_attempt outcome;
     int tag;
     longint limit;
     longint fire;
@@ -354,6 +757,7 @@ class tvn_tb_scoreboard;
     request.corrected = int'(word[47:32]);
     request.complete_cycle = presented;
     if (request.status < 8) completions[request.status]++;
+    count_stats(request, 1);
 
     limit = cfg.budget_cycles(request.budget_code) + (stalls - request.stall_at_accept);
     if (presented - request.accept_cycle > limit)
@@ -363,10 +767,10 @@ class tvn_tb_scoreboard;
             presented - request.accept_cycle,
             limit
             ));
+    outcome = request.outcome;
     cap = cfg.iter_limit(DepthHard);
-    if (request.reads.size() > 0 && request.reads[$].attempt != null &&
-        request.reads[$].attempt.bit_flip)
-      cap = BitFlipPassCap;
+    if (outcome != null && outcome.bit_flip) cap = cfg.bf_pass_cap();
+    else if (outcome != null && outcome.ms_ran) cap = cfg.iter_limit(outcome.depth);
     if (request.iterations > cap)
       error($sformatf("%s reports %0d iterations, cap %0d", request.name(), request.iterations, cap
             ));
@@ -382,22 +786,10 @@ class tvn_tb_scoreboard;
     if (request.status != StatusOk && request.beats != 0)
       error($sformatf(
             "%s status %0d after %0d data beats", request.name(), request.status, request.beats));
-    if (request.reads_used < request.reads.size())
-      error($sformatf(
-            "%s reports %0d reads, %0d were sent",
-            request.name(),
-            request.reads_used,
-            request.reads.size()
-            ));
     if (request.reads_used > reads_allowed(request) && !request.loose)
       error($sformatf(
-            "%s reports %0d reads, %0d allowed",
-            request.name(),
-            request.reads_used,
-            reads_allowed(
-                request
-            )
-            ));
+            "%s reports %0d reads, %0d allowed", request.name(), request.reads_used, reads_allowed(
+            request)));
     if (request.status == StatusTimeout) bump(CountTimeout, 1);
 
     if (request.status == StatusOk) begin
@@ -410,35 +802,29 @@ class tvn_tb_scoreboard;
       else if (!reencodes(request))
         error($sformatf("%s delivered data that does not encode to a codeword", request.name()));
     end
-    if (request.loose) return request;
+    if (request.loose) begin
+      history_unknown[request.die] = 1;
+      return request;
+    end
 
     fire = request.accept_cycle + cfg.fire_delay(request.budget_code);
-    last = request.reads.size() > 0 ? request.reads[$] : null;
     if (request.status inside {StatusOk, StatusErased, StatusUncorrectable}) begin
-      if (request.reads_used != request.reads.size())
+      if (request.reads_used < request.reads.size())
         error($sformatf(
               "%s reports %0d reads, %0d were sent",
               request.name(),
               request.reads_used,
               request.reads.size()
               ));
-      if (last == null || last.attempt == null) begin
-        error(
-            $sformatf(
-            "%s completed with status %0d before its read returned", request.name(), request.status
-            ));
-        return request;
-      end
-      for (int i = 0; i + 1 < request.reads.size(); i++)
-      if (request.reads[i].attempt == null || request.reads[i].attempt.terminal())
-        error($sformatf("%s went on after attempt %0d", request.name(), i + 1));
-      if (request.cancel_cycle >= 0 && request.cancel_cycle <= last.last_cycle)
+      if (request.cancel_cycle >= 0 && request.reads.size() > 0 &&
+          request.cancel_cycle <= request.reads[$].last_cycle && request.outcome_read != null &&
+          request.cancel_cycle <= request.outcome_read.last_cycle)
         error($sformatf(
               "%s status %0d although cancelled before its last burst ended",
               request.name(),
               request.status
               ));
-      if (last.last_cycle >= fire)
+      if (request.outcome_read != null && request.outcome_read.last_cycle >= fire)
         error($sformatf(
               "%s status %0d although its watchdog fired before its last burst ended",
               request.name(),
@@ -448,60 +834,48 @@ class tvn_tb_scoreboard;
 
     case (request.status)
       StatusOk: begin
-        tier_ok[tier_of(last.index)]++;
-        if (last.attempt != null && last.attempt.bit_flip) begin
-          bit_flip_ok++;
-          if (last.attempt.solved) bit_flip_solved++;
-        end
-        if (!last.attempt.success())
-          error($sformatf("%s OK, model attempt kind %s", request.name(), last.attempt.kind.name()
-                ));
+        if (outcome == null || !outcome.success())
+          error($sformatf("%s OK, the reference ladder has no successful decode (%s)",
+                          request.name(), history(request)));
         else begin
-          if (request.tier != tier_of(last.index))
+          tier_ok[request.outcome_tier]++;
+          if (outcome.bit_flip) begin
+            bit_flip_ok++;
+            if (outcome.solved) bit_flip_solved++;
+          end
+          if (request.tier != request.outcome_tier)
             error($sformatf(
-                  "%s tier %0d, expected %0d", request.name(), request.tier, tier_of(last.index)));
-          if (request.iterations != last.attempt.iterations ||
-              request.corrected != last.attempt.corrected)
+                  "%s tier %0d, expected %0d", request.name(), request.tier, request.outcome_tier));
+          if (request.iterations != outcome.iterations || request.corrected != outcome.corrected)
             error($sformatf(
                   "%s iterations %0d corrected %0d, model %0d and %0d",
                   request.name(),
                   request.iterations,
                   request.corrected,
-                  last.attempt.iterations,
-                  last.attempt.corrected
+                  outcome.iterations,
+                  outcome.corrected
                   ));
-          if (request.beats == cfg.k / 128 && !same_bits(request.data, last.attempt.data))
+          if (request.beats == cfg.k / 128 && !same_bits(request.data, outcome.data))
             error($sformatf("%s data differs from the model decode", request.name()));
+          if (request.outcome_tier >= TierRetry) write_history(request, presented);
         end
       end
       StatusErased: begin
-        if (last.attempt.kind != AttemptErased)
+        if (outcome == null || outcome.kind != AttemptErased)
+          error($sformatf("%s erased, the reference ladder did not find it erased (%s)",
+                          request.name(), history(request)));
+        else if (request.tier != request.outcome_tier)
           error($sformatf(
-                "%s erased, model attempt kind %s", request.name(), last.attempt.kind.name()));
-        if (request.tier != tier_of(last.index))
-          error($sformatf(
-                "%s erased at tier %0d, expected %0d",
-                request.name(),
-                request.tier,
-                tier_of(
-                    last.index
-                )
-                ));
+                "%s erased at tier %0d, expected %0d", request.name(), request.tier,
+                request.outcome_tier));
       end
       StatusUncorrectable: begin
-        if (last.attempt.terminal())
-          error($sformatf(
-                "%s uncorrectable, model attempt kind %s", request.name(), last.attempt.kind.name()
-                ));
-        if (request.reads.size() != reads_allowed(request))
-          error($sformatf(
-                "%s uncorrectable after %0d reads, expected %0d",
-                request.name(),
-                request.reads.size(),
-                reads_allowed(
-                    request
-                )
-                ));
+        if (outcome != null || !request.tier_failed ||
+            next_tier(request, request.tier_now) != TierFail)
+          error($sformatf("%s uncorrectable, the reference ladder is at tier %0d%s (%s)",
+                          request.name(), request.tier_now,
+                          outcome != null ? " with a result" :
+                          (request.tier_failed ? " and goes on" : " and waits"), history(request)));
         if (request.tier != TierFail)
           error($sformatf("%s uncorrectable at tier %0d", request.name(), request.tier));
       end
@@ -523,16 +897,17 @@ class tvn_tb_scoreboard;
                 ));
         if (request.status == StatusCancelled && request.beats_at_cancel > 0)
           error($sformatf("%s cancelled after a data beat was taken", request.name()));
-        // a ladder that has moved on but not yet sent the next read may report the next tier
-        if (!(request.tier == (request.reads_used > 1 ? 1 : 0) ||
-              (request.tier == TierRetry && request.reads_used == 1 &&
-               reads_allowed(
-                request
-            ) > 1) || (request.tier == TierFail && request.reads_used == reads_allowed(
-                request
-            ))))
+        if (request.tier < request.tier_now || request.tier > allowed_tier_high(request))
           error($sformatf(
-                "%s tier %0d with %0d reads", request.name(), request.tier, request.reads_used));
+                "%s tier %0d with %0d reads, the reference ladder allows %0d to %0d",
+                request.name(),
+                request.tier,
+                request.reads_used,
+                request.tier_now,
+                allowed_tier_high(
+                    request
+                )
+                ));
       end
       default: error($sformatf("%s unknown status %0d", request.name(), request.status));
     endcase
@@ -562,23 +937,60 @@ class tvn_tb_scoreboard;
     text = {
       text,
       $sformatf(
-          ", read %0d ID %0d burst end %0d %s",
+          ", read %0d tier %0d.%0d ID %0d burst end %0d %s%s",
           i + 1,
+          request.reads[i].tier,
+          request.reads[i].tier_index,
           request.reads[i].read_id,
           request.reads[i].last_cycle,
-          request.reads[i].attempt == null ? "pending" : request.reads[i].attempt.kind.name()
+          request.reads[i].attempt == null ? "pending" : request.reads[i].attempt.kind.name(),
+          request.reads[i].discarded ? " discarded" : ""
       )
     };
+    foreach (request.decodes[i])
+    if (request.decodes[i].depth != DepthHard)
+      text = {
+        text,
+        $sformatf(
+            ", soft depth %0d %s after %0d iterations",
+            request.decodes[i].depth,
+            request.decodes[i].kind.name(),
+            request.decodes[i].ms_iterations
+        )
+      };
     return text;
   endfunction
 
+  function int reads_before(tvn_tb_request request, longint cycle);
+    int count;
+    count = 0;
+    foreach (request.reads[i]) if (request.reads[i].present_cycle < cycle) count++;
+    return count;
+  endfunction
+
   function void final_check();
+    longint kill;
     foreach (busy[tag])
     error($sformatf("%s never completed, %s", busy[tag].name(), history(busy[tag])));
     foreach (all[i]) begin
       if (all[i].loose || !all[i].done || all[i].status < 0) continue;
-      // a cancelled or timed-out request reports the reads sent up to its completion
-      if (all[i].status inside {StatusTimeout, StatusCancelled}) continue;
+      // a cancelled or timed-out request counts the reads allocated before its kill
+      if (all[i].status inside {StatusTimeout, StatusCancelled}) begin
+        kill = all[i].status == StatusCancelled ? all[i].cancel_cycle :
+            all[i].accept_cycle + cfg.fire_delay(all[i].budget_code);
+        if (all[i].reads_used > all[i].reads.size() ||
+            all[i].reads_used < reads_before(all[i], kill))
+          error($sformatf(
+                "%s reported %0d reads, %0d were sent, %0d of them before its kill",
+                all[i].name(),
+                all[i].reads_used,
+                all[i].reads.size(),
+                reads_before(
+                    all[i], kill
+                )
+                ));
+        continue;
+      end
       if (all[i].reads.size() != all[i].reads_used)
         error($sformatf(
               "%s reported %0d reads, %0d were sent",
@@ -600,13 +1012,49 @@ class tvn_tb_scoreboard;
             ));
   endfunction
 
+  function string stats_name(int word);
+    if (word < StatsStatus) return $sformatf("tier %0d completions", word - StatsTier);
+    if (word < StatsPasses) return $sformatf("status %0d completions", word - StatsStatus);
+    if (word < StatsIterations) return $sformatf("%0d-pass bit-flipping decodes", word - StatsPasses);
+    if (word < StatsDie) return $sformatf("%0d-iteration min-sum decodes", word - StatsIterations);
+    return $sformatf("die %0d completions", word - StatsDie);
+  endfunction
+
+  function bit stats_listed(int word);
+    return (word >= StatsTier && word < StatsTier + 6) ||
+        (word >= StatsStatus && word < StatsStatus + 5) ||
+        (word >= StatsPasses && word < StatsPasses + 9) ||
+        (word >= StatsIterations && word < StatsIterations + 21) ||
+        (word >= StatsDie && word < StatsDie + 32);
+  endfunction
+
+  function void check_stats_word(int word, int unsigned value);
+    if (!stats_built || !stats_listed(word)) begin
+      if (value != 0)
+        error($sformatf("statistics word 0x%03h reads %0d, expected zero", 'h800 + 4 * word, value));
+      return;
+    end
+    if (value < stats_low[word] || value > stats_high[word])
+      error($sformatf(
+            "statistics counter 0x%03h (%s) reads %0d, expected %0d to %0d",
+            'h800 + 4 * word,
+            stats_name(
+                word
+            ),
+            value,
+            stats_low[word],
+            stats_high[word]
+            ));
+  endfunction
+
   function string summary();
     return $sformatf(
         {
           "%0d requests: %0d ok, %0d uncorrectable, %0d erased, %0d timeout, ",
-          "%0d cancelled, ok at tier 0/1 %0d/%0d, max iterations %0d, raw BER %0.2e, ",
-          "attempts fault/length/erased/bypass/decoded/failed/crc %0d/%0d/%0d/%0d/%0d/%0d/%0d, ",
-          "bit-flip ok/solved/failed %0d/%0d/%0d"
+          "%0d cancelled, ok at tier 0/1/2/3/4 %0d/%0d/%0d/%0d/%0d, max iterations %0d, ",
+          "raw BER %0.2e, attempts fault/length/erased/bypass/decoded/failed/crc/swept/merged ",
+          "%0d/%0d/%0d/%0d/%0d/%0d/%0d/%0d/%0d, bit-flip ok/solved/failed %0d/%0d/%0d, ",
+          "soft decodes %0d, tiers entered %0d/%0d/%0d/%0d/%0d, leftover reads %0d"
         },
         all.size(),
         completions[0],
@@ -616,6 +1064,9 @@ class tvn_tb_scoreboard;
         completions[4],
         tier_ok[0],
         tier_ok[1],
+        tier_ok[2],
+        tier_ok[3],
+        tier_ok[4],
         max_iterations,
         raw_bits > 0 ? real'(raw_errors) / real'(raw_bits) : 0.0,
         attempts[0],
@@ -625,9 +1076,18 @@ class tvn_tb_scoreboard;
         attempts[4],
         attempts[5],
         attempts[6],
+        attempts[7],
+        attempts[8],
         bit_flip_ok,
         bit_flip_solved,
-        bit_flip_failed
+        bit_flip_failed,
+        soft_decodes,
+        tier_entered[0],
+        tier_entered[1],
+        tier_entered[2],
+        tier_entered[3],
+        tier_entered[4],
+        leftovers
     );
   endfunction
 endclass

@@ -370,7 +370,7 @@ task automatic test_hard();
 endtask
 
 task automatic test_retry();
-  retention = 12.0;
+  retention = 24.0;
   retention_rate = 100;
   read_jitter = 100;
   run_traffic(16, 8);
@@ -389,7 +389,7 @@ task automatic test_uncorrectable();
 endtask
 
 task automatic test_budget_zero();
-  retention = 12.0;
+  retention = 24.0;
   retention_rate = 100;
   retry_low = 0;
   retry_high = 0;
@@ -949,7 +949,7 @@ task automatic test_random();
   mix_clean = 20;
   mix_erased = 5;
   ber_choices = '{5.0e-4, 1.0e-3, 2.0e-3, 4.0e-3};
-  retention = 12.0;
+  retention = 24.0;
   retention_rate = 20;
   retry_low = 0;
   retry_high = 8;

@@ -5,8 +5,8 @@ module tvn_tb_top;
 
   parameter int unsigned Z = 64;
   parameter bit EnableBitFlip = 1'b1;
-  parameter bit EnableTracker = 1'b0;
-  parameter bit EnableStats = 1'b0;
+  parameter bit EnableTracker = 1'b1;
+  parameter bit EnableStats = 1'b1;
 
   localparam int N = 72 * Z;
   localparam int K = 64 * Z;
@@ -104,9 +104,13 @@ module tvn_tb_top;
   localparam int RegMsConfig = 'h024;
   localparam int RegIterLimits = 'h028;
   localparam int RegRetryEntries = 'h02C;
+  localparam int RegSoftSteps = 'h030;
+  localparam int RegSweepConfig = 'h034;
+  localparam int RegBfConfig = 'h038;
   localparam int RegCounters = 'h040;
   localparam int RegRetryTable = 'h200;
   localparam int RegLlrTable = 'h400;
+  localparam int RegStats = 'h800;
 
   tvn_tb_config cfg;
   tvn_tb_nand flash;
@@ -291,6 +295,7 @@ module tvn_tb_top;
       read.page_addr = int'(fcmd_page_addr);
       read.cw_index = int'(fcmd_cw_index);
       read.page_type = int'(fcmd_page_type);
+      read.present_cycle = cycle;
       for (int i = 0; i < ReadLevelCount; i++)
       read.offsets[i] = int'($signed(fcmd_offsets[8*i+:8]));
       sb.on_flash_command(read);
@@ -452,7 +457,7 @@ module tvn_tb_top;
     rng = new(seed);
     cfg = new(Z);
     flash = new(Z, seed * 7919 + 13);
-    sb = new(cfg, flash, EnableTracker, EnableBitFlip);
+    sb = new(cfg, flash, EnableTracker, EnableBitFlip, EnableStats);
     default_knobs();
     run_test();
   end
