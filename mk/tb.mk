@@ -1,7 +1,11 @@
-# top-level testbench, one shared build per circulant size, both with the bit-flipping decoder
+# top-level testbench, one shared build per circulant size with every option, and a Z = 64
+# build with none
 TB_BUILD := $(BUILD)/tb
 TB_Z64 := $(BUILD)/tb_z64
 TB_Z512 := $(BUILD)/tb_z512
+TB_BARE := $(BUILD)/tb_bare
+TB_OPTIONS := -GEnableBitFlip=1 -GEnableTracker=1 -GEnableStats=1
+TB_BARE_OPTIONS := -GEnableBitFlip=0 -GEnableTracker=0 -GEnableStats=0
 TB_TOP_LIST := rtl/tvn_top_sim.f
 
 TB_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
@@ -16,10 +20,14 @@ TB_VERILATOR := verilator --binary --timing --assert -j 0 -O1 --x-assign unique 
 	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
 
 TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
-	flash_errors bad_commands budget_edges reset registers interrupt random
-TB_Z512_TESTS := end_to_end throughput
+	flash_errors bad_commands budget_edges reset registers interrupt random \
+	soft valley valley_flat history soft_cancel sweep_cancel soft_fault llr_saturate soft_preempt \
+	soft_iter_limit soft_backpressure soft_reset stats random_soft
+TB_Z512_TESTS := end_to_end throughput latency_short
+TB_BARE_TESTS := clean registers soft valley history soft_fault stats
 
-TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS)))
+TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
+	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))
 
 # fixed seed of each test
 TB_SEED_clean := 11
@@ -41,17 +49,36 @@ TB_SEED_random := 26
 TB_SEED_end_to_end := 27
 TB_SEED_throughput := 28
 TB_SEED_latency := 29
+TB_SEED_latency_short := 29
+TB_ARGS_latency_short := +count=300
+
+TB_SEED_soft := 30
+TB_SEED_valley := 31
+TB_SEED_valley_flat := 32
+TB_SEED_history := 33
+TB_SEED_soft_cancel := 34
+TB_SEED_sweep_cancel := 35
+TB_SEED_soft_fault := 36
+TB_SEED_llr_saturate := 37
+TB_SEED_soft_preempt := 38
+TB_SEED_soft_iter_limit := 39
+TB_SEED_soft_backpressure := 40
+TB_SEED_soft_reset := 41
+TB_SEED_stats := 42
+TB_SEED_random_soft := 43
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/model/tvn_code.py $< $@
 
-# runs one test binary, keeps its log, and passes only on a zero exit and a PASS line
+# runs one test binary, keeps its log, and passes only on a zero exit and a PASS line; the
+# short latency run is the latency test with fewer samples
 define tb_run
 	@mkdir -p $(TB_BUILD)
-	@$(1) +test=$(2) +seed=$(TB_SEED_$(2)) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED_$(2)) $(3) \
-		>$(TB_BUILD)/$(2)$(4).log 2>&1; status=$$?; cat $(TB_BUILD)/$(2)$(4).log; \
-		test $$status -eq 0 && grep -q "tb $(2): PASS" $(TB_BUILD)/$(2)$(4).log
+	@$(1) +test=$(patsubst %_short,%,$(2)) +seed=$(TB_SEED_$(2)) +verilator+rand+reset+2 \
+		+verilator+seed+$(TB_SEED_$(2)) $(3) >$(TB_BUILD)/$(2)$(4).log 2>&1; status=$$?; \
+		cat $(TB_BUILD)/$(2)$(4).log; \
+		test $$status -eq 0 && grep -q "tb $(patsubst %_short,%,$(2)): PASS" $(TB_BUILD)/$(2)$(4).log
 endef
 
 $(TB_BUILD)/selftest/Vtvn_tb_selftest: $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_selftest.sv $(TB_MODEL_C) $(TB_MODEL_SV) \
@@ -65,19 +92,29 @@ $(TB_BUILD)/selftest/Vtvn_tb_selftest: $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb
 $(TB_Z64)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TB_Z64) $(TB_BUILD)
-	$(TB_VERILATOR) --Mdir $(TB_Z64) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 -f $(TB_TOP_LIST) \
+	$(TB_VERILATOR) --Mdir $(TB_Z64) --top-module tvn_tb_top -GZ=64 $(TB_OPTIONS) -f $(TB_TOP_LIST) \
 		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		>$(TB_BUILD)/z64.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/z64.build.log; exit 1)
+
+test-prep: $(TB_BARE)/Vtvn_tb_top
+
+$(TB_BARE)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
+		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
+	@mkdir -p $(TB_BARE) $(TB_BUILD)
+	$(TB_VERILATOR) --Mdir $(TB_BARE) --top-module tvn_tb_top -GZ=64 $(TB_BARE_OPTIONS) -f $(TB_TOP_LIST) \
+		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
+		>$(TB_BUILD)/bare.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/bare.build.log; exit 1)
 
 $(TB_Z512)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TB_Z512) $(TB_BUILD)
-	$(TB_VERILATOR) --Mdir $(TB_Z512) --top-module tvn_tb_top -GZ=512 -GEnableBitFlip=1 -f $(TB_TOP_LIST) \
+	$(TB_VERILATOR) --Mdir $(TB_Z512) --top-module tvn_tb_top -GZ=512 $(TB_OPTIONS) -f $(TB_TOP_LIST) \
 		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		>$(TB_BUILD)/z512.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/z512.build.log; exit 1)
 
 .PHONY: test-tb_selftest $(addprefix test-tb_,$(TB_Z64_TESTS)) \
-	$(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))) test-tb_latency_z512
+	$(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))) test-tb_latency_z512 \
+	$(addsuffix _bare,$(addprefix test-tb_,$(TB_BARE_TESTS)))
 
 test-tb_selftest: $(TB_BUILD)/selftest/Vtvn_tb_selftest
 	@$(TB_BUILD)/selftest/Vtvn_tb_selftest +verilator+rand+reset+2 >$(TB_BUILD)/selftest.log 2>&1; \
@@ -87,9 +124,12 @@ test-tb_selftest: $(TB_BUILD)/selftest/Vtvn_tb_selftest
 $(addprefix test-tb_,$(TB_Z64_TESTS)): test-tb_%: $(TB_Z64)/Vtvn_tb_top
 	$(call tb_run,$(TB_Z64)/Vtvn_tb_top,$*,,)
 
-$(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))): test-tb_%_z512: $(TB_Z512)/Vtvn_tb_top
-	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,$*,+max_cycles=20000000,_z512)
+$(addsuffix _bare,$(addprefix test-tb_,$(TB_BARE_TESTS))): test-tb_%_bare: $(TB_BARE)/Vtvn_tb_top
+	$(call tb_run,$(TB_BARE)/Vtvn_tb_top,$*,,_bare)
 
-# a measurement over 10,000 hard codewords, run by hand outside the CI budget
+$(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))): test-tb_%_z512: $(TB_Z512)/Vtvn_tb_top
+	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,$*,+max_cycles=20000000 $(TB_ARGS_$*),_z512)
+
+# at least 10,000 hard codewords beside soft decodes, run by hand outside the CI budget
 test-tb_latency_z512: $(TB_Z512)/Vtvn_tb_top
-	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,latency,+max_cycles=200000000,_z512)
+	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,latency,+max_cycles=400000000 +count=10000,_z512)

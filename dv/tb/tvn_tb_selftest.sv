@@ -91,6 +91,82 @@ module tvn_tb_selftest;
     return sb.evaluate_soft(request, depth);
   endfunction
 
+  // drives the scoreboard as a block that follows the ladder exactly, and returns the request
+  int ideal_cycle = 1000;
+  function automatic tvn_tb_request ideal_run(tvn_tb_page page, int retry_budget, int tag = 1);
+    tvn_tb_request request;
+    tvn_tb_read read;
+    tvn_tb_attempt outcome;
+    int page_offsets[PageLevelsMax];
+    int tier;
+    bit [63:0] word;
+    bit [127:0] beat;
+    request = new();
+    request.tag = tag;
+    request.die = page.die;
+    request.page_addr = page.page_addr;
+    request.cw_index = page.cw_index;
+    request.page_type = page.page_type;
+    request.retry_budget = retry_budget;
+    request.budget_code = 16'hFFFF;
+    request.page = page;
+    sb.on_accept(request, ideal_cycle, 0);
+    tier = TierHard;
+    forever begin
+      ideal_cycle += 10;
+      read = new();
+      if (request.reads.size() == 0)
+        sb.page_offsets_of(page.page_type, sb.offset_history[page.die][$].offsets, page_offsets);
+      else if (request.outcome != null) break;
+      else if (!request.tier_failed && request.tier_index < request.tier_size)
+        sb.planned_offsets(request, request.tier_now, request.tier_index, page_offsets);
+      else begin
+        tier = sb.next_tier(request, request.tier_now);
+        if (tier == TierFail) break;
+        if (request.valley_valid) request.soft_centre = request.valley;
+        else request.soft_centre = request.centre;
+        sb.planned_offsets(request, tier, 0, page_offsets);
+      end
+      read.read_id = request.reads.size() % 32;
+      read.die = page.die;
+      read.page_addr = page.page_addr;
+      read.cw_index = page.cw_index;
+      read.page_type = page.page_type;
+      read.present_cycle = ideal_cycle;
+      sb.level_offsets(page.page_type, page_offsets, read.offsets);
+      sb.on_flash_command(read);
+      sb.on_burst(read.read_id, read, flash.read(page, page.page_type, read.offsets), 0, 0,
+                  ideal_cycle + 5);
+    end
+    outcome = request.outcome;
+    word = '0;
+    word[4:0] = 5'(tag);
+    word[30:24] = 7'(request.reads.size());
+    if (outcome == null) begin
+      word[10:8]  = StatusUncorrectable;
+      word[14:12] = TierFail;
+    end else begin
+      word[10:8]  = outcome.kind == AttemptErased ? StatusErased : StatusOk;
+      word[14:12] = 3'(request.outcome_tier);
+      if (outcome.kind != AttemptErased) begin
+        word[21:16] = 6'(outcome.iterations);
+        word[47:32] = 16'(outcome.corrected);
+        for (int b = 0; b < K / 128; b++) begin
+          for (int i = 0; i < 128; i++) beat[i] = outcome.data[128*b+i][0];
+          sb.on_output(tag, beat, b == K / 128 - 1, ideal_cycle + b);
+        end
+      end
+    end
+    ideal_cycle += 100;
+    sb.on_completion(word, ideal_cycle, ideal_cycle, 0);
+    ideal_cycle += 10;
+    return request;
+  endfunction
+
+  function automatic string outcome_text(tvn_tb_request request);
+    return $sformatf("status %0d tier %0d reads %0d", request.status, request.tier, request.reads_used);
+  endfunction
+
   task automatic calibrate();
     real points[$] = '{6.0e-3, 8.0e-3, 1.0e-2, 1.2e-2, 1.4e-2, 1.6e-2, 1.8e-2};
     tvn_tb_page page;
@@ -127,6 +203,39 @@ module tvn_tb_selftest;
       $display("calibrate: raw BER %0.1e hard %0d soft2 %0d (mean %0d iterations) soft3 %0d of 20",
                points[p], hard_ok, soft2_ok, soft2_ok > 0 ? iterations2 / soft2_ok : 0, soft3_ok);
     end
+
+    // whole ladders, each page on a die of its own so the history starts at zero
+    sb.tracker_built = 1;
+    sb.errors = 0;
+    sb.max_errors = 10;
+    sb.bit_flip_built = 1;
+    for (int t = 0; t < 3; t++)
+      for (real r = 24.0; r <= 48.0 && !$test$plusargs("valley_only"); r += 8.0)
+        for (int i = 0; i < 4; i++) begin
+          page = flash.write_page(i + 4 * t, 'hA000 + 16 * t + i + int'(r) * 256, 0, t == 2 ? 3 : t, CellsNormal, 1.0e-3, r);
+          request = ideal_run(page, 8);
+          sb.clear_history();
+          $display("calibrate: history page type %0d retention %0.0f: %s", page.page_type, r,
+                   outcome_text(request));
+        end
+    cfg.retry_entries = 32'h8888888;
+    if (!$value$plusargs("sweep_config=%h", cfg.sweep_config)) cfg.sweep_config = 32'h0008_050F;
+    for (int t = 0; t < 3; t++)
+      for (real r = 30.0; r <= 48.0; r += 6.0)
+        for (int i = 0; i < 3; i++) begin
+          page = flash.write_page(12 + i + 3 * t, 'hB000 + 16 * t + i + int'(r) * 256, 0, t, CellsNormal, 1.0e-3, r,
+                                  t == 2 ? 10.0 : 0.0);
+          request = ideal_run(page, 63);
+          sb.clear_history();
+          $display("calibrate: valley page type %0d retention %0.0f: %s, valley %0d %0d %0d", t, r,
+                   outcome_text(request), request.valley[0], request.valley[1], request.valley[2]);
+        end
+    for (int i = 0; i < 6; i++) begin
+      page = flash.write_page(24 + i, 'hC000 + i, 0, i % 7, CellsNormal, i < 3 ? 1.0e-2 : 1.5e-2);
+      request = ideal_run(page, 15);
+      $display("calibrate: soft page %0d: %s", i, outcome_text(request));
+    end
+    check(sb.errors == 0, "the scoreboard accepts the ladder it predicts");
   endtask
 
   initial begin
@@ -294,6 +403,32 @@ module tvn_tb_selftest;
     page = flash.write_page(1, 'h8004, 0, 2, CellsClean, 1.0e-3);
     completion = 64'h0000_0000_0100_0105;
     check(replay(page, 5, completion, 0, 0) > 0, "uncorrectable for a clean page is caught");
+
+    // ladders the scoreboard predicts, replayed as a block would run them
+    sb.tracker_built = 1;
+    sb.bit_flip_built = 1;
+    sb.errors = 0;
+    sb.max_errors = 10;
+    begin
+      int counts[8] = '{60, 10, 60, 10, 60, 60, 60, 60};
+      page = flash.write_page(30, 'hD000, 0, 0, CellsClean, 1.0e-3);
+      flash.strong_errors(page, 140);
+      request = ideal_run(page, 63);
+      $display("selftest: flat page: %s, valley %0d %0d", outcome_text(request), request.valley[0],
+               request.valley[1]);
+      check(request.valley[0] == 0 && request.valley[1] == 0 && request.status == StatusUncorrectable,
+            "a flat sweep gives the centre and the ladder goes on");
+      page = flash.write_page(31, 'hD001, 0, 0, CellsClean, 1.0e-3);
+      flash.strong_errors(page, 140);
+      foreach (counts[i])
+        flash.place_cells(page, 7, flash.level_position(7) + real'((i - 4) * 4) + 2.0, counts[i]);
+      request = ideal_run(page, 63);
+      $display("selftest: minima page: %s, valley %0d %0d", outcome_text(request), request.valley[0],
+               request.valley[1]);
+      check(request.valley[1] == -10 && request.valley[0] == 0, "two minima give the lower one");
+    end
+    check(sb.errors == 0, "the scoreboard accepts the ladders it predicts");
+    sb.errors = 0;
 
     if ($test$plusargs("calibrate")) calibrate();
     $display("selftest: Z=%0d, %0d checks, %0d failed", Z, checks, failures);

@@ -27,6 +27,8 @@ function automatic void default_knobs();
   wrong_page_rate = 0;
   hold_bursts = 0;
   pause_at_beat = -1;
+  pause_tier = -1;
+  cpl_ready_at = -1;
   mix_clean = 0;
   mix_erased = 0;
   ber_choices = '{1.0e-3};
@@ -53,11 +55,12 @@ endfunction
 
 function automatic tvn_tb_request make_request(int tag, cells_e cells, real raw_ber = 1.0e-3,
                                                real shift = 0.0, int retry_budget = 8,
-                                               int budget_code = 16'hFFFF, int page_type = -1);
+                                               int budget_code = 16'hFFFF, int page_type = -1,
+                                               int die = -1, real disturb = 0.0);
   tvn_tb_request request;
   request = new();
   request.tag = tag;
-  request.die = int'(rng.below(32));
+  request.die = die >= 0 ? die : int'(rng.below(32));
   request.page_addr = next_page;
   next_page += 1 + int'(rng.below(5));
   request.cw_index = int'(rng.below(4));
@@ -73,9 +76,25 @@ function automatic tvn_tb_request make_request(int tag, cells_e cells, real raw_
       cells,
       raw_ber,
       shift,
-      0.0,
+      disturb,
       int'(rng.next())
   );
+  return request;
+endfunction
+
+// another read of a page already written, so its cells and outcome repeat
+function automatic tvn_tb_request reread(int tag, tvn_tb_request first, int budget_code = 16'hFFFF);
+  tvn_tb_request request;
+  request = new();
+  request.tag = tag;
+  request.die = first.die;
+  request.page_addr = first.page_addr;
+  request.cw_index = first.cw_index;
+  request.page_type = first.page_type;
+  request.wl_group = first.wl_group;
+  request.retry_budget = first.retry_budget;
+  request.budget_code = budget_code;
+  request.page = first.page;
   return request;
 endfunction
 
@@ -183,6 +202,7 @@ task automatic drain(int limit = 400000);
   fcmd_ready_rate = 100;
   hold_bursts = 0;
   pause_at_beat = -1;
+  pause_tier = -1;
   waited = 0;
   while ((sb.busy.size() > 0 || cmd_beats.size() > 0 || outstanding.size() > 0 ||
           fcmd_valid || presented_read != null ||
@@ -254,6 +274,25 @@ task automatic apb_read(int addr, output int unsigned data, input bit expect_err
              "APB read of 0x%03h PSLVERR %0d, expected %0d", addr, slave_error, expect_error));
 endtask
 
+// cycles of the access phase with PREADY low
+task automatic apb_waits_measure(bit write, int addr, output int waits);
+  @(posedge clk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= write;
+  paddr <= 12'(addr);
+  pwdata <= 0;
+  @(posedge clk);
+  penable <= 1'b1;
+  waits = -1;
+  do begin
+    @(posedge clk);
+    waits++;
+  end while (!pready && waits < 1000);
+  psel <= 1'b0;
+  penable <= 1'b0;
+endtask
+
 task automatic check_register(int addr, int unsigned expected, int unsigned mask = '1);
   int unsigned value;
   apb_read(addr, value);
@@ -270,6 +309,9 @@ task automatic configure(int addr, int unsigned value);
     RegIterLimits: cfg.iter_limits = value & 32'h3F3F3F;
     RegRetryEntries: cfg.retry_entries = value & 32'hFFF_FFFF;
     RegIrqEnable: cfg.irq_enable = value & 32'h7F;
+    RegSoftSteps: cfg.soft_steps = value & 32'hF0F;
+    RegSweepConfig: cfg.sweep_config = value & 32'hFFFF_0F0F;
+    RegBfConfig: cfg.bf_config = value & 32'hF;
     default: begin
       if (addr >= RegRetryTable && addr < RegRetryTable + 4 * 56)
         cfg.retry_table[(addr-RegRetryTable)/32][((addr-RegRetryTable)/4)%8] = value;
@@ -285,6 +327,16 @@ task automatic check_counters();
   for (int i = 0; i < CountKinds; i++) begin
     apb_read(RegCounters + 4 * i, value);
     sb.check_count(count_e'(i), int'(value));
+  end
+  check_stats();
+endtask
+
+// the whole statistics window, listed or not
+task automatic check_stats();
+  int unsigned value;
+  for (int word = 0; word < StatsWords; word++) begin
+    apb_read(RegStats + 4 * word, value);
+    sb.check_stats_word(word, value);
   end
 endtask
 
@@ -825,7 +877,8 @@ task automatic test_registers();
   int unsigned value;
   int unsigned build;
   tvn_tb_request request;
-  int unmapped[8] = '{'h00C, 'h018, 'h030, 'h060, 'h100, 'h2E0, 'h6A0, 'hFFC};
+  int unmapped[8] = '{'h00C, 'h018, 'h03C, 'h060, 'h100, 'h2E0, 'h6A0, 'hFFC};
+  int waits;
 
   build = {16'(Z), 13'd0, EnableStats, EnableTracker, EnableBitFlip};
   check_register(RegId, 32'h54564E01);
@@ -837,7 +890,11 @@ task automatic test_registers();
   check_register(RegMsConfig, 32'h1);
   check_register(RegIterLimits, 32'h141410);
   check_register(RegRetryEntries, 32'h4444444);
+  check_register(RegSoftSteps, 32'h404);
+  check_register(RegSweepConfig, 32'h200409);
+  check_register(RegBfConfig, 32'h8);
   for (int i = 0; i < CountKinds; i++) check_register(RegCounters + 4 * i, 0);
+  check_stats();
   for (int p = 0; p < PageTypeCount; p++)
     for (int e = 0; e < 8; e++)
       check_register(RegRetryTable + 4 * (8 * p + e), cfg.retry_table[p][e]);
@@ -857,6 +914,14 @@ task automatic test_registers();
   check_register(RegRetryEntries, 32'hFFFFFFF);
   apb_write(RegIrqEnable, '1);
   check_register(RegIrqEnable, 32'h7F);
+  apb_write(RegSoftSteps, '1);
+  check_register(RegSoftSteps, 32'hF0F);
+  apb_write(RegSweepConfig, '1);
+  check_register(RegSweepConfig, 32'hFFFF0F0F);
+  apb_write(RegBfConfig, '1);
+  check_register(RegBfConfig, 32'hF);
+  apb_write(RegStats + 4 * 5, '1);
+  check_register(RegStats + 4 * 5, 0);
   apb_write(RegRetryTable + 4 * 13, 32'hA5C3_0F81);
   check_register(RegRetryTable + 4 * 13, 32'hA5C3_0F81);
   apb_write(RegLlrTable + 4 * 100, 32'h1234_5678);
@@ -864,6 +929,18 @@ task automatic test_registers();
   apb_write(RegId, 0);
   check_register(RegId, 32'h54564E01);
   apb_write(RegIrqEnable, 0);
+
+  // wait states: two on a table or statistics read, none elsewhere
+  apb_waits_measure(0, RegRetryTable + 8, waits);
+  expect_that(waits == 2, $sformatf("a retry-table read holds PREADY low %0d cycles, expected 2", waits));
+  apb_waits_measure(0, RegLlrTable + 8, waits);
+  expect_that(waits == 2, $sformatf("an LLR-table read holds PREADY low %0d cycles, expected 2", waits));
+  apb_waits_measure(0, RegStats + 4 * 40, waits);
+  expect_that(waits == 2, $sformatf("a statistics read holds PREADY low %0d cycles, expected 2", waits));
+  apb_waits_measure(0, RegSoftSteps, waits);
+  expect_that(waits == 0, $sformatf("a SOFT_STEPS read holds PREADY low %0d cycles, expected 0", waits));
+  apb_waits_measure(1, RegStats + 4 * 40, waits);
+  expect_that(waits == 0, $sformatf("a statistics write holds PREADY low %0d cycles, expected 0", waits));
 
   // unmapped addresses
   foreach (unmapped[i]) begin
@@ -886,6 +963,12 @@ task automatic test_registers();
   apb_write(RegRetryEntries, 32'h1, 1);
   apb_write(RegRetryTable, 32'h1, 1);
   apb_write(RegLlrTable, 32'h1, 1);
+  apb_write(RegSoftSteps, 32'h1, 1);
+  apb_write(RegSweepConfig, 32'h1, 1);
+  apb_write(RegBfConfig, 32'h1, 1);
+  check_register(RegSoftSteps, 32'h404);
+  check_register(RegSweepConfig, 32'h200409);
+  check_register(RegBfConfig, 32'h8);
   check_register(RegErasedThreshold, 32'h100);
   check_register(RegMsConfig, 32'h1);
   check_register(RegIterLimits, 32'h141410);
@@ -999,27 +1082,6 @@ task automatic test_throughput();
   expect_that(rate >= 4.0, "sustained throughput of 4.0 GB/s");
 endtask
 
-// last flash beat of the delivering read to the first output beat
-task automatic test_latency();
-  int count;
-  longint samples[$];
-  longint p999;
-  if (!$value$plusargs("count=%d", count)) count = 10000;
-  read_time   = 1000;
-  read_jitter = 1000;
-  mix_clean   = 0;
-  run_traffic(count, 32);
-  drain(200000000);
-  foreach (sb.all[i])
-    if (sb.all[i].status == StatusOk && sb.all[i].reads.size() == 1)
-      samples.push_back(sb.all[i].first_beat_cycle - sb.all[i].reads[0].last_cycle);
-  samples.sort();
-  p999 = samples.size() > 0 ? samples[(samples.size()*999)/1000] : -1;
-  $display("tb latency: %0d hard codewords, median %0d, 99.9th percentile %0d cycles",
-           samples.size(), samples.size() > 0 ? samples[samples.size()/2] : -1, p999);
-  expect_that(samples.size() > 0 && p999 <= 1000, "99.9th percentile within 1,000 cycles");
-endtask
-
 task automatic run_test();
   if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5000000;
   fork
@@ -1051,6 +1113,20 @@ task automatic run_test();
     "end_to_end": test_end_to_end();
     "throughput": test_throughput();
     "latency": test_latency();
+    "soft": test_soft();
+    "valley": test_valley();
+    "valley_flat": test_valley_flat();
+    "history": test_history();
+    "soft_cancel": test_soft_cancel();
+    "sweep_cancel": test_sweep_cancel();
+    "soft_fault": test_soft_fault();
+    "llr_saturate": test_llr_saturate();
+    "soft_preempt": test_soft_preempt();
+    "soft_iter_limit": test_soft_iter_limit();
+    "soft_backpressure": test_soft_backpressure();
+    "soft_reset": test_soft_reset();
+    "stats": test_stats();
+    "random_soft": test_random_soft();
     default: sb.error({"unknown test ", test_name});
   endcase
   finish();

@@ -138,7 +138,17 @@ module tvn_tb_top;
   int wrong_page_rate;
   bit hold_bursts;
   int pause_at_beat;
+  int pause_tier;
   bit burst_paused;
+  longint cpl_ready_at;
+
+  // directed faults, delays and corrupt data by ladder position
+  tvn_tb_request rule_request[$];
+  int rule_tier[$];
+  int rule_index[$];
+  int rule_delay[$];
+  bit rule_fault[$];
+  bit rule_garbage[$];
 
   // command driver
   bit [127:0] cmd_beats[$];
@@ -184,6 +194,14 @@ module tvn_tb_top;
     burst_paused = 0;
   endfunction
 
+  function automatic int rule_for(tvn_tb_read read);
+    foreach (rule_request[i])
+    if (rule_request[i] == read.request && rule_tier[i] == read.tier &&
+        rule_index[i] == read.tier_index)
+      return i;
+    return -1;
+  endfunction
+
   function automatic void start_burst();
     tvn_tb_read candidate;
     int forced;
@@ -225,6 +243,10 @@ module tvn_tb_top;
       foreach (burst_bits[i]) burst_bits[i] = byte'(rng.below(2));
     end
     forced = forced_errors.size() > 0 ? forced_errors.pop_front() : 0;
+    if (rule_for(candidate) >= 0) begin
+      if (rule_fault[rule_for(candidate)]) forced = 1;
+      if (rule_garbage[rule_for(candidate)]) foreach (burst_bits[i]) burst_bits[i] ^= 1;
+    end
     candidate.fault = forced == 1 || (forced == 0 && percent(fault_rate));
     candidate.length_delta = 0;
     if (forced == 2 || (forced == 0 && !candidate.fault && percent(short_rate)))
@@ -307,6 +329,7 @@ module tvn_tb_top;
       presented_read = null;
       read.issue_cycle = cycle;
       read.ready_cycle = cycle + read_time + (read_jitter > 0 ? rng.below(read_jitter) : 0);
+      if (rule_for(read) >= 0) read.ready_cycle += rule_delay[rule_for(read)];
       outstanding.push_back(read);
       if (outstanding.size() > max_outstanding) max_outstanding = outstanding.size();
       if (outstanding.size() > 32) sb.error("more than 32 reads outstanding");
@@ -328,7 +351,8 @@ module tvn_tb_top;
 
     if (fdata_tvalid && !fdata_tready) return;
     if (!burst_active) start_burst();
-    burst_paused = burst_active && pause_at_beat >= 0 && burst_beat == pause_at_beat;
+    burst_paused = burst_active && pause_at_beat >= 0 && burst_beat == pause_at_beat &&
+        (pause_tier < 0 || (burst_read != null && burst_read.tier == pause_tier));
     if (burst_active && !burst_paused && !percent(fdata_gap_rate)) begin
       fdata_tvalid <= 1'b1;
       fdata_tid <= 5'(burst_id);
@@ -365,7 +389,7 @@ module tvn_tb_top;
       sb.on_completion(cpl_tdata, cpl_presented, cycle, stalls);
       cpl_waiting = 0;
     end
-    cpl_tready <= percent(cpl_ready_rate);
+    cpl_tready <= percent(cpl_ready_rate) || cycle == cpl_ready_at;
   endfunction
 
   always @(posedge clk) begin
@@ -421,6 +445,7 @@ module tvn_tb_top;
   else sb.error("control output is X");
 
   `include "tvn_tb_tests.svh"
+  `include "tvn_tb_soft_tests.svh"
 
   initial begin
     rst_n = 1'b0;

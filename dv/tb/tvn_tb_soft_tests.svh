@@ -1,0 +1,698 @@
+// soft tiers, valley search, offset history and statistics
+
+// raw error rates where the hard decode fails and the 2-bit or only the 3-bit soft decode works
+localparam real Soft2Ber = 1.0e-2;
+localparam real Soft3Ber = 1.6e-2;
+
+function automatic void add_rule(tvn_tb_request request, int tier, int index, int delay = 0,
+                                 bit fault = 0, bit garbage = 0);
+  rule_request.push_back(request);
+  rule_tier.push_back(tier);
+  rule_index.push_back(index);
+  rule_delay.push_back(delay);
+  rule_fault.push_back(fault);
+  rule_garbage.push_back(garbage);
+endfunction
+
+function automatic tvn_tb_read read_at(tvn_tb_request request, int tier, int index);
+  foreach (request.reads[i])
+  if (request.reads[i].tier == tier && request.reads[i].tier_index == index)
+    return request.reads[i];
+  return null;
+endfunction
+
+function automatic int reads_returned(tvn_tb_request request, int tier);
+  int count;
+  count = 0;
+  foreach (request.reads[i])
+  if (request.reads[i].tier == tier && request.reads[i].last_cycle >= 0) count++;
+  return count;
+endfunction
+
+// every page type, every wordline group
+task automatic configure_llr(int depth, int unsigned table_word);
+  for (int p = 0; p < PageTypeCount; p++)
+    for (int w = 0; w < 8; w++) configure(RegLlrTable + 4 * (24 * p + 3 * w + depth), table_word);
+endtask
+
+// tier 0 straight to tier 3: no table entries, and three reads left after the hard read
+task automatic soft_only_ladder();
+  configure(RegRetryEntries, 0);
+endtask
+
+task automatic wait_soft_merged(tvn_tb_request request, int tier, int limit = 100000);
+  int reads;
+  reads = tier == TierSoft2 ? Soft2Reads : Soft3Reads;
+  for (int waited = 0; waited < limit && !request.done && reads_returned(request, tier) < reads;
+       waited++)
+    @(posedge clk);
+  expect_that(reads_returned(request, tier) == reads, $sformatf(
+              "%s returned every read of tier %0d", request.name(), tier));
+endtask
+
+task automatic wait_tier_read(tvn_tb_request request, int tier, int index, int limit = 100000);
+  for (int waited = 0; waited < limit && read_at(request, tier, index) == null; waited++)
+    @(posedge clk);
+  expect_that(read_at(request, tier, index) != null, $sformatf(
+              "%s sent read %0d of tier %0d", request.name(), index, tier));
+endtask
+
+task automatic test_soft();
+  tvn_tb_request requests[$];
+  read_jitter = 300;
+  out_ready_rate = 80;
+  for (int i = 0; i < 12; i++) begin
+    requests.push_back(make_request(i, CellsNormal, i < 6 ? Soft2Ber : Soft3Ber, 0.0, 15));
+    send(requests[$]);
+  end
+  foreach (requests[i]) wait_done(requests[i], 400000);
+  $display("tb soft: %s", sb.summary());
+  expect_that(sb.tier_ok[TierSoft2] > 0, "some pages recover in the 2-bit soft tier");
+  expect_that(sb.tier_ok[TierSoft3] > 0, "some pages recover in the 3-bit soft tier");
+endtask
+
+// retention pulls the high levels much further than the low ones, so no table entry fits
+// every level of the page and the sweep finds each level on its own
+task automatic test_valley();
+  tvn_tb_request request;
+  int page_types[3] = '{0, 2, 1};
+  configure(RegRetryEntries, 32'h8888888);
+  configure(RegSweepConfig, 32'h0001_060B);
+  read_jitter = 200;
+  for (int i = 0; i < 9; i++) begin
+    request = make_request(i, CellsNormal, 1.0e-3, i < 6 ? 36.0 : 42.0, 63, 16'hFFFF,
+                           page_types[i%3], i, page_types[i%3] == 2 ? 10.0 : 0.0);
+    send(request);
+  end
+  drain();
+  $display("tb valley: %s", sb.summary());
+  if (EnableTracker)
+    expect_that(sb.tier_ok[TierValley] > 0, "some shifted pages recover in valley search");
+  else expect_that(sb.tier_entered[TierValley] == 0, "valley search is skipped without the tracker");
+endtask
+
+// cells at their state centres read the same at every sweep offset, so every bin is zero
+// and every sweep read has the same syndrome weight
+task automatic test_valley_flat();
+  tvn_tb_request flat;
+  tvn_tb_request minima;
+  tvn_tb_read valley_read;
+  real position;
+  int steps;
+  int step;
+  int counts[8] = '{60, 10, 60, 10, 60, 60, 60, 60};
+  int levels[$];
+  int expected[ReadLevelCount];
+
+  flat = make_request(1, CellsClean, 1.0e-3, 0.0, 63, 16'hFFFF, 0);
+  flash.strong_errors(flat.page, 140);
+  send(flat);
+  wait_done(flat, 400000);
+  if (EnableTracker) begin
+    valley_read = read_at(flat, TierValley, sb.sweep_reads(flat));
+    expect_that(valley_read != null, "the flat page gets a valley read");
+    if (valley_read != null)
+      expect_that(sb.same_offsets(valley_read.offsets, flat.reads[0].offsets),
+                  "the flat page is read at the centre");
+  end
+  expect_that(flat.status == StatusUncorrectable && flat.tier == TierFail,
+              "the flat page goes on up the ladder to uncorrectable");
+
+  // two bins of equal minimum count around page level 1, the lower one taken
+  steps = cfg.sweep_steps();
+  step  = cfg.sweep_step();
+  minima = make_request(2, CellsClean, 1.0e-3, 0.0, 63, 16'hFFFF, 0);
+  flash.strong_errors(minima.page, 140);
+  levels = page_levels(0);
+  foreach (counts[i]) begin
+    position = flash.level_position(levels[1]) + real'((i - steps / 2) * step) + real'(step) / 2.0;
+    flash.place_cells(minima.page, levels[1], position, counts[i]);
+  end
+  send(minima);
+  wait_done(minima, 400000);
+  foreach (expected[i]) expected[i] = 0;
+  expected[levels[1]-1] = (1 - steps / 2) * step + step / 2;
+  if (EnableTracker) begin
+    valley_read = read_at(minima, TierValley, sb.sweep_reads(minima));
+    expect_that(valley_read != null, "the page with two minima gets a valley read");
+    if (valley_read != null)
+      expect_that(sb.same_offsets(valley_read.offsets, expected), $sformatf(
+                  "the page with two minima is read at %s, the lower minimum",
+                  sb.offsets_text(expected)));
+  end
+  expect_that(minima.done && minima.tier == TierFail, "the page with two minima goes on up the ladder");
+endtask
+
+// a table-retry success is written to the die and read back by the next request to it
+task automatic test_history();
+  tvn_tb_request first;
+  tvn_tb_request same_die;
+  tvn_tb_request other_die;
+  tvn_tb_request later;
+  int retry[ReadLevelCount];
+  int expected[ReadLevelCount];
+  int found;
+
+  found = -1;
+  for (int attempt = 0; attempt < 12 && found < 0; attempt++) begin
+    first = make_request(1, CellsNormal, 1.0e-3, 32.0, 8, 16'hFFFF, 3, 5);
+    send(first);
+    wait_done(first);
+    if (first.status == StatusOk && first.tier == TierRetry) found = first.reads.size() - 2;
+  end
+  expect_that(found >= 0, "a shifted page on die 5 recovers in table retry");
+  if (found < 0) return;
+  cfg.retry_offsets(3, found, retry);
+
+  // same page type and same die, another page type, another die
+  same_die = make_request(2, CellsClean, 1.0e-3, 0.0, 8, 16'hFFFF, 3, 5);
+  send(same_die);
+  wait_done(same_die);
+  other_die = make_request(3, CellsClean, 1.0e-3, 0.0, 8, 16'hFFFF, 3, 6);
+  send(other_die);
+  wait_done(other_die);
+  later = make_request(4, CellsClean, 1.0e-3, 0.0, 8, 16'hFFFF, 4, 5);
+  send(later);
+  wait_done(later);
+
+  if (EnableTracker) expected = retry;
+  else foreach (expected[i]) expected[i] = 0;
+  expect_that(sb.same_offsets(same_die.reads[0].offsets, expected), $sformatf(
+              "die 5 is read at %s after its retry success", sb.offsets_text(expected)));
+  foreach (expected[i]) expected[i] = 0;
+  expect_that(sb.same_offsets(other_die.reads[0].offsets, expected),
+              "die 6 is read at zero offsets");
+
+  // QLC middle shares none of the QLC lower levels
+  expect_that(sb.same_offsets(later.reads[0].offsets, expected),
+              "another page type of die 5 keeps zero offsets on its own levels");
+endtask
+
+task automatic test_soft_cancel();
+  tvn_tb_request request;
+  tvn_tb_request blocker;
+  tvn_tb_request reference;
+  tvn_tb_read last;
+  longint latency;
+  longint target;
+  int ok;
+  int cancelled;
+
+  soft_only_ladder();
+
+  // before the first soft read is sent
+  request = make_request(1, CellsNormal, Soft2Ber, 0.0, 3);
+  send(request);
+  wait_read_returned(request);
+  fcmd_ready_rate = 0;
+  for (int waited = 0; waited < 20000 && !(presented_read != null && presented_read.request ==
+       request && presented_read.tier == TierSoft2); waited++)
+    @(posedge clk);
+  expect_that(presented_read != null && presented_read.tier == TierSoft2,
+              "the first soft read waits on the flash command port");
+  send_beat(cancel_command(1));
+  wait_done(request);
+  fcmd_ready_rate = 100;
+  expect_that(request.status == StatusCancelled, "cancel before the first soft read");
+  expect_idle("a cancel before the first soft read", request);
+
+  // soft reads outstanding
+  request = make_request(2, CellsNormal, Soft2Ber, 0.0, 3);
+  send(request);
+  wait_read_returned(request);
+  hold_bursts = 1;
+  wait_tier_read(request, TierSoft2, 2);
+  wait_cycles(20);
+  send_beat(cancel_command(2));
+  wait_done(request);
+  hold_bursts = 0;
+  expect_that(request.status == StatusCancelled, "cancel with soft reads outstanding");
+  expect_idle("a cancel with soft reads outstanding", request);
+
+  // in the middle of a soft burst
+  request = make_request(3, CellsNormal, Soft2Ber, 0.0, 3);
+  send(request);
+  pause_tier = TierSoft2;
+  pause_at_beat = BurstBeats / 2;
+  for (int waited = 0; waited < 20000 && !(burst_paused && burst_read != null &&
+       burst_read.request == request); waited++)
+    @(posedge clk);
+  expect_that(burst_paused, "a soft burst is paused at its middle beat");
+  send_beat(cancel_command(3));
+  wait_done(request);
+  pause_at_beat = -1;
+  pause_tier = -1;
+  expect_that(request.status == StatusCancelled, "cancel in the middle of a soft burst");
+  expect_idle("a cancel in the middle of a soft burst", request);
+
+  // during the soft decode, on a page that takes many iterations
+  request = make_request(4, CellsNormal, 1.3e-2, 0.0, 3);
+  send(request);
+  wait_soft_merged(request, TierSoft2);
+  wait_cycles(400);
+  expect_that(!request.done, "the soft decode is still running");
+  send_beat(cancel_command(4));
+  wait_done(request);
+  expect_that(request.status == StatusCancelled, "cancel during the soft decode");
+  expect_idle("a cancel during the soft decode", request);
+
+  // while its result waits for the output unit
+  out_ready_rate = 0;
+  blocker = make_request(5, CellsClean);
+  send(blocker);
+  while (!out_tvalid) @(posedge clk);
+  request = make_request(6, CellsNormal, Soft2Ber, 0.0, 3);
+  send(request);
+  wait_soft_merged(request, TierSoft2);
+  wait_cycles(8000);
+  send_beat(cancel_command(6));
+  wait_done(request);
+  out_ready_rate = 100;
+  wait_done(blocker);
+  expect_that(blocker.status == StatusOk && request.status == StatusCancelled,
+              "a soft result waiting for the output unit is cancelled, the streaming one is not");
+  expect_idle("a cancel of a soft result waiting for the output unit");
+
+  // at its commit, found from an undisturbed read of the same page
+  for (int attempt = 0; attempt < 6; attempt++) begin
+    reference = make_request(7, CellsNormal, Soft2Ber, 0.0, 3);
+    send(reference);
+    wait_done(reference);
+    if (reference.status == StatusOk && reference.tier == TierSoft2) break;
+  end
+  expect_that(reference.status == StatusOk && reference.tier == TierSoft2,
+              "a reference page recovers in the 2-bit soft tier");
+  if (reference.status != StatusOk) return;
+  last = reference.outcome_read;
+  latency = reference.first_beat_cycle - last.last_cycle;
+  $display("tb soft_cancel: last soft beat to first output beat %0d cycles", latency);
+  ok = 0;
+  cancelled = 0;
+  for (int offset = -8; offset <= 4; offset++) begin
+    request = reread(8, reference);
+    send(request);
+    wait_soft_merged(request, TierSoft2);
+    target = request.outcome_read != null ? request.outcome_read.last_cycle + latency + offset - 1 : cycle;
+    while (cycle < target) @(posedge clk);
+    send_beat(cancel_command(8));
+    wait_done(request);
+    sweep_report("soft_cancel", offset, request);
+    if (request.status == StatusOk) ok++;
+    if (request.status == StatusCancelled) cancelled++;
+    wait_cycles(50);
+  end
+  expect_that(ok > 0 && cancelled > 0, "the soft cancel sweep straddles the commit");
+  expect_idle("the soft commit sweep");
+endtask
+
+// valley pages with every read of the sweep taking its time
+task automatic test_sweep_cancel();
+  tvn_tb_request request;
+  tvn_tb_request holders[2];
+  tvn_tb_request waiting;
+  tvn_tb_read fifth;
+  longint to_fifth;
+  configure(RegRetryEntries, 0);
+  read_time = 300;
+
+  // cancel in the middle of the sweep
+  request = make_request(1, CellsNormal, 1.0e-3, 36.0, 63, 16'hFFFF, 0);
+  send(request);
+  for (int waited = 0; waited < 100000 && reads_returned(request, TierValley) < 5 &&
+       !request.done; waited++)
+    @(posedge clk);
+  fifth = read_at(request, TierValley, 4);
+  to_fifth = fifth != null && fifth.last_cycle >= 0 ? fifth.last_cycle - request.accept_cycle : 4000;
+  if (EnableTracker)
+    expect_that(reads_returned(request, TierValley) >= 5, "five sweep reads returned");
+  send_beat(cancel_command(1));
+  wait_done(request);
+  expect_that(request.status == StatusCancelled, "cancel during a sweep");
+  expect_idle("a cancel during a sweep", request);
+
+  // watchdog at the same point of the sweep
+  request = make_request(2, CellsNormal, 1.0e-3, 36.0, 63, budget_for_fire(to_fifth), 0);
+  send(request);
+  wait_done(request);
+  expect_that(request.status == StatusTimeout, "timeout during a sweep");
+  if (EnableTracker)
+    expect_that(request.tier == TierValley, $sformatf(
+                "the sweep timeout reports tier 2 (tier %0d)", request.tier));
+  expect_idle("a timeout during a sweep", request);
+
+  // two sweeps hold both slots on a slow first read, and a third waits and is cancelled
+  for (int i = 0; i < 2; i++) begin
+    holders[i] = make_request(3 + i, CellsNormal, 1.0e-3, 36.0, 63, 16'hFFFF, 2);
+    add_rule(holders[i], TierValley, 0, 30000);
+    send(holders[i]);
+  end
+  waiting = make_request(5, CellsNormal, 1.0e-3, 36.0, 63, 16'hFFFF, 2);
+  send(waiting);
+  wait_read_returned(waiting);
+  wait_cycles(to_fifth + 2000);
+  if (EnableTracker) begin
+    expect_that(read_at(holders[0], TierValley, 0) != null &&
+                read_at(holders[1], TierValley, 0) != null, "two sweeps hold the slots");
+    expect_that(read_at(waiting, TierValley, 0) == null, "a third sweep waits for a slot");
+  end
+  send_beat(cancel_command(5));
+  wait_done(waiting);
+  expect_that(waiting.status == StatusCancelled, "a sweep waiting for a slot is cancelled");
+  foreach (holders[i]) wait_done(holders[i], 400000);
+  expect_idle("a cancel waiting for a sweep slot");
+endtask
+
+// the second read of tier 3 faults, and its third read comes back late with inverted data,
+// after the reads of tier 4 have been sent
+task automatic test_soft_fault();
+  tvn_tb_request request;
+  tvn_tb_read straggler;
+  soft_only_ladder();
+  for (int i = 0; i < 4; i++) begin
+    request = make_request(1, CellsNormal, Soft2Ber, 0.0, 10);
+    add_rule(request, TierSoft2, 1, 0, 1, 0);
+    add_rule(request, TierSoft2, 2, 2500, 0, 1);
+    send(request);
+    wait_done(request, 400000);
+    straggler = read_at(request, TierSoft2, 2);
+    expect_that(request.status == StatusOk && request.tier == TierSoft3, $sformatf(
+                "%s recovers in the 3-bit soft tier after the fault (status %0d tier %0d)",
+                request.name(), request.status, request.tier));
+    expect_that(straggler != null && read_at(request, TierSoft3, 0) != null &&
+                straggler.last_cycle > read_at(request, TierSoft3, 0).present_cycle,
+                "the late tier-3 burst returns after tier 4 has started");
+    wait_cycles(100);
+  end
+
+  // a fault in the sweep, then the soft tiers around the tier 0 centre
+  if (EnableTracker) begin
+    request = make_request(2, CellsNormal, Soft2Ber, 0.0, 63, 16'hFFFF, 0);
+    add_rule(request, TierValley, 3, 0, 1, 0);
+    send(request);
+    wait_done(request, 400000);
+    expect_that(request.tier >= TierSoft2, "a sweep fault moves the ladder to the soft tiers");
+  end
+
+  // a fault in tier 4 with nothing left after it
+  request = make_request(3, CellsNormal, Soft3Ber, 0.0, 10);
+  add_rule(request, TierSoft2, 0, 0, 1, 0);
+  add_rule(request, TierSoft3, 4, 0, 1, 0);
+  send(request);
+  wait_done(request, 400000);
+  expect_that(request.status == StatusUncorrectable, "a fault in tier 4 ends the ladder");
+endtask
+
+// strong wrong cells read the same in every soft read and map to the table's extremes
+task automatic test_llr_saturate();
+  tvn_tb_request request;
+  soft_only_ladder();
+  configure_llr(DepthSoft2, 32'h0000_8D37);
+  configure_llr(DepthSoft3, 32'h88BF_1577);
+  read_jitter = 200;
+  for (int i = 0; i < 8; i++) begin
+    request = make_request(i, CellsNormal, i < 4 ? Soft2Ber : Soft3Ber, 0.0, 10);
+    flash.strong_errors(request.page, 24);
+    send(request);
+  end
+  drain();
+  $display("tb llr_saturate: %s", sb.summary());
+  expect_that(sb.soft_decodes >= 8, "every page reaches a soft decode");
+  expect_that(sb.tier_ok[TierSoft2] + sb.tier_ok[TierSoft3] > 0,
+              "soft decodes with saturated wrong LLRs succeed");
+endtask
+
+// hard codewords reach the min-sum core while it runs a long soft decode
+task automatic test_soft_preempt();
+  tvn_tb_request soft_read;
+  tvn_tb_request hard[$];
+  longint latency;
+  longint worst;
+  int preempting;
+  soft_only_ladder();
+  configure(RegBfConfig, 1);
+  soft_read = make_request(0, CellsNormal, 1.4e-2, 0.0, 3);
+  send(soft_read);
+  wait_soft_merged(soft_read, TierSoft2);
+  for (int i = 0; i < 4 && !soft_read.done; i++) begin
+    hard.push_back(make_request(1 + i, CellsNormal, 5.0e-3, 0.0, 0));
+    send(hard[$]);
+    wait_done(hard[$]);
+  end
+  wait_done(soft_read, 400000);
+  worst = 0;
+  preempting = 0;
+  foreach (hard[i]) begin
+    if (hard[i].status != StatusOk) continue;
+    latency = hard[i].first_beat_cycle - hard[i].reads[0].last_cycle;
+    if (latency > worst) worst = latency;
+    if (hard[i].outcome.ms_ran && hard[i].reads[0].last_cycle < soft_read.complete_cycle) preempting++;
+  end
+  $display("tb soft_preempt: %0d hard min-sum decodes during the soft decode, worst latency %0d",
+           preempting, worst);
+  expect_that(preempting > 0, "a hard min-sum decode runs while the soft decode is in progress");
+  expect_that(worst <= 1000, "hard codewords stream within 1,000 cycles of their last beat");
+  expect_that(soft_read.done && (soft_read.status == StatusOk || soft_read.status == StatusUncorrectable),
+              "the soft decode resumes and finishes");
+endtask
+
+task automatic test_soft_iter_limit();
+  int unsigned value;
+  soft_only_ladder();
+  configure(RegIterLimits, 32'h0003_0205);
+  read_jitter = 100;
+  retry_low = 10;
+  retry_high = 10;
+  ber_choices = '{1.3e-2};
+  run_traffic(6, 3);
+  drain();
+  $display("tb soft_iter_limit: %s", sb.summary());
+  expect_that(sb.attempts[AttemptDecodeFail] > 0, "soft decodes run out of iterations");
+  if (EnableStats)
+    for (int i = 6; i <= 20; i++) begin
+      apb_read(RegStats + 4 * (StatsIterations + i), value);
+      expect_that(value == 0, $sformatf("no min-sum decode reports %0d iterations", i));
+    end
+endtask
+
+// back-to-back hard reads while a soft decode finishes, with budgets that leave no room for
+// waiting on an output buffer
+task automatic test_soft_backpressure();
+  tvn_tb_request soft_read;
+  soft_only_ladder();
+  soft_read = make_request(0, CellsNormal, 1.3e-2, 0.0, 3);
+  send(soft_read);
+  wait_soft_merged(soft_read, TierSoft2);
+  mix_clean = 50;
+  retry_low = 0;
+  retry_high = 0;
+  budget_low = budget_for_fire(4000);
+  budget_high = budget_low;
+  read_time = 20;
+  run_traffic(40, 12);
+  drain();
+  expect_that(sb.completions[StatusTimeout] == 0, "no hard read times out behind the soft decode");
+  expect_that(sb.completions[StatusOk] >= 40, "every hard read completes OK");
+endtask
+
+task automatic reset_now();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  wait_cycles(6);
+  clear_channel();
+  cmd_beats.delete();
+  cmd_requests.delete();
+  rule_request.delete();
+  sb.on_reset();
+  cfg.reset();
+endtask
+
+// release reset with a read command and a statistics read waiting on the ports
+task automatic release_with_access(tvn_tb_request fresh);
+  send(fresh);
+  @(posedge clk);
+  rst_n <= 1'b1;
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b0;
+  paddr <= 12'(RegStats + 4 * StatsStatus);
+  @(posedge clk);
+  expect_that(pready, "PREADY is high in the first cycle after reset");
+  penable <= 1'b1;
+  @(posedge clk);
+  expect_that(fresh.accept_cycle == release_cycle, "a command waiting at reset is taken at once");
+  while (!pready) @(posedge clk);
+  expect_that(prdata == 0, "statistics read zero after reset");
+  psel <= 1'b0;
+  penable <= 1'b0;
+endtask
+
+task automatic test_soft_reset();
+  tvn_tb_request request;
+  tvn_tb_request fresh;
+
+  // mid soft read, one soft burst half sent
+  soft_only_ladder();
+  request = make_request(1, CellsNormal, Soft2Ber, 0.0, 3, 16'hFFFF, -1, 7);
+  send(request);
+  pause_tier = TierSoft2;
+  pause_at_beat = BurstBeats / 2;
+  for (int waited = 0; waited < 20000 && !burst_paused; waited++) @(posedge clk);
+  expect_that(burst_paused, "a soft burst is in flight when reset asserts");
+  reset_now();
+  pause_at_beat = -1;
+  pause_tier = -1;
+  fresh = make_request(2, CellsClean, 1.0e-3, 0.0, 8, 16'hFFFF, -1, 7);
+  release_with_access(fresh);
+  wait_done(fresh);
+  expect_that(fresh.status == StatusOk, "the first request after reset completes OK");
+  expect_idle("reset in a soft read");
+
+  // mid soft decode
+  soft_only_ladder();
+  request = make_request(3, CellsNormal, 1.3e-2, 0.0, 3);
+  send(request);
+  wait_soft_merged(request, TierSoft2);
+  wait_cycles(300);
+  expect_that(!request.done, "the soft decode runs when reset asserts");
+  reset_now();
+  fresh = make_request(4, CellsClean);
+  release_with_access(fresh);
+  wait_done(fresh);
+  soft_only_ladder();
+  request = make_request(5, CellsNormal, Soft2Ber, 0.0, 3);
+  send(request);
+  wait_done(request, 400000);
+  expect_that(fresh.status == StatusOk && request.done, "soft and hard reads work after reset");
+  expect_idle("reset in a soft decode");
+endtask
+
+// a counter write lands around the cycle its counter is incremented
+task automatic clear_race(int offset, output int unsigned value);
+  tvn_tb_request request;
+  longint start;
+  int word;
+  word = StatsStatus + StatusOk;
+  cpl_ready_rate = 0;
+  request = make_request(20, CellsClean);
+  send(request);
+  while (!(cpl_tvalid && int'(cpl_tdata[4:0]) == request.tag)) @(posedge clk);
+  start = cycle + 4;
+  cpl_ready_at = start + offset;
+  while (cycle < start - 2) @(posedge clk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b1;
+  paddr <= 12'(RegStats + 4 * word);
+  pwdata <= 32'hFFFF_FFFF;
+  @(posedge clk);
+  penable <= 1'b1;
+  do @(posedge clk); while (!pready);
+  psel <= 1'b0;
+  penable <= 1'b0;
+  wait_done(request);
+  cpl_ready_rate = 100;
+  apb_read(RegStats + 4 * word, value);
+  sb.stats_low[word]  = value;
+  sb.stats_high[word] = value;
+endtask
+
+task automatic test_stats();
+  int unsigned values[$];
+  int unsigned value;
+  int rises;
+  mix_clean = 20;
+  mix_erased = 5;
+  ber_choices = '{1.0e-3, 4.0e-3, Soft2Ber, Soft3Ber};
+  retry_low = 0;
+  retry_high = 20;
+  out_ready_rate = 80;
+  read_jitter = 300;
+  run_traffic(40, 10);
+  drain();
+  check_stats();
+  $display("tb stats: %s", sb.summary());
+
+  // clear against a completion, one cycle apart each time
+  for (int offset = -4; offset <= 6; offset++) begin
+    clear_race(offset, value);
+    $display("tb stats: completion %0d cycles after the clear's access, OK counter reads %0d",
+             offset, value);
+    values.push_back(value);
+    expect_that(value <= 1, "the cleared counter reads 0 or 1");
+  end
+  rises = 0;
+  foreach (values[i]) if (i > 0 && values[i] < values[i-1]) rises = -100;
+  foreach (values[i]) if (i > 0 && values[i] > values[i-1]) rises++;
+  if (EnableStats)
+    expect_that(rises == 1 && values[0] == 0 && values[$] == 1,
+                "a completion before the clear is lost, one at or after it is kept");
+  check_stats();
+endtask
+
+task automatic test_random_soft();
+  mix_clean = 15;
+  mix_erased = 3;
+  ber_choices = '{1.0e-3, 3.0e-3, Soft2Ber, Soft3Ber};
+  retention = 36.0;
+  retention_rate = 15;
+  retry_low = 0;
+  retry_high = 63;
+  budget_low = 600;
+  budget_high = 16'hFFFF;
+  small_budget_rate = 8;
+  cancel_permille = 3;
+  out_ready_rate = 70;
+  cpl_ready_rate = 70;
+  fcmd_ready_rate = 80;
+  fdata_gap_rate = 10;
+  read_jitter = 800;
+  fault_rate = 2;
+  short_rate = 1;
+  long_rate = 1;
+  sb.counts_exact = 0;
+  run_traffic(80, 16);
+endtask
+
+// soft decodes keep the min-sum core busy while hard reads stream at 1e-3
+task automatic test_latency();
+  int count;
+  int soft_count;
+  int tag;
+  longint samples[$];
+  longint p999;
+  tvn_tb_request soft_read;
+  if (!$value$plusargs("count=%d", count)) count = 10000;
+  soft_only_ladder();
+  sb.release_memory = 1;
+  read_time = 1000;
+  read_jitter = 1000;
+  soft_count = 0;
+  soft_read = null;
+  while (sb.tier_ok[TierHard] < count) begin
+    @(posedge clk);
+    if ((soft_read == null || soft_read.done) && cmd_beats.size() == 0) begin
+      tag = free_tag();
+      if (tag >= 0) begin
+        soft_read = make_request(tag, CellsNormal, 1.3e-2, 0.0, 3);
+        send(soft_read);
+        soft_count++;
+      end
+    end
+    if (sb.busy.size() + cmd_beats.size() < 24) begin
+      tag = free_tag();
+      if (tag >= 0) send(make_request(tag, CellsNormal, 1.0e-3, 0.0, 0));
+    end
+  end
+  drain(200000000);
+  foreach (sb.all[i])
+  if (sb.all[i].status == StatusOk && sb.all[i].tier == TierHard)
+    samples.push_back(sb.all[i].first_beat_cycle - sb.all[i].reads[0].last_cycle);
+  samples.sort();
+  p999 = samples.size() > 0 ? samples[(samples.size()*999)/1000] : -1;
+  $display({"tb latency: %0d hard codewords at raw BER 1e-3 beside %0d soft requests at 1.3e-2 ",
+            "(one at a time), %0d soft decodes, median %0d, 99.9th percentile %0d cycles"},
+           samples.size(), soft_count, sb.soft_decodes,
+           samples.size() > 0 ? samples[samples.size()/2] : -1, p999);
+  expect_that(samples.size() >= count, $sformatf("at least %0d samples", count));
+  expect_that(samples.size() > 0 && p999 <= 1000, "99.9th percentile within 1,000 cycles");
+endtask
