@@ -150,7 +150,7 @@ module tvn_top_cover
   status_cancelled :
   cover property (@(posedge clk) cpl_take && completion.status == StatusCancelled);
 
-  // ladder tiers of this build
+  // ladder tiers
   tier_hard :
   cover property (@(posedge clk) cpl_take && completion.tier == TierHard);
   tier_retry :
@@ -160,6 +160,32 @@ module tvn_top_cover
   ok_after_retry :
   cover property (@(posedge clk) cpl_take && completion.status == StatusOk &&
                   completion.tier == TierRetry);
+  ok_after_valley :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusOk &&
+                  completion.tier == TierValley);
+  ok_after_soft2 :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusOk &&
+                  completion.tier == TierSoft2);
+  ok_after_soft3 :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusOk &&
+                  completion.tier == TierSoft3);
+  soft_iterations_many :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusOk &&
+                  completion.tier inside {TierSoft2, TierSoft3} && completion.iterations > 10);
+
+  // kills inside the multi-read tiers
+  cancel_in_valley :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusCancelled &&
+                  completion.tier == TierValley);
+  timeout_in_valley :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusTimeout &&
+                  completion.tier == TierValley);
+  cancel_in_soft :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusCancelled &&
+                  completion.tier inside {TierSoft2, TierSoft3});
+  timeout_in_soft :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusTimeout &&
+                  completion.tier inside {TierSoft2, TierSoft3});
 
   // cancel stages
   cancel_before_read :

@@ -435,6 +435,9 @@ class tvn_tb_scoreboard;
             request.tier_index == sweep_reads(request))
           error($sformatf("%s sent read %0d before its sweep was complete", request.name(),
                           read.index + 1));
+        else if (!request.tier_failed)
+          error($sformatf("%s sent read %0d before tier %0d had failed", request.name(),
+                          read.index + 1, request.tier_now));
         tier = next_tier(request, request.tier_now);
         if (tier == TierFail)
           error($sformatf("%s sent read %0d after its ladder ran out", request.name(),
@@ -623,11 +626,12 @@ class tvn_tb_scoreboard;
         cycle < request.accept_cycle + cfg.fire_delay(request.budget_code) && current;
 
     // sweep and soft reads give figures or counts, hard reads an attempt
-    if (request.loose || hard_read(read) || fault || length_delta != 0 || !current)
+    if (fault || length_delta != 0 || (hard_read(read) && (current || request.loose)))
       read.attempt = evaluate(request, bits, fault, length_delta != 0);
     else begin
       read.attempt = new();
-      read.attempt.kind = read.tier == TierValley ? AttemptSwept : AttemptMerged;
+      read.attempt.kind = read.tier == TierValley ? AttemptSwept :
+          (read.tier >= TierSoft2 ? AttemptMerged : AttemptDecodeFail);
       read.attempt.zero_count = count_zeros(bits);
       if (request.page != null) read.attempt.raw_errors = flash.errors(request.page, bits);
     end
@@ -738,6 +742,8 @@ class tvn_tb_scoreboard;
     int tag;
     longint limit;
     longint fire;
+    longint decisive;
+    int low;
     int cap;
 
     tag = int'(word[4:0]);
@@ -816,15 +822,17 @@ class tvn_tb_scoreboard;
               request.reads_used,
               request.reads.size()
               ));
-      if (request.cancel_cycle >= 0 && request.reads.size() > 0 &&
-          request.cancel_cycle <= request.reads[$].last_cycle && request.outcome_read != null &&
-          request.cancel_cycle <= request.outcome_read.last_cycle)
+      decisive = -1;
+      foreach (request.reads[i])
+      if (!request.reads[i].discarded && request.reads[i].last_cycle > decisive)
+        decisive = request.reads[i].last_cycle;
+      if (request.cancel_cycle >= 0 && request.cancel_cycle <= decisive)
         error($sformatf(
               "%s status %0d although cancelled before its last burst ended",
               request.name(),
               request.status
               ));
-      if (request.outcome_read != null && request.outcome_read.last_cycle >= fire)
+      if (decisive >= fire)
         error($sformatf(
               "%s status %0d although its watchdog fired before its last burst ended",
               request.name(),
@@ -897,16 +905,24 @@ class tvn_tb_scoreboard;
                 ));
         if (request.status == StatusCancelled && request.beats_at_cancel > 0)
           error($sformatf("%s cancelled after a data beat was taken", request.name()));
-        if (request.tier < request.tier_now || request.tier > allowed_tier_high(request))
+        // a read allocated at or after the kill is not counted, nor is its tier
+        low = TierHard;
+        foreach (request.reads[i])
+        if (request.reads[i].present_cycle < (request.status == StatusCancelled ?
+                                              request.cancel_cycle : fire) &&
+            request.reads[i].tier > low)
+          low = request.reads[i].tier;
+        if (request.tier < low || request.tier > allowed_tier_high(request))
           error($sformatf(
-                "%s tier %0d with %0d reads, the reference ladder allows %0d to %0d",
+                "%s tier %0d with %0d reads, the reference ladder allows %0d to %0d (%s)",
                 request.name(),
                 request.tier,
                 request.reads_used,
-                request.tier_now,
+                low,
                 allowed_tier_high(
                     request
-                )
+                ),
+                history(request)
                 ));
       end
       default: error($sformatf("%s unknown status %0d", request.name(), request.status));
