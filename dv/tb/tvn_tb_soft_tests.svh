@@ -29,6 +29,41 @@ function automatic int reads_returned(tvn_tb_request request, int tier);
   return count;
 endfunction
 
+// the model's view of a page before it is sent: the hard read fails and the 2-bit soft read
+// at the zero centre decodes
+function automatic bit soft2_recovers(tvn_tb_request request);
+  tvn_tb_request probe;
+  tvn_tb_attempt attempt;
+  int page_offsets[PageLevelsMax];
+  int offsets[ReadLevelCount];
+  bits_t bits;
+  probe = reread(request.tag, request);
+  foreach (offsets[i]) offsets[i] = 0;
+  attempt = sb.evaluate(probe, flash.read(probe.page, probe.page_type, offsets), 0, 0);
+  if (attempt.terminal()) return 0;
+  probe.counts = new[cfg.n];
+  foreach (probe.counts[i]) probe.counts[i] = 0;
+  for (int r = 0; r < Soft2Reads; r++) begin
+    foreach (page_offsets[l]) page_offsets[l] = (r - 1) * cfg.soft_step(DepthSoft2);
+    sb.level_offsets(probe.page_type, page_offsets, offsets);
+    bits = flash.read(probe.page, probe.page_type, offsets);
+    foreach (bits[i]) probe.counts[i] += bits[i];
+  end
+  attempt = sb.evaluate_soft(probe, DepthSoft2);
+  sb.soft_decodes--;
+  return attempt.success();
+endfunction
+
+function automatic tvn_tb_request soft2_request(int tag, real raw_ber, int retry_budget);
+  tvn_tb_request request;
+  for (int attempt = 0; attempt < 20; attempt++) begin
+    request = make_request(tag, CellsNormal, raw_ber, 0.0, retry_budget);
+    if (soft2_recovers(request)) return request;
+  end
+  sb.error($sformatf("no page at raw BER %0.1e recovers in the 2-bit soft tier", raw_ber));
+  return request;
+endfunction
+
 // every page type, every wordline group
 task automatic configure_llr(int depth, int unsigned table_word);
   for (int p = 0; p < PageTypeCount; p++)
@@ -261,7 +296,7 @@ task automatic test_soft_cancel();
   blocker = make_request(5, CellsClean);
   send(blocker);
   while (!out_tvalid) @(posedge clk);
-  request = make_request(6, CellsNormal, Soft2Ber, 0.0, 3);
+  request = soft2_request(6, Soft2Ber, 3);
   send(request);
   wait_soft_merged(request, TierSoft2);
   wait_cycles(8000);
@@ -274,12 +309,9 @@ task automatic test_soft_cancel();
   expect_idle("a cancel of a soft result waiting for the output unit");
 
   // at its commit, found from an undisturbed read of the same page
-  for (int attempt = 0; attempt < 6; attempt++) begin
-    reference = make_request(7, CellsNormal, Soft2Ber, 0.0, 3);
-    send(reference);
-    wait_done(reference);
-    if (reference.status == StatusOk && reference.tier == TierSoft2) break;
-  end
+  reference = soft2_request(7, Soft2Ber, 3);
+  send(reference);
+  wait_done(reference);
   expect_that(reference.status == StatusOk && reference.tier == TierSoft2,
               "a reference page recovers in the 2-bit soft tier");
   if (reference.status != StatusOk) return;
@@ -430,7 +462,7 @@ task automatic test_soft_preempt();
   int preempting;
   soft_only_ladder();
   configure(RegBfConfig, 1);
-  soft_read = make_request(0, CellsNormal, 1.4e-2, 0.0, 3);
+  soft_read = soft2_request(0, 1.4e-2, 3);
   send(soft_read);
   wait_soft_merged(soft_read, TierSoft2);
   for (int i = 0; i < 4 && !soft_read.done; i++) begin
@@ -451,8 +483,8 @@ task automatic test_soft_preempt();
            preempting, worst);
   expect_that(preempting > 0, "a hard min-sum decode runs while the soft decode is in progress");
   expect_that(worst <= 1000, "hard codewords stream within 1,000 cycles of their last beat");
-  expect_that(soft_read.done && (soft_read.status == StatusOk || soft_read.status == StatusUncorrectable),
-              "the soft decode resumes and finishes");
+  expect_that(soft_read.done && soft_read.status == StatusOk && soft_read.tier == TierSoft2,
+              "the soft decode resumes and finishes with the predicted codeword");
 endtask
 
 task automatic test_soft_iter_limit();
