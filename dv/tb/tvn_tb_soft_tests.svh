@@ -111,7 +111,8 @@ endtask
 task automatic test_valley();
   tvn_tb_request request;
   int page_types[3] = '{0, 2, 1};
-  configure(RegRetryEntries, 32'h8888888);
+  configure(RegRetryEntries, 32'h2222222);
+  configure(RegIterLimits, 32'h0014_1408);
   configure(RegSweepConfig, 32'h0001_060B);
   read_jitter = 200;
   for (int i = 0; i < 9; i++) begin
