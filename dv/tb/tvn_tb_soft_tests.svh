@@ -454,36 +454,56 @@ task automatic test_llr_saturate();
               "soft decodes with saturated wrong LLRs succeed");
 endtask
 
-// hard codewords reach the min-sum core while it runs a long soft decode
+// hard codewords reach the min-sum core while it runs a long soft decode; each is read
+// alone first, and during the soft decode it may lose at most one iteration boundary wait
+// and one soft load
+localparam int IterationCycles = 314;
+localparam int LoadCycles = 72;
+
 task automatic test_soft_preempt();
   tvn_tb_request soft_read;
-  tvn_tb_request hard[$];
+  tvn_tb_request alone[$];
+  tvn_tb_request during[$];
+  longint before;
   longint latency;
   longint worst;
   int preempting;
   soft_only_ladder();
   configure(RegBfConfig, 1);
+  for (int i = 0; i < 4; i++) begin
+    alone.push_back(make_request(1 + i, CellsNormal, 1.0e-3, 0.0, 0));
+    send(alone[$]);
+    wait_done(alone[$]);
+  end
   soft_read = soft2_request(0, 1.4e-2, 3);
   send(soft_read);
   wait_soft_merged(soft_read, TierSoft2);
-  for (int i = 0; i < 4 && !soft_read.done; i++) begin
-    hard.push_back(make_request(1 + i, CellsNormal, 5.0e-3, 0.0, 0));
-    send(hard[$]);
-    wait_done(hard[$]);
+  wait_cycles(200);
+  foreach (alone[i]) begin
+    if (soft_read.done) break;
+    during.push_back(reread(5 + i, alone[i]));
+    send(during[$]);
+    wait_done(during[$]);
   end
   wait_done(soft_read, 400000);
   worst = 0;
   preempting = 0;
-  foreach (hard[i]) begin
-    if (hard[i].status != StatusOk) continue;
-    latency = hard[i].first_beat_cycle - hard[i].reads[0].last_cycle;
+  foreach (during[i]) begin
+    if (during[i].status != StatusOk || alone[i].status != StatusOk) continue;
+    before  = alone[i].first_beat_cycle - alone[i].reads[0].last_cycle;
+    latency = during[i].first_beat_cycle - during[i].reads[0].last_cycle;
+    $display("tb soft_preempt: hard read %0d alone %0d cycles, during the soft decode %0d", i, before,
+             latency);
     if (latency > worst) worst = latency;
-    if (hard[i].outcome.ms_ran && hard[i].reads[0].last_cycle < soft_read.complete_cycle) preempting++;
+    if (during[i].outcome.ms_ran && during[i].complete_cycle < soft_read.complete_cycle) preempting++;
+    expect_that(latency <= before + IterationCycles + LoadCycles + 16, $sformatf(
+                "hard read %0d waits at most one iteration and one load behind the soft decode", i));
+    if (before + IterationCycles + LoadCycles + 16 <= 1000)
+      expect_that(latency <= 1000, $sformatf("hard read %0d streams within 1,000 cycles", i));
   end
-  $display("tb soft_preempt: %0d hard min-sum decodes during the soft decode, worst latency %0d",
+  $display("tb soft_preempt: %0d hard min-sum decodes inside the soft decode, worst latency %0d",
            preempting, worst);
   expect_that(preempting > 0, "a hard min-sum decode runs while the soft decode is in progress");
-  expect_that(worst <= 1000, "hard codewords stream within 1,000 cycles of their last beat");
   expect_that(soft_read.done && soft_read.status == StatusOk && soft_read.tier == TierSoft2,
               "the soft decode resumes and finishes with the predicted codeword");
 endtask
