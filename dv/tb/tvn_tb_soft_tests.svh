@@ -464,7 +464,7 @@ task automatic test_soft_preempt();
   tvn_tb_request soft_read;
   tvn_tb_request alone[$];
   tvn_tb_request during[$];
-  longint before;
+  longint baseline;
   longint latency;
   longint worst;
   int preempting;
@@ -490,15 +490,15 @@ task automatic test_soft_preempt();
   preempting = 0;
   foreach (during[i]) begin
     if (during[i].status != StatusOk || alone[i].status != StatusOk) continue;
-    before  = alone[i].first_beat_cycle - alone[i].reads[0].last_cycle;
+    baseline  = alone[i].first_beat_cycle - alone[i].reads[0].last_cycle;
     latency = during[i].first_beat_cycle - during[i].reads[0].last_cycle;
-    $display("tb soft_preempt: hard read %0d alone %0d cycles, during the soft decode %0d", i, before,
+    $display("tb soft_preempt: hard read %0d alone %0d cycles, during the soft decode %0d", i, baseline,
              latency);
     if (latency > worst) worst = latency;
     if (during[i].outcome.ms_ran && during[i].complete_cycle < soft_read.complete_cycle) preempting++;
-    expect_that(latency <= before + IterationCycles + LoadCycles + 16, $sformatf(
+    expect_that(latency <= baseline + IterationCycles + LoadCycles + 16, $sformatf(
                 "hard read %0d waits at most one iteration and one load behind the soft decode", i));
-    if (before + IterationCycles + LoadCycles + 16 <= 1000)
+    if (baseline + IterationCycles + LoadCycles + 16 <= 1000)
       expect_that(latency <= 1000, $sformatf("hard read %0d streams within 1,000 cycles", i));
   end
   $display("tb soft_preempt: %0d hard min-sum decodes inside the soft decode, worst latency %0d",
