@@ -25,6 +25,7 @@ class tvn_tb_history_version;
   int offsets[ReadLevelCount];
   longint earliest;
   longint latest;
+  tvn_tb_request writer;
 endclass
 
 class tvn_tb_scoreboard;
@@ -296,7 +297,7 @@ class tvn_tb_scoreboard;
       end
       best = -1;
       for (int i = 1; i < steps - 2; i++)
-      if (bin_counts[i] + margin <= bin_counts[i-1] && bin_counts[i] + margin <= bin_counts[i+1] &&
+      if (bin_counts[i] + margin < bin_counts[i-1] && bin_counts[i] + margin < bin_counts[i+1] &&
           (best < 0 || bin_counts[i] < bin_counts[best]))
         best = i;
       if (best >= 0) begin
@@ -316,18 +317,22 @@ class tvn_tb_scoreboard;
     request.valley_valid = 1;
   endfunction
 
-  // tier 0 offsets must be a version of the die's history that can be current between the
-  // acceptance and the command
+  // a version of the die's history may be used when it can have been written before the
+  // command and no version certainly written after it was presented before the acceptance
   function bit history_matches(tvn_tb_request request, int offsets[ReadLevelCount],
                                longint cycle);
     int expected[ReadLevelCount];
     int page_offsets[PageLevelsMax];
+    bit superseded;
     if (history_unknown[request.die]) return 1;
     foreach (offset_history[request.die][v]) begin
       if (offset_history[request.die][v].earliest > cycle) continue;
-      if (v + 1 < offset_history[request.die].size() &&
-          offset_history[request.die][v+1].latest < request.accept_cycle)
-        continue;
+      superseded = 0;
+      foreach (offset_history[request.die][w])
+      if (offset_history[request.die][w].earliest > offset_history[request.die][v].latest &&
+          offset_history[request.die][w].latest < request.accept_cycle)
+        superseded = 1;
+      if (superseded) continue;
       page_offsets_of(request.page_type, offset_history[request.die][v].offsets, page_offsets);
       level_offsets(request.page_type, page_offsets, expected);
       if (same_offsets(expected, offsets)) return 1;
@@ -335,17 +340,37 @@ class tvn_tb_scoreboard;
     return 0;
   endfunction
 
-  function void write_history(tvn_tb_request request, longint cycle);
+  function tvn_tb_history_version history_after(tvn_tb_history_version base,
+                                                tvn_tb_request request, longint earliest,
+                                                longint latest);
     tvn_tb_history_version version;
     int levels[$];
-    if (!tracker_built) return;
     version = new();
-    version.offsets = offset_history[request.die][$].offsets;
+    version.offsets = base.offsets;
+    version.writer = request;
     levels = page_levels(request.page_type);
     foreach (levels[i]) version.offsets[levels[i]-1] = request.delivered[i];
-    version.earliest = request.outcome_read.last_cycle;
-    version.latest = cycle;
-    offset_history[request.die].push_back(version);
+    version.earliest = earliest;
+    version.latest = latest;
+    return version;
+  endfunction
+
+  // two writes of one die close together may land in either order, so both orders are kept
+  function void write_history(tvn_tb_request request, longint cycle);
+    tvn_tb_history_version last;
+    tvn_tb_history_version base;
+    tvn_tb_history_version swapped;
+    longint earliest;
+    if (!tracker_built) return;
+    earliest = request.outcome_read.last_cycle;
+    last = offset_history[request.die][$];
+    offset_history[request.die].push_back(history_after(last, request, earliest, cycle));
+    if (last.writer == null || last.latest < earliest || offset_history[request.die].size() < 3)
+      return;
+    base = offset_history[request.die][offset_history[request.die].size()-3];
+    swapped = history_after(base, request, earliest, cycle);
+    offset_history[request.die].push_back(swapped);
+    offset_history[request.die].push_back(history_after(swapped, last.writer, earliest, cycle));
   endfunction
 
   function bit same_offsets(int left[ReadLevelCount], int right[ReadLevelCount]);

@@ -619,8 +619,9 @@ task automatic test_soft_reset();
   expect_idle("reset in a soft decode");
 endtask
 
-// a counter write lands around the cycle its counter is incremented
-task automatic clear_race(int offset, output int unsigned value);
+// a counter write lands around the cycle its counter is incremented; a completion taken in
+// the write's access cycle or later survives the clear
+task automatic clear_race(int offset, output int unsigned value, output int unsigned expected);
   tvn_tb_request request;
   longint start;
   int word;
@@ -645,14 +646,17 @@ task automatic clear_race(int offset, output int unsigned value);
   wait_done(request);
   cpl_ready_rate = 100;
   apb_read(RegStats + 4 * word, value);
+  expected = EnableStats && cpl_take_cycle >= apb_write_cycle ? 1 : 0;
   sb.stats_low[word]  = value;
   sb.stats_high[word] = value;
+  $display("tb stats: completion taken %0d cycles after the clear's access, OK counter %0d, expected %0d",
+           cpl_take_cycle - apb_write_cycle, value, expected);
 endtask
 
 task automatic test_stats();
-  int unsigned values[$];
   int unsigned value;
-  int rises;
+  int unsigned expected;
+  bit [1:0] seen;
   mix_clean = 20;
   mix_erased = 5;
   ber_choices = '{1.0e-3, 4.0e-3, Soft2Ber, Soft3Ber};
@@ -666,19 +670,15 @@ task automatic test_stats();
   $display("tb stats: %s", sb.summary());
 
   // clear against a completion, one cycle apart each time
-  for (int offset = -4; offset <= 6; offset++) begin
-    clear_race(offset, value);
-    $display("tb stats: completion %0d cycles after the clear's access, OK counter reads %0d",
-             offset, value);
-    values.push_back(value);
-    expect_that(value <= 1, "the cleared counter reads 0 or 1");
+  seen = 0;
+  for (int offset = -4; offset <= 4; offset++) begin
+    clear_race(offset, value, expected);
+    expect_that(value == expected, $sformatf(
+                "OK counter reads %0d after a clear %0d cycles from a completion, expected %0d",
+                value, offset, expected));
+    seen[expected] = 1;
   end
-  rises = 0;
-  foreach (values[i]) if (i > 0 && values[i] < values[i-1]) rises = -100;
-  foreach (values[i]) if (i > 0 && values[i] > values[i-1]) rises++;
-  if (EnableStats)
-    expect_that(rises == 1 && values[0] == 0 && values[$] == 1,
-                "a completion before the clear is lost, one at or after it is kept");
+  if (EnableStats) expect_that(seen == 2'b11, "the clear sweep has completions on both sides");
   check_stats();
 endtask
 

@@ -141,6 +141,8 @@ module tvn_tb_top;
   int pause_tier;
   bit burst_paused;
   longint cpl_ready_at;
+  longint apb_write_cycle;
+  longint cpl_take_cycle;
 
   // directed faults, delays and corrupt data by ladder position
   tvn_tb_request rule_request[$];
@@ -386,6 +388,7 @@ module tvn_tb_top;
       cpl_presented = cycle;
     end
     if (cpl_tvalid && cpl_tready) begin
+      cpl_take_cycle = cycle;
       sb.on_completion(cpl_tdata, cpl_presented, cycle, stalls);
       cpl_waiting = 0;
     end
@@ -412,6 +415,7 @@ module tvn_tb_top;
       if (reset_edges > 0) release_cycle = cycle;
       reset_edges = 0;
       if (!out_tready || !cpl_tready) stalls++;
+      if (psel && penable && pready && pwrite) apb_write_cycle = cycle;
       command_step();
       flash_command_step();
       flash_data_step();
