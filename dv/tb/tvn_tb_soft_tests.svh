@@ -1,4 +1,3 @@
-// soft tiers, valley search, offset history and statistics
 
 // raw error rates where the hard decode fails and the 2-bit or only the 3-bit soft decode works
 localparam real Soft2Ber = 1.0e-2;
