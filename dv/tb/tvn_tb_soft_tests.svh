@@ -1,4 +1,3 @@
-
 // raw error rates where the hard decode fails and the 2-bit or only the 3-bit soft decode works
 localparam real Soft2Ber = 1.0e-2;
 localparam real Soft3Ber = 1.6e-2;
