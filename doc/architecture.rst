@@ -45,7 +45,20 @@ Units
        command issue.
    * - Syndrome unit
      - ``tvn_syn``
-     - Flash data front end, column assembly, syndrome and counts, routing.
+     - Flash data front end, column assembly, syndrome and counts, routing
+       of soft beats to the assembler and sweep figures to the tracker.
+   * - Soft-read assembler
+     - ``tvn_asm``
+     - Two soft-read buffers, order-free merge of soft reads into 3-bit
+       counts, column reads for the scheduler.
+   * - Read-level tracker
+     - ``tvn_trk``
+     - Two sweep slots, valley search, per-die offset history. Built with
+       ``EnableTracker``.
+   * - Statistics
+     - ``tvn_stats``
+     - Saturating counters by tier, status, die and iteration count. Built
+       with ``EnableStats``.
    * - Decoder scheduler
      - ``tvn_sched``
      - Hard codeword buffers, job queues, the bit-flipping decoder
@@ -137,12 +150,44 @@ Unit interfaces
      - regs to all
      - Configuration, and the idle flag from the context manager.
    * - ``tvn_table_if``
-     - regs to seq and llr
-     - Register access to a table. Read data is registered and valid in the
-       cycle after ``addr``.
+     - regs to seq, llr and stats
+     - Register access to a table. ``read`` and ``write`` are one-cycle
+       strobes driven from flops with ``addr`` and ``wdata``. Read data is
+       valid in the cycle after the strobe.
    * - ``tvn_event_if``
      - units to regs
      - One-cycle event pulses for counters and the interrupt.
+   * - ``tvn_soft_reserve_if``
+     - seq to asm
+     - ``valid`` asks for a soft buffer for a tag and generation, and
+       ``ready`` grants one in the same cycle. ``release_valid`` frees a
+       buffer of a failed tier, ignored unless the tag and generation own
+       it.
+   * - ``tvn_soft_write_if``
+     - syn to asm
+     - One beat of a soft burst a cycle, no backpressure. ``last`` marks the
+       burst's end, with or without a beat.
+   * - ``tvn_soft_read_if``
+     - sched and asm
+     - Column reads of a merged buffer, answered exactly two cycles after
+       an accepted request. ``release_valid`` frees the buffer after its
+       load, owner-checked.
+   * - ``tvn_sweep_if``
+     - seq and trk
+     - Sweep slot reservation with the page type and centre offsets, the
+       valley result (taking it frees the slot), and release of a failed
+       tier's slot, owner-checked.
+   * - ``tvn_sweep_figures_if``
+     - syn to trk
+     - The ones count and syndrome weight of one sweep burst, no
+       backpressure.
+   * - ``tvn_history_if``
+     - seq and trk
+     - Offset history lookup by die, answered the next cycle, and the write
+       of a request that completed above tier 0.
+   * - ``tvn_stats_if``
+     - ctx and sched to stats
+     - One-cycle events of completions and decodes.
 
 Units as built
 --------------
@@ -189,6 +234,48 @@ faulted and of the wrong length reports a fault and raises both events. The
 LLR tables are held in two copies of a one-read one-write memory, one for
 register reads and one for mapping, with a valid bit per word so that words
 never written read their reset value.
+
+Soft-read assembler
+~~~~~~~~~~~~~~~~~~~
+
+``tvn_asm`` holds two soft buffers. Each buffer keeps a 3-bit count for every
+one of the N = 72 Z cells of a codeword and is split into Z / 128 banks (one
+bank at Z = 64). A bank word holds the 128 counts of one flash beat, so beat j
+lives in bank j mod (Z / 128) at address j / (Z / 128). Every bank is a
+one-read one-write memory behind ``tvn_ram_1r1w``, because the single-port
+``fakeram7`` macros cannot read and write a word in the same cycle.
+
+A beat is merged in three stages. The fetch stage registers the beat and reads
+its word, the merge stage adds each data bit to its cell and holds the count at
+7, and the store stage writes the word back. One beat is taken every cycle with
+no stall, in any order and with the same beat index in consecutive cycles. The
+read in the fetch stage misses the writes of the two beats ahead of it, so the
+merge stage takes the word from the store register or from a retired register
+that holds the last written word when the beat index matches.
+
+A valid bit per beat word and buffer is cleared when the buffer is granted and
+set when a beat of that word is taken. A word whose bit is clear reads as zero
+counts in the merge and in the column read, so a new owner needs no clearing
+pass.
+
+A column read drives the memory address in the cycle of the request. At
+Z >= 128 column c is address c of every bank of the buffer, and at Z = 64 one
+word holds two columns and the half is selected after the read. The response
+is registered and appears exactly two cycles after the request. The request
+waits while a beat of the same buffer is in the fetch, merge or store stage,
+so a read always returns every beat written before its request cycle. Reads of
+one buffer never wait for writes to the other, which lets the scheduler load
+one buffer while the next soft tier merges into the other.
+
+The lowest free buffer is granted in the cycle of the reservation. A release
+from the scheduler, from the sequencer or by a kill takes effect only when its
+tag and generation match the owner. When the buffer has a burst in progress,
+the release waits for that burst's last, which also covers a first beat that
+arrives in the cycle of the release. Beats still in the pipeline when their
+buffer is granted again are dropped, because their counts belong to the
+previous owner. Beats for a free buffer, and beats with an index of BeatCount
+or more, are never written. ``kill.busy`` is high for every tag that owns a
+buffer. Reset frees both buffers and clears every valid bit.
 
 Decoder scheduler
 ~~~~~~~~~~~~~~~~~
@@ -249,7 +336,11 @@ left to the grant or refusal.
 Registers
 ~~~~~~~~~
 
-Table reads take one wait state and every other access none.
+Table and statistics accesses are registered before they leave the block,
+so no APB input reaches a macro pin in the cycle it arrives. A read strobes
+the unit one cycle after the access starts and takes its data the cycle
+after that, which gives two wait states. Writes take none, and land in the
+table one cycle after the access.
 
 Memories
 --------
@@ -275,6 +366,10 @@ Memories
    * - LLR tables
      - 2 x (168 x 32)
      - one-read one-write wrapper
+   * - Soft-read buffers
+     - 2 x 4 banks x (72 x 384)
+     - one-read one-write wrapper, 6 ``fakeregfile_128x64`` tiles per bank,
+       48 in all (6 ``fakeregfile_64x64`` per buffer at Z = 64)
    * - Context tables, read tracker, retry table
      - under 4,096 bits each
      - flops

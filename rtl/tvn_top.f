@@ -39,13 +39,20 @@ rtl/ctx/tvn_ctx_tracker.sv
 rtl/ctx/tvn_ctx.sv
 rtl/seq/tvn_seq_job_queue.sv
 rtl/seq/tvn_seq_retry_table.sv
+rtl/seq/tvn_seq_reserve.sv
+rtl/seq/tvn_seq_issue.sv
+rtl/seq/tvn_seq_ladder.sv
 rtl/seq/tvn_seq.sv
 rtl/syn/tvn_syn.sv
+rtl/asm/tvn_asm.sv
 rtl/bf/tvn_bf_rotator.sv
 rtl/bf/tvn_bf_popcount.sv
 rtl/bf/tvn_bf_core.sv
 rtl/bf/tvn_bf.sv
 rtl/sched/tvn_sched_reader.sv
+rtl/sched/tvn_sched_soft_queue.sv
+rtl/sched/tvn_sched_load.sv
+rtl/sched/tvn_sched_bypass.sv
 rtl/sched/tvn_sched.sv
 rtl/llr/tvn_llr.sv
 rtl/ms/tvn_ms_rotator.sv
@@ -56,4 +63,9 @@ rtl/ms/tvn_ms_control.sv
 rtl/ms/tvn_ms.sv
 rtl/out/tvn_out.sv
 rtl/regs/tvn_regs.sv
+rtl/trk/tvn_trk_history.sv
+rtl/trk/tvn_trk_search.sv
+rtl/trk/tvn_trk.sv
+rtl/stats/tvn_stats_group.sv
+rtl/stats/tvn_stats.sv
 rtl/top/tvn_top.sv

@@ -10,6 +10,9 @@ module tvn_sched #(
     tvn_map_if.source map,
     tvn_ms_ctrl_if.sched ms_ctrl,
     tvn_source_if.source bypass,
+    tvn_soft_read_if.sched soft_read,
+    tvn_stats_if.sched stats,
+    tvn_config_if.unit config_bus,
     tvn_kill_if.unit kill
 );
   import tvn_pkg::*;
@@ -22,7 +25,7 @@ module tvn_sched #(
   localparam int unsigned InfoColWidth = $clog2(InfoCols);
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned FlipSets = 2;
-  localparam int unsigned PassWidth = 4;
+  localparam int unsigned PassWidth = BfPassWidth;
 
   typedef enum logic [2:0] {
     BufFree = 3'd0,
@@ -34,18 +37,6 @@ module tvn_sched #(
     BufFlipQueued = 3'd6,
     BufFlipping = 3'd7
   } buf_state_e;
-
-  typedef enum logic [1:0] {
-    LoadIdle   = 2'd0,
-    LoadStream = 2'd1,
-    LoadStart  = 2'd2
-  } load_state_e;
-
-  typedef enum logic [1:0] {
-    BypassIdle   = 2'd0,
-    BypassHeader = 2'd1,
-    BypassStream = 2'd2
-  } bypass_state_e;
 
   // job fields kept per buffer
   typedef struct packed {
@@ -72,31 +63,32 @@ module tvn_sched #(
 
   logic alloc_fire;
   logic job_fire;
+  logic hard_job_fire;
+  logic soft_job_fire;
   logic job_killed;
-  logic load_pick;
+  logic hard_go;
+  logic hard_waiting;
+  logic hard_take;
+  logic hard_done;
   logic bypass_pick;
   hard_buf_t hard_pick_buf;
   hard_buf_t bypass_pick_buf;
   hard_buf_t flip_pick_buf;
 
-  load_state_e load_state;
   hard_buf_t load_buf;
-  record_t load_record;
-  logic load_killed;
   logic load_read_en;
   logic [ColWidth-1:0] load_read_col;
   logic [Z-1:0] load_read_data;
-  logic [Z-1:0] load_data;
-  logic load_last_fire;
-  logic start_fire;
+  logic [TagCount-1:0] load_busy;
+  logic load_soft;
+  soft_buf_t load_soft_buf;
 
-  bypass_state_e bypass_state;
+  logic [PassWidth-1:0] pass_cap;
+
+  logic bypass_idle;
   hard_buf_t bypass_buf;
   tag_t bypass_tag;
-  gen_t bypass_gen;
-  logic [31:0] bypass_seed;
   logic bypass_withdraw;
-  logic bypass_header_fire;
   logic bypass_read_en;
   logic [InfoColWidth-1:0] bypass_read_col;
   logic [Z-1:0] bypass_read_data;
@@ -142,8 +134,6 @@ module tvn_sched #(
 
   logic bypass_flip;
   logic bypass_set;
-  logic [PassWidth-1:0] bypass_passes;
-  logic [CorrCountWidth-1:0] bypass_corrected;
 
   // observed only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -151,10 +141,13 @@ module tvn_sched #(
   logic [Buffers-1:0] free_event;
   logic load_active;
   logic [InfoColWidth-1:0] bypass_col;
+  logic [SoftBufCount-1:0] soft_queued;
+  logic [Buffers-1:0] flipping;
+  logic load_streaming;
   // verilator lint_on UNUSEDSIGNAL
 
+  logic ms_result_fire;
   logic result_valid;
-  logic result_drop;
   tag_t result_tag;
   gen_t result_gen;
   logic result_soft;
@@ -169,6 +162,7 @@ module tvn_sched #(
       hard_queued[b] = state[b] == BufHardQueued;
       bypass_queued[b] = state[b] == BufBypassQueued;
       flip_queued[b] = state[b] == BufFlipQueued;
+      flipping[b] = state[b] == BufFlipping;
       kill_hit[b] = kill.valid && record[b].tag == kill.tag && record[b].gen == kill.gen;
     end
   end
@@ -189,6 +183,8 @@ module tvn_sched #(
   // job intake
   assign job.ready = rst_n;
   assign job_fire = job.valid && job.ready;
+  assign hard_job_fire = job_fire && job.job.op != JobSoft;
+  assign soft_job_fire = job_fire && job.job.op == JobSoft;
   assign job_killed = kill.valid && job.job.tag == kill.tag && job.job.gen == kill.gen;
 
   // oldest job of each queue
@@ -218,9 +214,9 @@ module tvn_sched #(
     end
   end
 
-  assign load_pick = load_state == LoadIdle && |hard_oldest && !kill_hit[hard_pick_buf] &&
-      ms_ctrl.slot_free[0];
-  assign bypass_pick = bypass_state == BypassIdle && |bypass_oldest && !kill_hit[bypass_pick_buf];
+  assign hard_go = |hard_oldest && !kill_hit[hard_pick_buf] && ms_ctrl.slot_free[0];
+  assign hard_waiting = |(hard_queued & ~kill_hit) && ms_ctrl.slot_free[0];
+  assign bypass_pick = bypass_idle && |bypass_oldest && !kill_hit[bypass_pick_buf];
 
   // the decoder ignores a kill in its start cycle, so a killed job is never started
   assign flip_pick = |flip_oldest && !kill_hit[flip_pick_buf] && flip_start_ready;
@@ -240,7 +236,7 @@ module tvn_sched #(
           BufHeld: begin
             if (hard_buf.free_valid && hard_buf.free_buf == hard_buf_t'(b)) begin
               state[b] <= BufFree;
-            end else if (job_fire && job.job.hard_buf == hard_buf_t'(b)) begin
+            end else if (hard_job_fire && job.job.hard_buf == hard_buf_t'(b)) begin
               case (job.job.op)
                 JobRelease: state[b] <= BufFree;
                 JobBypass: state[b] <= job_killed ? BufFree : BufBypassQueued;
@@ -254,14 +250,14 @@ module tvn_sched #(
           end
           BufHardQueued: begin
             if (kill_hit[b]) state[b] <= BufFree;
-            else if (load_pick && hard_pick_buf == hard_buf_t'(b)) state[b] <= BufLoading;
+            else if (hard_take && hard_pick_buf == hard_buf_t'(b)) state[b] <= BufLoading;
           end
           BufBypassQueued: begin
             if (kill_hit[b]) state[b] <= BufFree;
             else if (bypass_pick && bypass_pick_buf == hard_buf_t'(b)) state[b] <= BufBypassing;
           end
           BufLoading: begin
-            if (load_last_fire) state[b] <= BufFree;
+            if (hard_done) state[b] <= BufFree;
           end
           BufBypassing: begin
             if (bypass_withdraw || bypass_last_fire) state[b] <= BufFree;
@@ -287,7 +283,7 @@ module tvn_sched #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       older <= '0;
-    end else if (job_fire) begin
+    end else if (hard_job_fire) begin
       for (int other = 0; other < Buffers; other++) begin
         older[job.job.hard_buf][other] <= 1'b0;
         older[other][job.job.hard_buf] <= 1'b1;
@@ -302,7 +298,7 @@ module tvn_sched #(
       flip_passes[flip_buf] <= flip_result_passes;
       flip_corrected[flip_buf] <= flip_result_corrected;
     end
-    if (job_fire) begin
+    if (hard_job_fire) begin
       flip_ok[job.job.hard_buf] <= 1'b0;
       record[job.job.hard_buf] <= '{
           tag: job.job.tag,
@@ -322,7 +318,7 @@ module tvn_sched #(
       case (state[b])
         BufHeld: begin
           free_event[b] = (hard_buf.free_valid && hard_buf.free_buf == hard_buf_t'(b)) ||
-              (job_fire && job.job.hard_buf == hard_buf_t'(b) &&
+              (hard_job_fire && job.job.hard_buf == hard_buf_t'(b) &&
                (job.job.op == JobRelease || ((job.job.op == JobBypass || job.job.op == JobHard) &&
                 job_killed)));
         end
@@ -330,7 +326,7 @@ module tvn_sched #(
         BufFlipping: begin
           free_event[b] = flip_result_fire && flip_result_killed && flip_buf == hard_buf_t'(b);
         end
-        BufLoading: free_event[b] = load_last_fire;
+        BufLoading: free_event[b] = hard_done;
         BufBypassing: free_event[b] = bypass_withdraw || bypass_last_fire;
         default: free_event[b] = 1'b0;
       endcase
@@ -424,6 +420,19 @@ module tvn_sched #(
 
   assign mask_read_en = bypass_read_en && bypass_flip;
 
+  // pass cap, clamped to 1..8
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_cap <= PassWidth'(BfPassCapMax);
+    end else if (config_bus.cfg.bf_pass_cap == '0) begin
+      pass_cap <= PassWidth'(1);
+    end else if (config_bus.cfg.bf_pass_cap > PassWidth'(BfPassCapMax)) begin
+      pass_cap <= PassWidth'(BfPassCapMax);
+    end else begin
+      pass_cap <= config_bus.cfg.bf_pass_cap;
+    end
+  end
+
   if (EnableBitFlip) begin : g_bit_flip
     // verilator lint_off UNUSEDSIGNAL
     logic result_solved;
@@ -440,6 +449,7 @@ module tvn_sched #(
         .start_tag(record[flip_pick_buf].tag),
         .start_gen(record[flip_pick_buf].gen),
         .start_buf(flip_pick_buf),
+        .pass_cap(pass_cap),
         .syndrome_read_en(flip_syndrome_read_en),
         .syndrome_read_row(flip_syndrome_read_row),
         .syndrome_read_data(flip_syndrome_read_data),
@@ -471,7 +481,7 @@ module tvn_sched #(
     logic unused_flip;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_flip = ^{flip_syndrome_read_data, mask_read_en};
+    assign unused_flip = ^{flip_syndrome_read_data, mask_read_en, pass_cap};
     assign flip_start_ready = 1'b0;
     assign flip_syndrome_read_en = 1'b0;
     assign flip_syndrome_read_row = '0;
@@ -488,158 +498,97 @@ module tvn_sched #(
     assign flip_busy_tag = '0;
   end
 
-  // hard load toward slot 0
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      load_state  <= LoadIdle;
-      load_killed <= 1'b0;
-    end else begin
-      case (load_state)
-        LoadIdle: begin
-          if (load_pick) begin
-            load_state  <= LoadStream;
-            load_killed <= 1'b0;
-          end
-        end
-        LoadStream: begin
-          if (load_last_fire) load_state <= LoadStart;
-        end
-        LoadStart: begin
-          if (start_fire) load_state <= LoadIdle;
-        end
-        default: load_state <= LoadIdle;
-      endcase
-      if (load_state != LoadIdle && kill.valid && kill.tag == load_record.tag &&
-          kill.gen == load_record.gen) begin
-        load_killed <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_pick) begin
-      load_buf <= hard_pick_buf;
-      load_record <= record[hard_pick_buf];
-    end
-  end
-
-  tvn_sched_reader #(
-      .Width  (Z),
-      .Columns(Cols)
-  ) u_load_reader (
+  // loads toward the min-sum core
+  tvn_sched_load #(
+      .Z(Z)
+  ) u_load (
       .clk(clk),
       .rst_n(rst_n),
-      .start(load_pick),
-      .read_en(load_read_en),
-      .read_col(load_read_col),
-      .read_data(load_read_data),
-      .out_valid(map.valid),
-      .out_ready(map.ready),
-      .out_data(load_data),
-      .out_col(map.col),
-      .out_last(map.last)
+      .hard_go(hard_go),
+      .hard_waiting(hard_waiting),
+      .hard_pick_buf(hard_pick_buf),
+      .hard_tag(record[hard_pick_buf].tag),
+      .hard_gen(record[hard_pick_buf].gen),
+      .hard_page_type(record[hard_pick_buf].page_type),
+      .hard_wl_group(record[hard_pick_buf].wl_group),
+      .hard_seed(record[hard_pick_buf].seed),
+      .hard_limit(record[hard_pick_buf].iter_limit),
+      .hard_take(hard_take),
+      .hard_done(hard_done),
+      .load_read_en(load_read_en),
+      .load_buf(load_buf),
+      .load_read_col(load_read_col),
+      .load_read_data(load_read_data),
+      .soft_push(soft_job_fire && !job_killed),
+      .soft_buf(job.job.soft_buf),
+      .soft_tag(job.job.tag),
+      .soft_gen(job.job.gen),
+      .soft_depth(job.job.depth),
+      .soft_page_type(job.job.page_type),
+      .soft_wl_group(job.job.wl_group),
+      .soft_seed(job.job.seed),
+      .soft_limit(job.job.iter_limit),
+      .kill_valid(kill.valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .soft_slot_free(ms_ctrl.slot_free[1]),
+      .start_valid(ms_ctrl.start_valid),
+      .start_ready(ms_ctrl.start_ready),
+      .start_slot(ms_ctrl.start_slot),
+      .start_tag(ms_ctrl.start_tag),
+      .start_gen(ms_ctrl.start_gen),
+      .start_seed(ms_ctrl.start_seed),
+      .start_limit(ms_ctrl.start_limit),
+      .map(map),
+      .soft_read(soft_read),
+      .load_active(load_active),
+      .load_streaming(load_streaming),
+      .load_soft(load_soft),
+      .load_soft_buf(load_soft_buf),
+      .soft_queued(soft_queued),
+      .busy(load_busy)
   );
-
-  assign load_active = load_state != LoadIdle;
-  assign load_last_fire = map.valid && map.ready && map.last;
-
-  assign map.slot = 1'b0;
-  assign map.depth = DepthHard;
-  assign map.page_type = load_record.page_type;
-  assign map.wl_group = load_record.wl_group;
-
-  always_comb begin
-    map.cells = '0;
-    for (int lane = 0; lane < Z; lane++) begin
-      map.cells[lane*SoftCountWidth] = load_data[lane];
-    end
-  end
-
-  // a load that was killed still starts, so the core sees a complete job
-  assign ms_ctrl.start_valid = load_state == LoadStart;
-  assign ms_ctrl.start_slot = 1'b0;
-  assign ms_ctrl.start_tag = load_record.tag;
-  assign ms_ctrl.start_gen = load_record.gen;
-  assign ms_ctrl.start_seed = load_record.seed;
-  assign ms_ctrl.start_limit = load_record.iter_limit;
-  assign start_fire = ms_ctrl.start_valid && ms_ctrl.start_ready;
 
   // bypass source
-  assign bypass_withdraw = bypass_state == BypassHeader && kill.valid &&
-      kill.tag == bypass_tag && kill.gen == bypass_gen;
-  assign bypass.header_valid = bypass_state == BypassHeader && !bypass_withdraw;
-  assign bypass.header = '{
-          tag: bypass_tag,
-          gen: bypass_gen,
-          soft_job: 1'b0,
-          seed: bypass_seed,
-          iterations: bypass_flip ? IterWidth'(bypass_passes) : '0
-      };
-  assign bypass_header_fire = bypass.header_valid && bypass.header_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bypass_state <= BypassIdle;
-    end else begin
-      case (bypass_state)
-        BypassIdle: begin
-          if (bypass_pick) bypass_state <= BypassHeader;
-        end
-        BypassHeader: begin
-          if (bypass_withdraw) bypass_state <= BypassIdle;
-          else if (bypass_header_fire) bypass_state <= BypassStream;
-        end
-        BypassStream: begin
-          if (bypass_last_fire) bypass_state <= BypassIdle;
-        end
-        default: bypass_state <= BypassIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (bypass_pick) begin
-      bypass_buf <= bypass_pick_buf;
-      bypass_tag <= record[bypass_pick_buf].tag;
-      bypass_gen <= record[bypass_pick_buf].gen;
-      bypass_seed <= record[bypass_pick_buf].seed;
-      bypass_flip <= flip_ok[bypass_pick_buf];
-      bypass_set <= flip_set[bypass_pick_buf];
-      bypass_passes <= flip_passes[bypass_pick_buf];
-      bypass_corrected <= flip_corrected[bypass_pick_buf];
-    end
-  end
-
-  tvn_sched_reader #(
-      .Width  (Z),
-      .Columns(InfoCols)
-  ) u_bypass_reader (
+  tvn_sched_bypass #(
+      .Z(Z)
+  ) u_bypass (
       .clk(clk),
       .rst_n(rst_n),
-      .start(bypass_header_fire),
-      .read_en(bypass_read_en),
-      .read_col(bypass_read_col),
-      .read_data(bypass_read_data),
-      .out_valid(bypass.data_valid),
-      .out_ready(bypass.data_ready),
-      .out_data(bypass.data),
-      .out_col(bypass_col),
-      .out_last(bypass.data_last)
+      .bypass_pick(bypass_pick),
+      .bypass_pick_buf(bypass_pick_buf),
+      .pick_tag(record[bypass_pick_buf].tag),
+      .pick_gen(record[bypass_pick_buf].gen),
+      .pick_seed(record[bypass_pick_buf].seed),
+      .pick_flip(flip_ok[bypass_pick_buf]),
+      .pick_set(flip_set[bypass_pick_buf]),
+      .pick_passes(flip_passes[bypass_pick_buf]),
+      .pick_corrected(flip_corrected[bypass_pick_buf]),
+      .kill_valid(kill.valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .bypass_read_en(bypass_read_en),
+      .bypass_buf(bypass_buf),
+      .bypass_read_col(bypass_read_col),
+      .bypass_read_data(bypass_read_data),
+      .bypass(bypass),
+      .bypass_idle(bypass_idle),
+      .bypass_withdraw(bypass_withdraw),
+      .bypass_last_fire(bypass_last_fire),
+      .bypass_flip(bypass_flip),
+      .bypass_set(bypass_set),
+      .bypass_tag(bypass_tag),
+      .bypass_col(bypass_col)
   );
 
-  assign bypass.corrected = bypass_flip ? bypass_corrected : '0;
-  assign bypass_last_fire = bypass.data_valid && bypass.data_ready && bypass.data_last;
-
   // decode results, registered toward the sequencer
-  // a kill that lands during a load is unseen by the core, and that job's result is dropped here
-  assign result_drop = !ms_ctrl.result_slot && load_killed && ms_ctrl.result_tag == load_record.tag && ms_ctrl.result_gen == load_record.gen;
   assign ms_ctrl.result_ready = rst_n && !result_valid && !flip_report;
+  assign ms_result_fire = ms_ctrl.result_valid && ms_ctrl.result_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
-    end else if ((ms_ctrl.result_valid && ms_ctrl.result_ready && !result_drop) ||
-                 flip_report_fire) begin
+    end else if (ms_result_fire || flip_report_fire) begin
       result_valid <= 1'b1;
     end else if (decode_result.ready) begin
       result_valid <= 1'b0;
@@ -653,7 +602,7 @@ module tvn_sched #(
       result_soft <= 1'b0;
       result_success <= 1'b1;
       result_iterations <= IterWidth'(flip_result_passes);
-    end else if (ms_ctrl.result_valid && ms_ctrl.result_ready) begin
+    end else if (ms_result_fire) begin
       result_tag <= ms_ctrl.result_tag;
       result_gen <= ms_ctrl.result_gen;
       result_soft <= ms_ctrl.result_slot;
@@ -669,14 +618,30 @@ module tvn_sched #(
   assign decode_result.success = result_success;
   assign decode_result.iterations = result_iterations;
 
+  // statistics events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stats.bf_valid <= 1'b0;
+      stats.ms_valid <= 1'b0;
+    end else begin
+      stats.bf_valid <= flip_result_fire && !flip_result_killed;
+      stats.ms_valid <= ms_result_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stats.bf_passes <= flip_result_passes;
+    stats.ms_iterations <= ms_ctrl.result_iterations;
+  end
+
   // tags with work here
   always_comb begin
     kill.busy = '0;
     for (int b = 0; b < Buffers; b++) begin
       if (!is_free[b] && state[b] != BufHeld) kill.busy[record[b].tag] = 1'b1;
     end
-    if (load_state != LoadIdle) kill.busy[load_record.tag] = 1'b1;
-    if (bypass_state != BypassIdle) kill.busy[bypass_tag] = 1'b1;
+    kill.busy = kill.busy | load_busy;
+    if (!bypass_idle) kill.busy[bypass_tag] = 1'b1;
     if (result_valid) kill.busy[result_tag] = 1'b1;
     if (flip_busy) kill.busy[flip_busy_tag] = 1'b1;
   end
