@@ -5,8 +5,8 @@ module tvn_tb_top;
 
   parameter int unsigned Z = 64;
   parameter bit EnableBitFlip = 1'b1;
-  parameter bit EnableTracker = 1'b0;
-  parameter bit EnableStats = 1'b0;
+  parameter bit EnableTracker = 1'b1;
+  parameter bit EnableStats = 1'b1;
 
   localparam int N = 72 * Z;
   localparam int K = 64 * Z;
@@ -104,9 +104,13 @@ module tvn_tb_top;
   localparam int RegMsConfig = 'h024;
   localparam int RegIterLimits = 'h028;
   localparam int RegRetryEntries = 'h02C;
+  localparam int RegSoftSteps = 'h030;
+  localparam int RegSweepConfig = 'h034;
+  localparam int RegBfConfig = 'h038;
   localparam int RegCounters = 'h040;
   localparam int RegRetryTable = 'h200;
   localparam int RegLlrTable = 'h400;
+  localparam int RegStats = 'h800;
 
   tvn_tb_config cfg;
   tvn_tb_nand flash;
@@ -134,7 +138,19 @@ module tvn_tb_top;
   int wrong_page_rate;
   bit hold_bursts;
   int pause_at_beat;
+  int pause_tier;
   bit burst_paused;
+  longint cpl_ready_at;
+  longint apb_write_cycle;
+  longint cpl_take_cycle;
+
+  // directed faults, delays and corrupt data by ladder position
+  tvn_tb_request rule_request[$];
+  int rule_tier[$];
+  int rule_index[$];
+  int rule_delay[$];
+  bit rule_fault[$];
+  bit rule_garbage[$];
 
   // command driver
   bit [127:0] cmd_beats[$];
@@ -180,6 +196,14 @@ module tvn_tb_top;
     burst_paused = 0;
   endfunction
 
+  function automatic int rule_for(tvn_tb_read read);
+    foreach (rule_request[i])
+    if (rule_request[i] == read.request && rule_tier[i] == read.tier &&
+        rule_index[i] == read.tier_index)
+      return i;
+    return -1;
+  endfunction
+
   function automatic void start_burst();
     tvn_tb_read candidate;
     int forced;
@@ -221,6 +245,10 @@ module tvn_tb_top;
       foreach (burst_bits[i]) burst_bits[i] = byte'(rng.below(2));
     end
     forced = forced_errors.size() > 0 ? forced_errors.pop_front() : 0;
+    if (rule_for(candidate) >= 0) begin
+      if (rule_fault[rule_for(candidate)]) forced = 1;
+      if (rule_garbage[rule_for(candidate)]) foreach (burst_bits[i]) burst_bits[i] ^= 1;
+    end
     candidate.fault = forced == 1 || (forced == 0 && percent(fault_rate));
     candidate.length_delta = 0;
     if (forced == 2 || (forced == 0 && !candidate.fault && percent(short_rate)))
@@ -291,6 +319,7 @@ module tvn_tb_top;
       read.page_addr = int'(fcmd_page_addr);
       read.cw_index = int'(fcmd_cw_index);
       read.page_type = int'(fcmd_page_type);
+      read.present_cycle = cycle;
       for (int i = 0; i < ReadLevelCount; i++)
       read.offsets[i] = int'($signed(fcmd_offsets[8*i+:8]));
       sb.on_flash_command(read);
@@ -302,6 +331,7 @@ module tvn_tb_top;
       presented_read = null;
       read.issue_cycle = cycle;
       read.ready_cycle = cycle + read_time + (read_jitter > 0 ? rng.below(read_jitter) : 0);
+      if (rule_for(read) >= 0) read.ready_cycle += rule_delay[rule_for(read)];
       outstanding.push_back(read);
       if (outstanding.size() > max_outstanding) max_outstanding = outstanding.size();
       if (outstanding.size() > 32) sb.error("more than 32 reads outstanding");
@@ -323,7 +353,8 @@ module tvn_tb_top;
 
     if (fdata_tvalid && !fdata_tready) return;
     if (!burst_active) start_burst();
-    burst_paused = burst_active && pause_at_beat >= 0 && burst_beat == pause_at_beat;
+    burst_paused = burst_active && pause_at_beat >= 0 && burst_beat == pause_at_beat &&
+        (pause_tier < 0 || (burst_read != null && burst_read.tier == pause_tier));
     if (burst_active && !burst_paused && !percent(fdata_gap_rate)) begin
       fdata_tvalid <= 1'b1;
       fdata_tid <= 5'(burst_id);
@@ -357,10 +388,11 @@ module tvn_tb_top;
       cpl_presented = cycle;
     end
     if (cpl_tvalid && cpl_tready) begin
+      cpl_take_cycle = cycle;
       sb.on_completion(cpl_tdata, cpl_presented, cycle, stalls);
       cpl_waiting = 0;
     end
-    cpl_tready <= percent(cpl_ready_rate);
+    cpl_tready <= percent(cpl_ready_rate) || cycle == cpl_ready_at;
   endfunction
 
   always @(posedge clk) begin
@@ -383,6 +415,7 @@ module tvn_tb_top;
       if (reset_edges > 0) release_cycle = cycle;
       reset_edges = 0;
       if (!out_tready || !cpl_tready) stalls++;
+      if (psel && penable && pready && pwrite) apb_write_cycle = cycle;
       command_step();
       flash_command_step();
       flash_data_step();
@@ -416,6 +449,7 @@ module tvn_tb_top;
   else sb.error("control output is X");
 
   `include "tvn_tb_tests.svh"
+  `include "tvn_tb_soft_tests.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -452,7 +486,7 @@ module tvn_tb_top;
     rng = new(seed);
     cfg = new(Z);
     flash = new(Z, seed * 7919 + 13);
-    sb = new(cfg, flash, EnableTracker, EnableBitFlip);
+    sb = new(cfg, flash, EnableTracker, EnableBitFlip, EnableStats);
     default_knobs();
     run_test();
   end
