@@ -208,34 +208,292 @@ commit grant wins, then the sequencer's outcome, then the timeout, then the
 cancel. Kills and completions leave through one round-robin finish arbiter,
 one a cycle, and a kill always precedes its completion. The completion queue
 holds tags, and the completion beat is built from the context table when the
-tag is popped. A read is allocated a read ID only for an active context of the
-same generation. Otherwise the ID is marked discard at once and not counted.
+tag is popped.
+
+The kill pulse is sent to seven units: the sequencer, the syndrome unit, the
+scheduler, the min-sum core, the output unit, the soft-read assembler and the
+read-level tracker. While any of them returns the busy bit of a tag, a new
+request of that tag is not started and ``STATUS.IDLE`` stays low.
+
+The read tracker has one entry per read ID with the owner's tag and
+generation, the read kind, the tier and the aux field. A lookup returns the
+whole entry in the same cycle. A read is allocated a read ID only for an
+active context of the same generation. Otherwise the ID is marked discard at
+once and not counted. A discard request marks every valid entry of its tag
+and generation, in the same way as a kill. A read allocated in the cycle of a
+discard request of its own request is not marked, because it belongs to the
+tier that follows.
+
+A statistics event (``done_valid`` on ``tvn_stats_if``) is given in the cycle
+after a completion beat is taken, with the die, status and tier of that
+completion.
+
 
 Recovery sequencer
 ~~~~~~~~~~~~~~~~~~
 
-Events from the start, read-done, decode-result and CRC-result ports are
-arbitrated round-robin into a two-stage pipeline. Stage 1 reads the context
-and stage 2 decides and writes it back. An event waits while an event of the
-same tag is in stage 1, because that one writes the table only at the end of
-stage 2. Room in the job and outcome queues is reserved before an event is
-admitted, so the pipeline never stalls. Reads are issued by a separate
-round-robin pick over contexts that want a read, followed by the read-ID
-request, one cycle to form the command, and a four-entry flash command queue
-whose slot is reserved before the read ID is requested. A CRC verdict is also
-taken while the decode result is still pending, and the late decode result is
-then dropped.
+``tvn_seq`` runs the ladder of every request as an event engine over a
+32-entry context table. Events from seven sources are arbitrated round-robin
+into a two-stage pipeline: start, read done, decode result, CRC result, soft
+buffer grant, sweep slot grant and sweep result. Stage 1 reads the context,
+and stage 2 decides in ``tvn_seq_ladder`` and writes the context back. An event waits while an
+event of the same tag is in stage 1, because that one writes the table only at
+the end of stage 2. Room in the job and outcome queues is reserved before an
+event is admitted, so the pipeline never stalls.
 
-Syndrome unit and LLR mapper
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
 
-Columns are assembled from the flash beats and written to the hard buffer,
-then each block goes through a two-stage Z-wide rotator into the syndrome
+   * - Module
+     - Contents
+   * - ``tvn_seq``
+     - Event sources and arbitration, the two stages, the context table and
+       the centres, the job and outcome queues, releases, history lookup and
+       write, busy bits.
+   * - ``tvn_seq_ladder``
+     - The stage 2 decision for every event kind, the skip rule and the job
+       fields.
+   * - ``tvn_seq_issue``
+     - Per-tag read plans, the round-robin read pick, the read-ID request, the
+       command forming stage and the flash command queue.
+   * - ``tvn_seq_reserve``
+     - One instance for soft buffers and one for sweep slots (only with
+       ``EnableTracker``).
+   * - ``tvn_seq_retry_table``
+     - The retry table, with one lookup for the flash command and one for the
+       history write.
+   * - ``tvn_seq_job_queue``
+     - Four jobs toward the scheduler, with the kill rewrite of queued hard
+       jobs.
+
+A context holds the request fields, the state, the tier and retry entry, the
+count of reads of the tier that have arrived, the granted buffer or slot, and
+the valley offsets with their valid bit. The history is looked up with the die
+of the read-ID request on offer, so the registered answer reaches the command
+forming stage of the granted read, and every history write before the grant
+is seen. The tier 0 command is formed with that answer, and its page-level
+offsets are stored as the request's centre in a separate per-tag array,
+written only by the forming stage. Without the tracker the centre is zero.
+
+Read issue
+^^^^^^^^^^
+
+Stage 2 hands each tier to the issue path as a plan of one tag (read kind,
+tier, buffer or slot, number of reads), registered one cycle later. The issue
+path keeps for every tag the reads still to send, the reads in flight, the
+sweep level and step or the soft read index, and the budget. A tag wants a
+read while reads remain and fewer than 8 are in flight. The in-flight count
+rises at the pick and falls when stage 2 takes a read done of the tag's tier,
+so it never reads lower than the count of the interface. The budget starts
+at 1 + ``retry_budget`` and falls at every read-ID grant. Stage 2 sees it with
+a grant of the same cycle already taken off.
+
+The pick computes the offset step of the read from the centre,
+(i - floor(S/2)) ``SWEEP_STEP`` for a sweep read and (r - 1) ``SOFT2_STEP`` or
+(r - 3) ``SOFT3_STEP`` for a soft read, and carries it with the read-ID
+request. The command forming stage adds it to the centre, saturates every sum
+to -128..127 and places the page levels on the read levels of the page type.
+A soft tier uses the valley offsets as its centre when the sweep result was
+taken. The ``aux`` of a read is given below. Hard reads carry zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - ``aux.unit``
+     - ``aux.level``
+     - ``aux.step``
+   * - Sweep read of page level l, step i
+     - Sweep slot
+     - l
+     - i
+   * - Soft read r of tier 3
+     - Soft buffer
+     - 0
+     - r
+   * - Soft read r of tier 4
+     - Soft buffer
+     - 1
+     - r
+
+A read done is matched to the context by kind, buffer or slot, and for soft
+reads by ``aux.level``. A burst of a failed tier that still reaches the
+sequencer, because it was routed before its discard mark, is therefore
+ignored even when the next soft tier of the request is gathering.
+
+Reservations
+^^^^^^^^^^^^
+
+When stage 2 enters tier 2, 3 or 4 it sets the tag's bit in the reservation
+unit. A round-robin pick loads one request register, which stays on offer
+until it is granted or its request is killed, so a refused tag keeps its
+place. The next pick waits until the grant has been taken by the event
+pipeline. The sweep request carries the page type and the centre from the
+context. A grant that reaches stage 2 for a request that is no longer waiting,
+for example one granted in the cycle of its kill, is released at once. The
+owner check at the assembler or tracker makes this safe.
+
+Sweep and soft tiers
+^^^^^^^^^^^^^^^^^^^^
+
+A sweep read done of ``ReadSwept`` and a soft read done of ``ReadMerged`` count
+towards the tier. After the last soft read the job ``JobSoft`` is queued with
+the buffer, depth ``DepthSoft2`` or ``DepthSoft3`` and the iteration limit of
+the depth clamped to 1..20. The scheduler releases the buffer after the load.
+After the last sweep read the context waits for the tracker's result. The
+tracker sees the figures of a burst when its read done leaves the syndrome
+unit, so its result can arrive before the last read done has been taken. The
+result is then kept, and the valley read is planned with that last read done.
+The valley read is a hard read of tier 2.
+
+A read done with ``ReadFault`` or ``ReadBadLength`` fails a sweep or soft tier.
+In the cycle of the decision, stage 2 stops the tag in the issue path, which
+withdraws a read-ID request of the tag that has not been granted. One cycle
+later the discard request goes out with the tag and generation, together with
+the release of a sweep slot. The release of a soft buffer follows the discard
+request by 8 cycles (``SoftReleaseDelay``). A burst whose first beat was
+routed before the discard mark landed must by then have written a beat into
+the buffer, so that the assembler holds the release until its last beat. This
+relies on the syndrome unit writing the first beat of a soft burst no more
+than 7 cycles after it decides the route. The ladder then moves on by the skip
+rule.
+
+Skip rule
+^^^^^^^^^
+
+After a failed attempt, stage 2 tries in order: the next retry entry (from
+tiers 0 and 1, one read), tier 2 (from tiers 0 and 1 with the tracker,
+L S + 1 reads), tier 3 (3 reads) and tier 4 (7 reads). The first that the
+remaining budget pays for is taken, and tier 5 ends the request as
+uncorrectable. A read granted in the cycle of a tier failure is counted,
+because it is sent.
+
+History and kill
+^^^^^^^^^^^^^^^^
+
+A CRC pass above tier 0 writes the offsets of the delivering read one cycle
+after stage 2: the retry word of the entry for tier 1, the valley offsets for
+tier 2 and the soft centre for tiers 3 and 4. Nothing is written without the
+tracker.
+
+A kill sets the context idle and drops the tag's plan, its reservation bit
+and a request on offer. The assembler and the tracker free what the request
+holds on their own kill ports, so the sequencer sends no release for a kill.
+Queued hard jobs of the killed request become releases of their hard buffer.
+A queued soft job is left as it is, because its buffer is freed by the
+assembler on the same kill, and the scheduler drops its result by generation.
+``kill.busy`` covers the context, events in the pipeline, plans, read-ID
+requests, commands being formed, reservation bits and requests, held grants,
+queued jobs and soft releases still in their delay.
+
+Protocol model of the soft tiers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The request protocol model covers one tag with two generations, two read IDs,
+one hard buffer and one soft buffer. It follows the hard read, one table
+retry and two soft tiers of two reads each, with cancel and timeout at any
+point, the discard of a failed soft tier, the release held by a burst in
+progress, the scheduler's release after the load, and the reuse of the tag.
+It checks that a soft burst is only written into a buffer owned by its own
+request and tier, that a soft decode loads exactly the reads of its tier, and
+that both buffers and the read IDs come back.
+
+The model leaves out the following, which the unit tests and assertions
+cover instead:
+
+- Valley search, the sweep slot and the tracker result, and the history.
+- The budget and the skip rule. The two soft tiers always fit.
+- A second request competing for the soft buffer. Generations of one tag and
+  the tiers of one request are the requests that collide.
+- Timing. The route of a soft burst and its first write are one step, which
+  the release delay of the sequencer provides in the RTL.
+- Reads in flight beyond two, the order of arrival within a tier, and the
+  counts themselves.
+
+
+Syndrome unit
+~~~~~~~~~~~~~
+
+The syndrome unit has three parts. The front end (``tvn_syn``) takes the
+flash beats, looks up the read tracker at the first beat of each burst and
+routes the burst by the entry's kind. The route is held to the burst's
+``fdata_tlast``. The block engine (``tvn_syn_engine``) assembles columns,
+writes them to the hard buffer and accumulates the syndrome. The scan
+(``tvn_syn_scan``) counts the ones of the burst, writes the syndrome rows to
+the buffer, adds up the syndrome weight and gives the verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Route
+     - Taken at the first beat when the entry is
+     - Beats go to
+     - At the end of the burst
+   * - Hard
+     - valid, not discard, kind hard
+     - hard buffer and block engine
+     - ``read_done`` with the verdict
+   * - Sweep
+     - valid, not discard, kind sweep
+     - block engine only
+     - ``read_done`` with ``ReadSwept`` and one figures event
+   * - Soft
+     - valid, not discard, kind soft
+     - soft write port
+     - ``read_done`` with ``ReadMerged``
+   * - Drop
+     - valid and discard, or a soft or sweep read killed in that cycle
+     - nowhere
+     - read ID freed
+   * - Unknown
+     - not valid
+     - nowhere
+     - ``unknown_id`` event
+
+A hard burst is assembled into columns, which are written to the hard buffer.
+Each block then goes through a two-stage Z-wide rotator into the syndrome
 accumulator. At the end of a burst the syndrome rows are copied out, so the
 next burst accumulates while they are written to the buffer and counted. Only
 one ended burst may wait for its verdict to be taken. A burst that is both
-faulted and of the wrong length reports a fault and raises both events. The
-LLR tables are held in two copies of a one-read one-write memory, one for
+faulted and of the wrong length reports a fault and raises both events. A
+hard read killed at its first beat still takes a buffer, which is released
+when the burst ends.
+
+A sweep burst takes the same path with no buffer, so it has no allocation,
+no column writes and no syndrome rows. The ones count is taken over beats 0
+to N/128 - 1, two cycles behind the beats, and the zero count of a hard read
+is N minus its ones count. Erased-page detection applies to hard reads only.
+The figures event is a one-cycle pulse in the first cycle that the burst's
+``read_done`` is presented.
+
+Each soft beat with an index below N/128 is sent on ``tvn_soft_write_if`` one
+cycle after it is taken, with the buffer from ``aux.unit`` and the beat
+index. ``last`` is raised for the ``fdata_tlast`` beat, alone when that beat's
+index is N/128 or more. Once a soft burst is routed, every beat up to its
+``fdata_tlast`` is sent even when its read is discarded or its request is
+killed meanwhile, so the assembler always sees ``last``. ``fdata_tready``
+never waits on the assembler or the tracker. The only stall of a soft burst
+is at its ``fdata_tlast`` beat, while the end of the previous soft burst still
+waits for the ``read_done`` register.
+
+A soft or sweep burst whose read is discard at its ``fdata_tlast``, or whose
+request is killed before its ``read_done`` is loaded, gives neither
+``read_done`` nor figures. A discarded read no longer counts toward the
+request's reads in flight, and a late merged result could otherwise be
+counted toward the next tier, which may use the same soft buffer. A hard
+burst discarded after its first beat is still reported.
+
+The scan's verdict and the soft burst ends share the ``read_done`` register.
+The verdict is loaded first, and a waiting soft end takes the next free cycle.
+The unit's busy bit of a tag is held by a burst in progress, a hard first beat
+waiting for a buffer, an ended burst waiting for its end token, the scan, a
+waiting soft end, a presented ``read_done``, and for one cycle after a buffer
+release.
+
+LLR mapper
+~~~~~~~~~~
+
+The LLR tables are held in two copies of a one-read one-write memory, one for
 register reads and one for mapping, with a valid bit per word so that words
 never written read their reset value.
 
@@ -277,8 +535,14 @@ tag and generation match the owner. When the buffer has a burst in progress,
 the release waits for that burst's last, which also covers a first beat that
 arrives in the cycle of the release. Beats still in the pipeline when their
 buffer is granted again are dropped, because their counts belong to the
-previous owner. Beats for a free buffer, and beats with an index of BeatCount
-or more, are never written. ``kill.busy`` is high for every tag that owns a
+previous owner. Every beat carries the tag, generation and tier of the
+reservation its read was issued for, and only beats that match the owner are
+merged. A late burst of a failed tier is routed before its discard bit is
+set, and its buffer may meanwhile have been granted to the next tier of the
+same request, so the tier is part of the match. Beats for a free buffer, and
+beats with an index of BeatCount or more, are never written. A reservation in
+the cycle of a kill of its own tag and generation is refused, because the
+kill would find no owner to release. ``kill.busy`` is high for every tag that owns a
 buffer. Reset frees both buffers and clears every valid bit.
 
 Decoder scheduler
@@ -286,12 +550,54 @@ Decoder scheduler
 
 Each hard buffer is one RAM wrapper instance with its syndrome store. The
 lowest free buffer is allocated first, and a buffer freed in one cycle can be
-allocated in the next. A hard decode streams the 72 columns to the mapper
-through a column reader with a three-entry skid buffer, frees the buffer and
-starts slot H. The bypass source uses a second reader, so a bypass and a load
-can run at once from different buffers. A kill that arrives while a job is
-loading lets the load finish and the slot start, and the scheduler drops that
-job's result.
+allocated in the next. Hard jobs wait in age order, and with ``EnableBitFlip``
+set each one goes through the bit-flipping decoder before it may queue for
+the min-sum core. Soft jobs are held in two entries, one per soft buffer, also
+in age order. The bypass source (``tvn_sched_bypass``) has a separate column
+reader, so a bypass and a load can run at once.
+
+Loads toward the min-sum core are run by ``tvn_sched_load``, which owns the
+map port. A load is picked when the slot it needs is free. Hard jobs go to
+slot H and soft jobs to slot S, and a hard job is picked ahead of a soft one.
+The start is offered on ``tvn_ms_ctrl_if`` in the cycle after the pick, and
+the columns follow once the core has taken it. Columns 0 to 71 are sent in
+order with the depth, page type and wordline group of the job. A hard load
+reads the codeword store through a reader with a three-entry skid buffer. A
+soft load reads the column port of the assembler through a reader with a
+four-entry skid buffer, which covers the two-cycle response latency at one
+column a cycle. The hard buffer is freed with the last column. The soft buffer
+is released in the cycle after the last column, with the tag and generation
+of the job as owner.
+
+A hard codeword does not wait behind a soft decode. The core takes slot S off
+the datapath at its next iteration boundary, and the hard load can proceed at
+once because slot H is separate. The one wait is a soft load that already
+holds the map port, which runs to its end first. That costs a hard job at most
+72 column cycles, plus any cycles in which the LLR mapper holds ``ready``
+low. A soft load is not picked in a cycle when a live hard job is queued and
+slot H is free.
+
+A kill that reaches a job before its start is taken drops the job at once.
+The start is withdrawn in the kill cycle itself, so the core cannot start a
+killed job, and a queued hard buffer is freed. A kill after the start has been
+taken is handled by the core, which drops the job and gives no result. The
+scheduler still sends the remaining columns, because the core takes all 72
+columns of a started load, and then frees the hard buffer or releases the soft
+buffer as usual. The release of a killed soft job names an owner that the
+assembler no longer holds, so the assembler ignores it.
+
+All min-sum results are forwarded to the sequencer. A result from slot S
+carries ``soft_job`` set, and its codeword leaves through the soft source of
+the core. Successful bit-flipping results are forwarded with ``soft_job``
+clear, ahead of a waiting min-sum result.
+
+The bit-flipping pass cap is taken from ``bf_pass_cap`` in BF_CONFIG, clamped
+to 1 to 8, registered, and latched by the decoder at each start. The
+statistics port carries a ``bf_valid`` event with the pass count for each
+bit-flipping decode that ends without a kill, and an ``ms_valid`` event with
+the iteration count for each min-sum result that the scheduler takes. Both
+events follow their handshakes by one cycle.
+
 
 Bit-flipping decoder
 ~~~~~~~~~~~~~~~~~~~~
@@ -313,17 +619,186 @@ unchanged.
 Min-sum core
 ~~~~~~~~~~~~
 
+Each of the Z lanes holds one check of the layer. A channel LLR enters the
+APP domain shifted left by two bits, so APP values are 8 bits (+-127),
+messages are a sign and a 5-bit magnitude, and the 2-bit offset counts in
+quarter channel steps. Per slot at Z = 512 the APP store holds 294,912 bits,
+the edge signs 140,288 (two banks of 137 words), the layer minima 65,536 (a
+6-bit position and two magnitudes for each row and lane) and the channel
+signs 36,864, which is 537,600 bits in all. The three Q-buffer banks are
+shared by both slots and hold 35 words of 9 Z bits each.
+
 The read-to-write lag P is 42 cycles. The schedule ROM orders the 273 blocks
 of an iteration into 314 cycles, 41 of them idle, so that no column is read
 while a write of it is pending (two layers back and across the iteration
 wrap) and the APP, edge-sign and Q-buffer accesses of a cycle never meet in
 one bank. ``scripts/gen_schedule.py`` checks this by replaying the ROM through
 its cycle model, and the core refuses to elaborate when its own lag differs
-from the ROM's. The two layer-minimum buffers are read in full every cycle, so
-they are double-buffered registers. The readout sends parity columns 64 to 71
-first so that the corrected-bit count is complete with column 63. Once the
-output unit has taken a readout's header, the readout runs to its last column
-even after a kill.
+from the ROM's. The wider values add no stage. The longest register-to-register
+path of a lane is the two-minimum update after the Q subtraction, 1.06 ns in
+the slow RVT corner for the datapath synthesized alone at Z = 8 (ideal clock,
+no wires). At Z = 512 the second half of the rotator adds three 2:1 mux levels
+in front of the Q subtraction, and the control nets that fan out to every lane
+must be buffered by the flow.
+
+The two layer-minimum buffers are read in full every cycle, so they are
+double-buffered registers. The readout sends parity columns 64 to 71 first so
+that the corrected-bit count is complete with column 63. Once the output unit
+has taken a readout's header, the readout runs to its last column even after
+a kill.
+
+A slot takes the start of a job only while it is free, and its load columns
+are accepted from the cycle after the start. A column offered together with
+the start is therefore taken one cycle later. The tag, generation, seed and
+iteration limit are kept at the start, and the decode state of the slot is
+cleared when the last column arrives, which is also when the decode may
+begin. A kill of the job's tag and generation in the start cycle or during the
+load moves the slot to a discarding state in which the remaining columns are
+taken and dropped, and the slot frees at the last one. The tag stays busy on
+the kill interface until then.
+
+
+Read-level tracker
+~~~~~~~~~~~~~~~~~~
+
+``tvn_trk`` is built when ``EnableTracker`` is set. It holds two sweep slots
+for the valley-search tier and the per-die offset history used by every hard
+read at tier 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Interface
+     - Use
+   * - ``sweep``
+     - ``tvn_sweep_if.tracker``
+     - Slot reserve, valley result, release by the sequencer.
+   * - ``figures``
+     - ``tvn_sweep_figures_if.tracker``
+     - Ones count and syndrome weight of each sweep burst.
+   * - ``history``
+     - ``tvn_history_if.tracker``
+     - History lookup and write.
+   * - ``kill``
+     - ``tvn_kill_if.unit``
+     - Kill of a tag and generation, ``busy`` of tags that hold a slot.
+   * - ``config_bus``
+     - ``tvn_config_if.unit``
+     - ``sweep_steps``, ``sweep_step`` and ``sweep_margin``.
+
+A slot is free, collecting, searching or done. A reserve is granted in the
+cycle it is offered when a slot is free, the lowest free slot first. The slot
+records the owner's tag and generation, the number of page levels L of the
+page type and the centre offsets. The step count S is ``sweep_steps`` clamped
+to 2 to 15. The sweep configuration is read directly and must not change while
+a slot is held.
+
+Figures are registered on arrival and checked against the slot named by
+``aux.unit`` in the next cycle. A figure is stored only when the slot is
+collecting, its tag and generation own the slot, its level is below L and its
+step below S. The first figure of a position is kept and a repeat is ignored.
+Figures are kept in a one-read one-write RAM wrapper of 128 words of 32 bits,
+addressed by slot, page level and step. A bit map of received positions,
+rather than a count, decides when all L x S figures are in, so a repeated
+figure cannot complete a sweep early. A slot whose page type has no page levels goes straight to done with
+zero offsets.
+
+The valley search serves one slot at a time and reads one figure a cycle,
+level by level and step by step, so a search takes L x S cycles plus four
+pipeline stages. The stages are as follows.
+
+#. The memory read is issued.
+#. The bin between reads i - 1 and i, ``|ones(i) - ones(i - 1)|``, is
+   formed, and the lowest syndrome weight is tracked with a flag when it is
+   shared.
+#. A window of three bins tests the middle one against both neighbours, and
+   the smallest qualifying bin is kept, the lowest index on a tie.
+#. The level offset is formed and written into the slot's result.
+
+Bin i lies between sweep reads i and i + 1. It qualifies when it has a bin on
+each side (0 < i < S - 2) and its width plus ``sweep_margin`` is below the
+width of each neighbour. The offset is the exact value of the sum in the table
+below, saturated once to -128 to 127. With h = floor(S/2), c the level's
+centre and d = ``sweep_step``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Offset of the level
+   * - A bin i qualifies
+     - c + (i - h) d + floor(d/2) for the qualifying bin with the smallest
+       width
+   * - No bin qualifies, one read has the lowest weight
+     - c + (j - h) d for that read j
+   * - No bin qualifies, several reads share the lowest weight
+     - c
+
+Levels outside the page type read 0. Once the last level is written the slot
+is done. One result is offered at a time on ``result_valid``, the lowest done
+slot first, and it is held until it is taken or its slot is freed. Taking the
+result frees the slot.
+
+A release whose slot, tag and generation match the owner frees the slot, and
+so does a kill of the owner's tag and generation, in any state. A slot freed
+while it is searched aborts the search, so no stage writes into a slot that is
+granted again in the next cycle. ``busy`` is high for every tag that owns a
+slot.
+
+The history holds 15 read levels of 8 bits for each of the 32 dies in flops.
+A write stores page level i of the page type into the page type's i-th read
+level and leaves the others. ``lookup_offsets`` is registered, and a lookup of
+a die in the cycle of its write returns the old entry. Reset clears the
+history and frees both slots.
+
+Statistics counters
+~~~~~~~~~~~~~~~~~~~
+
+``tvn_stats`` is built when ``EnableStats`` is set. Its 73 counters are read
+through ``tvn_table_if`` with a seven-bit word address inside the window at
+0x800.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counters
+     - Event
+   * - 0x800 + 4 t
+     - t = 0 to 5
+     - Completion with tier t
+   * - 0x820 + 4 s
+     - s = 0 to 4
+     - Completion with status s
+   * - 0x840 + 4 p
+     - p = 0 to 8
+     - Bit-flipping decode ended after p passes
+   * - 0x880 + 4 i
+     - i = 0 to 20
+     - Min-sum decode result after i iterations
+   * - 0x900 + 4 d
+     - d = 0 to 31
+     - Completion of die d
+
+The counters are 32 bits and saturate at 0xFFFFFFFF. A write of any data
+clears the addressed counter. Other words read zero and ignore writes. A
+completion counts once in each of the tier, status and die groups.
+
+Events are registered once before they reach the counters, because
+``done_valid`` follows the completion handshake at the block's ports. Each of
+the five groups has one incrementer, which is enough because a group sees at
+most one event a cycle. A clear takes effect in the cycle of its write strobe.
+The increment that reaches the counter in that cycle belongs to an event of the
+cycle before, and the clear drops it. An event in the strobe's own cycle is
+counted after the clear, and the counter then reads 1. A read returns the
+events up to two cycles before its strobe and the clears up to one cycle
+before it.
+
+The counters are kept in flops. The five groups hold 2,336 bits together and
+the largest, the die group, 1,024 bits, all well under the 4,096-bit limit
+for flop arrays. Flops also give every group a single-cycle read-modify-write
+with no forwarding and leave the register read port free of the increments.
 
 Output unit
 ~~~~~~~~~~~
@@ -374,6 +849,59 @@ Memories
      - 2 x 4 banks x (72 x 384)
      - one-read one-write wrapper, 6 ``fakeregfile_128x64`` tiles per bank,
        48 in all (6 ``fakeregfile_64x64`` per buffer at Z = 64)
+   * - Sweep figures
+     - 2 slots x 4 levels x 16 steps x 32 bits (4,096 bits)
+     - one-read one-write wrapper, in flops at this size
+   * - Offset history
+     - 32 dies x 15 read levels x 8 bits (3,840 bits)
+     - flops
+   * - Statistics counters
+     - 73 x 32 bits (2,336 bits) in five groups
+     - flops
    * - Context tables, read tracker, retry table
      - under 4,096 bits each
      - flops
+
+Formal proofs
+-------------
+
+The read tracker proof compares every entry with a reference table,
+discard requests included, and closes by k-induction at depth 4. Its
+induction step runs on Bitwuzla, because Yices does not finish it once a
+discard request compares owners across entries.
+
+The context manager proof is bounded at depth 10. It has not been closed by
+k-induction. At depth 10 the induction step fails on ``kill_current`` from a
+state of the context table that no reset reaches, and closing it needs
+invariants that tie the context table, the completion queue and the start
+and kill registers to the reference model.
+
+The bound covers every path of one request. The proof runs at Z = 120, where
+G is 124 cycles and budget code 1 fires 4 cycles after acceptance. Step 0 is
+the forced reset, and the first command can be taken at step 1. The table
+gives the step at which the watched request's completion is taken, from the
+cover task with ``cpl_tready`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Completion taken at step
+   * - Cancel
+     - 5
+   * - Commit grant and last output beat
+     - 6
+   * - Watchdog timeout after acceptance
+     - 8
+
+A timeout at acceptance and a sequencer outcome take no longer than a cancel.
+From its terminal event a request needs three more cycles to its completion
+beat, and a larger budget code only adds cycles in which the context waits in
+the active state, which the bound already contains. The two steps left over
+allow one other completion ahead in the queue or one cycle of ``cpl_tready``
+low. Longer paths (a full completion queue, a generation wrap, long stalls of
+``cpl_tready``) are checked by the context manager checker in every unit and
+top-level test. The checker holds all properties of this proof as concurrent
+assertions, including the four that were immediate assertions of the proof
+only: ``completion_after_end``, ``status_from_first_event``,
+``refusal_only_when_ended`` and ``kill_after_cancel_or_timeout``.
