@@ -625,7 +625,10 @@ every request.
      - 0x1
      - Bit 0 ``IDLE``: no tag busy, no read ID allocated and no work of a
        finished request left in the block. Bits 13:8 the number of busy
-       tags.
+       tags. A decode of a cancelled or timed-out request is dropped at its
+       next iteration boundary, so ``IDLE`` can return up to 512 cycles
+       after the last completion has been taken and the last burst has
+       ended.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C

@@ -455,8 +455,13 @@ endtask
 // after a directed stage the block must drain back to idle
 task automatic expect_idle(string stage, tvn_tb_request request = null);
   int unsigned status;
+  longint drained;
   drain();
+  drained = cycle;
   apb_read(RegStatus, status);
+  while (!(status[0] == 1'b1 && status[13:8] == 0) && cycle - drained < IdleBound) begin
+    apb_read(RegStatus, status);
+  end
   expect_that(status[0] == 1'b1 && status[13:8] == 0, $sformatf(
               "idle after %s (STATUS 0x%08h%s)",
               stage,
@@ -887,7 +892,7 @@ task automatic test_registers();
   check_register(RegIrqStatus, 0);
   check_register(RegIrqEnable, 0);
   check_register(RegErasedThreshold, 32'h100);
-  check_register(RegMsConfig, 32'h1);
+  check_register(RegMsConfig, 32'h3);
   check_register(RegIterLimits, 32'h141410);
   check_register(RegRetryEntries, 32'h4444444);
   check_register(RegSoftSteps, 32'h404);
@@ -970,7 +975,7 @@ task automatic test_registers();
   check_register(RegSweepConfig, 32'h200409);
   check_register(RegBfConfig, 32'h8);
   check_register(RegErasedThreshold, 32'h100);
-  check_register(RegMsConfig, 32'h1);
+  check_register(RegMsConfig, 32'h3);
   check_register(RegIterLimits, 32'h141410);
   check_register(RegRetryEntries, 32'h4444444);
   check_register(RegRetryTable, cfg.retry_table[0][0]);

@@ -12,6 +12,8 @@ module tvn_tb_top;
   localparam int K = 64 * Z;
   localparam int BurstBeats = N / 128;
   localparam int OutBeats = K / 128;
+  // the interface specification bounds the return of STATUS.IDLE after the last completion
+  localparam int IdleBound = 512;
 
   logic clk;
   logic rst_n;
