@@ -173,6 +173,135 @@ Second review
        dropped on arrival.
      - ``make model`` (protocol model), ``tb_cancel`` (cancel before the read issues), ``tb_random``
 
+Review of the soft path
+-----------------------
+
+The soft tiers, the valley search, the offset history and the statistics
+counters were reviewed in the same way before their design work, from the
+requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A late burst of a failed soft tier is routed before its discard bit is
+       set, reaches the assembler after the tier's buffer has been released,
+       and is merged into the buffer of the next grant, which may be the same
+       request's next tier.
+     - High
+     - Every soft beat carries the tag, generation and tier of its
+       reservation, and the assembler merges only beats of the owner. A burst
+       discarded by its last beat gives no read done.
+     - ``asm_z64`` and ``asm_z512`` (beats of a non-owning reservation), ``syn_unit``, ``tb_soft_fault``
+   * - 2
+     - A buffer or slot granted in the cycle of a kill of its requester is
+       never released, so ``STATUS.IDLE`` never returns and the tag never
+       starts again.
+     - High
+     - The assembler and the tracker refuse a reservation in the cycle of its
+       own kill. The sequencer drops a reservation of a killed tag, the
+       scheduler withdraws a start in the kill cycle, and the core drops a job
+       killed in its start cycle.
+     - ``asm_z64`` (reservations that met their kill), ``trk_unit``, ``seq_unit``, ``sched_unit``, ``ms_z64``
+   * - 3
+     - The units' busy bits would refuse a read command on a reused tag after
+       its completion was taken.
+     - High
+     - None needed. The busy bits hold back only the first read of the next
+       request on the tag and ``STATUS.IDLE``, and acceptance looks at the
+       context alone, as the interface specification states.
+     - ``tb_tag_reuse``, ``ctx_unit``
+   * - 4
+     - A hard codeword that fails the bit-flipping decoder while a soft decode
+       runs can exceed 1,000 cycles, so the 99.9th percentile depends on how
+       many hard codewords the bit-flipping decoder finishes.
+     - Medium
+     - The hard slot is loaded while the soft decode runs, and only a soft
+       load already holding the map port (at most 72 column cycles) delays it.
+       The bit-flipping decoder leaves 8.0e-4 of hard codewords at raw BER
+       1e-3, under the 1e-3 that the percentile allows.
+     - ``tb_latency_short_z512``, ``make test-tb_latency_z512`` (outside CI), ``make bf_figures``
+   * - 5
+     - The history rule was stated by send time, which a command held at the
+       flash port cannot meet, and two close writes to one die had no stated
+       order.
+     - Medium
+     - The rule is stated by acceptance after the completion is presented, and
+       the order of close writes is free.
+     - ``tb_history``
+   * - 6
+     - Valley offsets near saturation form a flat run that qualifies with a
+       margin of 0, and a saturated sum could be read two ways.
+     - Medium
+     - A bin qualifies only when its width plus the margin is below both
+       neighbours, and the offset is computed exactly and saturated once.
+     - ``trk_unit`` (margin edges, margin 0, saturated offsets), ``tb_valley_flat``
+   * - 7
+     - The cycle at which a statistics clear meets a completion, and what a
+       read returns during its wait states, were not stated.
+     - Medium
+     - A completion taken in the write's access cycle or later counts after
+       the clear. A read includes every completion taken before its access.
+       Decodes dropped by a kill are not counted.
+     - ``tb_stats`` (completions from 3 cycles before to 4 after the clear), ``stats_unit``
+   * - 8
+     - Statistics counters in a RAM would hold old counts after reset.
+     - Medium
+     - The counters are flops with reset.
+     - ``stats_unit`` (resets), ``tb_soft_reset`` (statistics read zero after reset)
+   * - 9
+     - A write to an idle register in the cycle a read command is taken had no
+       stated outcome.
+     - Medium
+     - The write is accepted and the new request uses the new value, because
+       no unit reads the configuration for a request before its start.
+     - Not covered by a directed test
+   * - 10
+     - The point of commitment was not defined, so a request committed while
+       the stream was busy could complete past its budget.
+     - Medium
+     - A request is committed by the output grant, which is asked for only
+       while the output stream is free, and its first beat follows within
+       three cycles.
+     - ``tb_timeout``, ``tb_budget_edges``
+   * - 11
+     - Read-fault and wrong-length counts of dropped bursts were stated two
+       ways.
+     - Medium
+     - A burst of a discarded read or of a cancelled or timed-out request
+       counts nothing, and a kill within the burst leaves it free.
+     - ``syn_unit``
+   * - 12
+     - The wrap of the error counters read as covering the saturating
+       statistics counters.
+     - Low
+     - The wrap rule names the counters at 0x040 to 0x05C.
+     - ``tb_registers``
+   * - 13
+     - A write to an unlisted statistics word, and the window without the
+       statistics counters, had no stated outcome.
+     - Low
+     - Both read zero with two wait states, ignore writes and raise no
+       PSLVERR.
+     - ``regs_unit``, ``stats_unit``, ``tb_stats_bare``
+   * - 14
+     - Which of several requests waiting for a buffer or slot is served first
+       was not stated.
+     - Low
+     - The order is free, and a waiting request can time out.
+     - ``seq_unit`` (reservation refused then granted), ``tb_sweep_cancel``
+   * - 15
+     - With fewer than four sweep steps no bin has two neighbours.
+     - Low
+     - Stated in the valley rule, where the syndrome weight then decides.
+     - ``trk_unit``
+
 Protocol model
 --------------
 
