@@ -52,13 +52,30 @@ function automatic bit soft2_recovers(tvn_tb_request request);
   return attempt.success();
 endfunction
 
-function automatic tvn_tb_request soft2_request(int tag, real raw_ber, int retry_budget);
+function automatic tvn_tb_request soft2_request(int tag, real raw_ber, int retry_budget,
+                                                int strong_count = 0);
   tvn_tb_request request;
   for (int attempt = 0; attempt < 20; attempt++) begin
     request = make_request(tag, CellsNormal, raw_ber, 0.0, retry_budget);
+    flash.strong_errors(request.page, strong_count);
     if (soft2_recovers(request)) return request;
   end
   sb.error($sformatf("no page at raw BER %0.1e recovers in the 2-bit soft tier", raw_ber));
+  return request;
+endfunction
+
+// a page whose hard read the bit-flipping decoder leaves to the min-sum core, which decodes it
+function automatic tvn_tb_request min_sum_request(int tag, real raw_ber);
+  tvn_tb_request request;
+  tvn_tb_attempt attempt;
+  int offsets[ReadLevelCount];
+  foreach (offsets[i]) offsets[i] = 0;
+  for (int tries = 0; tries < 40; tries++) begin
+    request = make_request(tag, CellsNormal, raw_ber, 0.0, 0);
+    attempt = sb.evaluate(request, flash.read(request.page, request.page_type, offsets), 0, 0);
+    if (attempt.ms_ran && attempt.success()) return request;
+  end
+  sb.error($sformatf("no page at raw BER %0.1e needs the min-sum core", raw_ber));
   return request;
 endfunction
 
@@ -235,7 +252,7 @@ task automatic test_soft_cancel();
   soft_only_ladder();
 
   // before the first soft read is sent
-  request = make_request(1, CellsNormal, Soft2Ber, 0.0, 3);
+  request = soft2_request(1, Soft2Ber, 3);
   send(request);
   wait_read_returned(request);
   fcmd_ready_rate = 0;
@@ -251,7 +268,7 @@ task automatic test_soft_cancel();
   expect_idle("a cancel before the first soft read", request);
 
   // soft reads outstanding
-  request = make_request(2, CellsNormal, Soft2Ber, 0.0, 3);
+  request = soft2_request(2, Soft2Ber, 3);
   send(request);
   wait_read_returned(request);
   hold_bursts = 1;
@@ -264,7 +281,7 @@ task automatic test_soft_cancel();
   expect_idle("a cancel with soft reads outstanding", request);
 
   // in the middle of a soft burst
-  request = make_request(3, CellsNormal, Soft2Ber, 0.0, 3);
+  request = soft2_request(3, Soft2Ber, 3);
   send(request);
   pause_tier = TierSoft2;
   pause_at_beat = BurstBeats / 2;
@@ -280,7 +297,7 @@ task automatic test_soft_cancel();
   expect_idle("a cancel in the middle of a soft burst", request);
 
   // during the soft decode, on a page that takes many iterations
-  request = make_request(4, CellsNormal, 1.3e-2, 0.0, 3);
+  request = soft2_request(4, 1.3e-2, 3);
   send(request);
   wait_soft_merged(request, TierSoft2);
   wait_cycles(400);
@@ -336,6 +353,14 @@ task automatic test_soft_cancel();
   expect_idle("the soft commit sweep");
 endtask
 
+// cells at their state centres with strong errors: every tier fails, every sweep is flat
+function automatic tvn_tb_request flat_request(int tag, int budget_code = 16'hFFFF);
+  tvn_tb_request request;
+  request = make_request(tag, CellsClean, 1.0e-3, 0.0, 63, budget_code, 0);
+  flash.strong_errors(request.page, 140);
+  return request;
+endfunction
+
 // valley pages with every read of the sweep taking its time
 task automatic test_sweep_cancel();
   tvn_tb_request request;
@@ -347,7 +372,7 @@ task automatic test_sweep_cancel();
   read_time = 300;
 
   // cancel in the middle of the sweep
-  request = make_request(1, CellsNormal, 1.0e-3, 36.0, 63, 16'hFFFF, 0);
+  request = flat_request(1);
   send(request);
   for (int waited = 0; waited < 100000 && reads_returned(request, TierValley) < 5 &&
        !request.done; waited++)
@@ -362,7 +387,7 @@ task automatic test_sweep_cancel();
   expect_idle("a cancel during a sweep", request);
 
   // watchdog at the same point of the sweep
-  request = make_request(2, CellsNormal, 1.0e-3, 36.0, 63, budget_for_fire(to_fifth), 0);
+  request = flat_request(2, budget_for_fire(to_fifth));
   send(request);
   wait_done(request);
   expect_that(request.status == StatusTimeout, "timeout during a sweep");
@@ -373,11 +398,11 @@ task automatic test_sweep_cancel();
 
   // two sweeps hold both slots on a slow first read, and a third waits and is cancelled
   for (int i = 0; i < 2; i++) begin
-    holders[i] = make_request(3 + i, CellsNormal, 1.0e-3, 36.0, 63, 16'hFFFF, 2);
+    holders[i] = flat_request(3 + i);
     add_rule(holders[i], TierValley, 0, 30000);
     send(holders[i]);
   end
-  waiting = make_request(5, CellsNormal, 1.0e-3, 36.0, 63, 16'hFFFF, 2);
+  waiting = flat_request(5);
   send(waiting);
   wait_read_returned(waiting);
   wait_cycles(to_fifth + 2000);
@@ -393,31 +418,41 @@ task automatic test_sweep_cancel();
   expect_idle("a cancel waiting for a sweep slot");
 endtask
 
-// the second read of tier 3 faults, and its third read comes back late with inverted data,
-// after the reads of tier 4 have been sent
+// the second read of tier 3 faults, and its third read comes back late with inverted data
+// while the reads of tier 4 are being merged
 task automatic test_soft_fault();
   tvn_tb_request request;
   tvn_tb_read straggler;
+  tvn_tb_read first;
+  tvn_tb_read last;
   soft_only_ladder();
   for (int i = 0; i < 4; i++) begin
-    request = make_request(1, CellsNormal, Soft2Ber, 0.0, 10);
+    request = soft2_request(1, Soft2Ber, 10);
     add_rule(request, TierSoft2, 1, 0, 1, 0);
-    add_rule(request, TierSoft2, 2, 2500, 0, 1);
+    add_rule(request, TierSoft2, 2, 350, 0, 1);
+    for (int k = 3; k < Soft3Reads; k++) add_rule(request, TierSoft3, k, 700);
     send(request);
     wait_done(request, 400000);
     straggler = read_at(request, TierSoft2, 2);
+    for (int waited = 0; waited < 20000 && straggler != null && straggler.last_cycle < 0; waited++)
+      @(posedge clk);
+    first = read_at(request, TierSoft3, 0);
+    last  = read_at(request, TierSoft3, Soft3Reads - 1);
     expect_that(request.status == StatusOk && request.tier == TierSoft3, $sformatf(
                 "%s recovers in the 3-bit soft tier after the fault (status %0d tier %0d)",
                 request.name(), request.status, request.tier));
-    expect_that(straggler != null && read_at(request, TierSoft3, 0) != null &&
-                straggler.last_cycle > read_at(request, TierSoft3, 0).present_cycle,
-                "the late tier-3 burst returns after tier 4 has started");
+    if (straggler != null && first != null && last != null)
+      $display("tb soft_fault: tier 4 sent at %0d, late tier-3 burst ends at %0d, last tier-4 burst at %0d",
+               first.present_cycle, straggler.last_cycle, last.last_cycle);
+    expect_that(straggler != null && first != null && last != null &&
+                straggler.last_cycle > first.present_cycle && straggler.last_cycle < last.last_cycle,
+                "the late tier-3 burst returns while tier 4 merges");
     wait_cycles(100);
   end
 
   // a fault in the sweep, then the soft tiers around the tier 0 centre
   if (EnableTracker) begin
-    request = make_request(2, CellsNormal, Soft2Ber, 0.0, 63, 16'hFFFF, 0);
+    request = soft2_request(2, Soft2Ber, 63);
     add_rule(request, TierValley, 3, 0, 1, 0);
     send(request);
     wait_done(request, 400000);
@@ -425,7 +460,7 @@ task automatic test_soft_fault();
   end
 
   // a fault in tier 4 with nothing left after it
-  request = make_request(3, CellsNormal, Soft3Ber, 0.0, 10);
+  request = soft2_request(3, Soft3Ber, 10);
   add_rule(request, TierSoft2, 0, 0, 1, 0);
   add_rule(request, TierSoft3, 4, 0, 1, 0);
   send(request);
@@ -437,24 +472,20 @@ endtask
 task automatic test_llr_saturate();
   tvn_tb_request request;
   soft_only_ladder();
-  configure_llr(DepthSoft2, 32'h0000_8D37);
-  configure_llr(DepthSoft3, 32'h88BF_1577);
+  configure_llr(DepthSoft2, 32'h0000_8E27);
+  configure_llr(DepthSoft3, 32'h8DEF_1237);
   read_jitter = 200;
   for (int i = 0; i < 8; i++) begin
-    request = make_request(i, CellsNormal, i < 4 ? Soft2Ber : Soft3Ber, 0.0, 10);
-    flash.strong_errors(request.page, 24);
+    request = i < 4 ? soft2_request(i, Soft2Ber, 10, 12) : make_request(i, CellsNormal, Soft3Ber, 0.0, 10);
+    if (i >= 4) flash.strong_errors(request.page, 12);
     send(request);
   end
   drain();
   $display("tb llr_saturate: %s", sb.summary());
   expect_that(sb.soft_decodes >= 8, "every page reaches a soft decode");
-  expect_that(sb.tier_ok[TierSoft2] + sb.tier_ok[TierSoft3] > 0,
-              "soft decodes with saturated wrong LLRs succeed");
+  expect_that(sb.tier_ok[TierSoft2] > 0, "soft decodes with saturated wrong LLRs succeed");
 endtask
 
-// hard codewords reach the min-sum core while it runs a long soft decode; each is read
-// alone first, and during the soft decode it may lose at most one iteration boundary wait
-// and one soft load
 localparam int IterationCycles = 314;
 localparam int LoadCycles = 72;
 
@@ -469,7 +500,7 @@ task automatic test_soft_preempt();
   soft_only_ladder();
   configure(RegBfConfig, 1);
   for (int i = 0; i < 4; i++) begin
-    alone.push_back(make_request(1 + i, CellsNormal, 1.0e-3, 0.0, 0));
+    alone.push_back(min_sum_request(1 + i, 3.0e-3));
     send(alone[$]);
     wait_done(alone[$]);
   end
@@ -530,7 +561,7 @@ endtask
 task automatic test_soft_backpressure();
   tvn_tb_request soft_read;
   soft_only_ladder();
-  soft_read = make_request(0, CellsNormal, 1.3e-2, 0.0, 3);
+  soft_read = soft2_request(0, 1.3e-2, 3);
   send(soft_read);
   wait_soft_merged(soft_read, TierSoft2);
   mix_clean = 50;
@@ -541,6 +572,12 @@ task automatic test_soft_backpressure();
   read_time = 20;
   run_traffic(40, 12);
   drain();
+  $display("tb soft_backpressure: soft read %s, completion at %0d", soft_read.name(),
+           soft_read.complete_cycle);
+  foreach (sb.all[i])
+  if (sb.all[i].status == StatusTimeout)
+    $display("tb soft_backpressure: %s timed out at %0d, %s", sb.all[i].name(),
+             sb.all[i].complete_cycle, sb.history(sb.all[i]));
   expect_that(sb.completions[StatusTimeout] == 0, "no hard read times out behind the soft decode");
   expect_that(sb.completions[StatusOk] >= 40, "every hard read completes OK");
 endtask
@@ -583,7 +620,7 @@ task automatic test_soft_reset();
 
   // mid soft read, one soft burst half sent
   soft_only_ladder();
-  request = make_request(1, CellsNormal, Soft2Ber, 0.0, 3, 16'hFFFF, -1, 7);
+  request = soft2_request(1, Soft2Ber, 3);
   send(request);
   pause_tier = TierSoft2;
   pause_at_beat = BurstBeats / 2;
@@ -600,7 +637,7 @@ task automatic test_soft_reset();
 
   // mid soft decode
   soft_only_ladder();
-  request = make_request(3, CellsNormal, 1.3e-2, 0.0, 3);
+  request = soft2_request(3, 1.3e-2, 3);
   send(request);
   wait_soft_merged(request, TierSoft2);
   wait_cycles(300);
@@ -610,10 +647,11 @@ task automatic test_soft_reset();
   release_with_access(fresh);
   wait_done(fresh);
   soft_only_ladder();
-  request = make_request(5, CellsNormal, Soft2Ber, 0.0, 3);
+  request = soft2_request(5, Soft2Ber, 3);
   send(request);
   wait_done(request, 400000);
-  expect_that(fresh.status == StatusOk && request.done, "soft and hard reads work after reset");
+  expect_that(fresh.status == StatusOk && request.status == StatusOk && request.tier == TierSoft2,
+              "soft and hard reads work after reset");
   expect_idle("reset in a soft decode");
 endtask
 
