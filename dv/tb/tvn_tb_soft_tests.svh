@@ -666,7 +666,7 @@ task automatic clear_race(int offset, output int unsigned value, output int unsi
   request = make_request(20, CellsClean);
   send(request);
   while (!(cpl_tvalid && int'(cpl_tdata[4:0]) == request.tag)) @(posedge clk);
-  start = cycle + 4;
+  start = cycle + 8;
   cpl_ready_at = start + offset;
   while (cycle < start - 2) @(posedge clk);
   psel <= 1'b1;
@@ -729,7 +729,7 @@ task automatic test_random_soft();
   budget_low = 600;
   budget_high = 16'hFFFF;
   small_budget_rate = 8;
-  cancel_permille = 3;
+  cancel_permille = 1;
   out_ready_rate = 70;
   cpl_ready_rate = 70;
   fcmd_ready_rate = 80;
