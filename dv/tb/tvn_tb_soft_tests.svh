@@ -369,6 +369,7 @@ task automatic test_sweep_cancel();
   tvn_tb_read fifth;
   longint to_fifth;
   configure(RegRetryEntries, 0);
+  configure(RegIterLimits, 32'h0014_1404);
   read_time = 300;
 
   // cancel in the middle of the sweep
@@ -399,13 +400,15 @@ task automatic test_sweep_cancel();
   // two sweeps hold both slots on a slow first read, and a third waits and is cancelled
   for (int i = 0; i < 2; i++) begin
     holders[i] = flat_request(3 + i);
-    add_rule(holders[i], TierValley, 0, 30000);
+    add_rule(holders[i], TierValley, 0, 40000);
     send(holders[i]);
   end
   waiting = flat_request(5);
   send(waiting);
-  wait_read_returned(waiting);
-  wait_cycles(to_fifth + 2000);
+  for (int waited = 0; waited < 40000 && !(read_at(holders[0], TierValley, 0) != null &&
+       read_at(holders[1], TierValley, 0) != null); waited++)
+    @(posedge clk);
+  wait_cycles(8000);
   if (EnableTracker) begin
     expect_that(read_at(holders[0], TierValley, 0) != null &&
                 read_at(holders[1], TierValley, 0) != null, "two sweeps hold the slots");
@@ -575,9 +578,11 @@ task automatic test_soft_backpressure();
   $display("tb soft_backpressure: soft read %s, completion at %0d", soft_read.name(),
            soft_read.complete_cycle);
   foreach (sb.all[i])
-  if (sb.all[i].status == StatusTimeout)
-    $display("tb soft_backpressure: %s timed out at %0d, %s", sb.all[i].name(),
-             sb.all[i].complete_cycle, sb.history(sb.all[i]));
+  if (sb.all[i].reads.size() > 0)
+    $display("tb soft_backpressure: %s status %0d, accepted %0d, command %0d, burst end %0d, first beat %0d, completion %0d",
+             sb.all[i].name(), sb.all[i].status, sb.all[i].accept_cycle,
+             sb.all[i].reads[0].present_cycle, sb.all[i].reads[0].last_cycle,
+             sb.all[i].first_beat_cycle, sb.all[i].complete_cycle);
   expect_that(sb.completions[StatusTimeout] == 0, "no hard read times out behind the soft decode");
   expect_that(sb.completions[StatusOk] >= 40, "every hard read completes OK");
 endtask
