@@ -21,12 +21,12 @@ TESTS += out_unit regs_unit
 test-out_unit:
 	@mkdir -p $(OUT_BUILD)
 	$(OUT_VERILATOR) -GZ=64 -GRandomCount=300 --Mdir $(OUT_BUILD)/out_z64 --top-module tb_out \
-		$(OUT_COMMON_FILES) $(LINT_FILES_OUT) dv/out/tvn_out_bind.sv dv/out/tb_out.sv \
+		$(OUT_COMMON_FILES) $(LINT_FILES_OUT) rtl/out/tvn_out_bind.sv dv/out/tb_out.sv \
 		-o tb_out >$(OUT_BUILD)/out_z64.build.log 2>&1 || (tail -n 30 $(OUT_BUILD)/out_z64.build.log; exit 1)
 	$(OUT_BUILD)/out_z64/tb_out +verilator+rand+reset+2 | tee $(OUT_BUILD)/out_z64.log
 	@grep -q "out_unit Z=64: PASS" $(OUT_BUILD)/out_z64.log
 	$(OUT_VERILATOR) -GZ=512 -GRandomCount=40 --Mdir $(OUT_BUILD)/out_z512 --top-module tb_out \
-		$(OUT_COMMON_FILES) $(LINT_FILES_OUT) dv/out/tvn_out_bind.sv dv/out/tb_out.sv \
+		$(OUT_COMMON_FILES) $(LINT_FILES_OUT) rtl/out/tvn_out_bind.sv dv/out/tb_out.sv \
 		-o tb_out >$(OUT_BUILD)/out_z512.build.log 2>&1 || (tail -n 30 $(OUT_BUILD)/out_z512.build.log; exit 1)
 	$(OUT_BUILD)/out_z512/tb_out +verilator+rand+reset+2 | tee $(OUT_BUILD)/out_z512.log
 	@grep -q "out_unit Z=512: PASS" $(OUT_BUILD)/out_z512.log
@@ -34,7 +34,7 @@ test-out_unit:
 test-regs_unit:
 	@mkdir -p $(OUT_BUILD)
 	$(OUT_VERILATOR) --Mdir $(OUT_BUILD)/regs --top-module tb_regs \
-		$(OUT_COMMON_FILES) $(LINT_FILES_REGS) dv/regs/tvn_regs_bind.sv dv/regs/tb_regs.sv \
+		$(OUT_COMMON_FILES) $(LINT_FILES_REGS) rtl/regs/tvn_regs_bind.sv dv/regs/tb_regs.sv \
 		-o tb_regs >$(OUT_BUILD)/regs.build.log 2>&1 || (tail -n 30 $(OUT_BUILD)/regs.build.log; exit 1)
 	$(OUT_BUILD)/regs/tb_regs +verilator+rand+reset+2 | tee $(OUT_BUILD)/regs.log
 	@grep -q "regs_unit: PASS" $(OUT_BUILD)/regs.log

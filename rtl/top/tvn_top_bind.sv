@@ -207,68 +207,6 @@ bind tvn_ms tvn_ms_checker #(
     .iter_done(u_control.iter_done)
 );
 
-bind tvn_out tvn_out_checker #(
-    .Z(Z)
-) u_out_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .out_tvalid(out_tvalid),
-    .out_tready(out_tready),
-    .out_tdata(out_tdata),
-    .out_tid(out_tid),
-    .out_tlast(out_tlast),
-    .crc_valid(crc_result.valid),
-    .crc_ready(crc_result.ready),
-    .crc_tag(crc_result.tag),
-    .crc_gen(crc_result.gen),
-    .crc_pass(crc_result.pass),
-    .req_valid(commit.req_valid),
-    .req_ready(commit.req_ready),
-    .req_tag(commit.req_tag),
-    .req_gen(commit.req_gen),
-    .req_corrected(commit.req_corrected),
-    .req_iterations(commit.req_iterations),
-    .rsp_valid(commit.rsp_valid),
-    .rsp_grant(commit.rsp_grant),
-    .done_valid(commit.done_valid),
-    .done_tag(commit.done_tag),
-    .header_valid(header_valid),
-    .header_ready(header_ready),
-    .source_last({ms_soft.data_last, ms_hard.data_last, bypass.data_last}),
-    .write_source(write_source),
-    .column_take(column_take),
-    .column_last(column_last),
-    .admit(admit),
-    .admit_buffer(admit_buffer),
-    .crc_done(crc_done),
-    .crc_buffer(crc_buffer),
-    .verdict_report(verdict_report),
-    .verdict_pass(verdict_pass),
-    .stream_buffer(stream_buffer),
-    .row_write(row_write),
-    .column_buffer(column_buffer),
-    .read_issue(read_issue)
-);
-
-bind tvn_regs tvn_regs_checker u_regs_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .psel(psel),
-    .penable(penable),
-    .pwrite(pwrite),
-    .pready(pready),
-    .prdata(prdata),
-    .pslverr(pslverr),
-    .irq(irq),
-    .idle(config_bus.idle),
-    .cfg(config_bus.cfg),
-    .retry_table_write(retry_table.write),
-    .llr_table_write(llr_table.write),
-    .irq_events(irq_events),
-    .irq_status(irq_status),
-    .irq_enable(irq_enable)
-);
-
 // the scheduler checker sits at the top, where the block's idle flag is
 bind tvn_top tvn_sched_checker #(
     .Z(Z)
