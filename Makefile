@@ -6,6 +6,9 @@ export TMPDIR ?= /tmp
 TESTS :=
 LINT_BUILDS :=
 
+# an elaboration-time $error stops every simulation build, as it stops slang and Yosys
+VERILATOR_ELAB_ERRORS := -Werror-USERERROR
+
 -include mk/*.mk
 
 .PHONY: test test-prep lint elab model synth pnr clean
@@ -20,26 +23,74 @@ test:
 	  { tail -n 40 $(BUILD)/test-prep.log; echo "0 passed, 1 failed"; exit 1; }
 	@KNOWN_FAILS="$(KNOWN_FAILS)" bash scripts/run_tests.sh $(TESTS)
 
-# lint every shipped build: with and without the bit-flipping decoder, at both circulant sizes
+# every shipped build: all three options, none, and each one left out
+# (EnableBitFlip, EnableTracker, EnableStats)
+OPTIONS_all := 1 1 1
+OPTIONS_none := 0 0 0
+OPTIONS_no_bitflip := 0 1 1
+OPTIONS_no_tracker := 1 0 1
+OPTIONS_no_stats := 1 1 0
+TOP_BUILDS := all none no_bitflip no_tracker no_stats
+top_params = EnableBitFlip=$(word 1,$(OPTIONS_$(1))) EnableTracker=$(word 2,$(OPTIONS_$(1))) \
+	EnableStats=$(word 3,$(OPTIONS_$(1)))
+
 LINT_SIZES := 64 512
-VERILATOR_LINT = verilator --lint-only -Wall --top-module tvn_top lint/waivers.vlt
+LINT_RUNS := $(foreach z,$(LINT_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
+LINT_BUILD := $(BUILD)/lint
+TOP_FILES := -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv)
+
+.PHONY: lint lint-run elab elab-run
 
 lint:
-	@for z in $(LINT_SIZES); do for bf in 0 1; do \
-	  echo "verilator -Wall Z=$$z EnableBitFlip=$$bf"; \
-	  $(VERILATOR_LINT) -GZ=$$z -GEnableBitFlip=$$bf -f rtl/tvn_top.f -f rtl/tvn_checkers.f \
-	    $(wildcard rtl/macros/*.sv) || exit 1; \
-	  echo "slang Z=$$z EnableBitFlip=$$bf"; \
-	  slang -q -G Z=$$z -G EnableBitFlip=$$bf --top tvn_top -f rtl/tvn_top.f -f rtl/tvn_checkers.f \
-	    $(wildcard rtl/macros/*.sv) || exit 1; \
-	done; done
-	@echo "lint: clean"
+	@rm -f $(LINT_BUILD)/*.result
+	@$(MAKE) --no-print-directory -k -j$(words $(LINT_RUNS)) lint-run || true
+	@status=0; \
+	 for run in $(LINT_RUNS); do \
+		cat $(LINT_BUILD)/$$run.result 2>/dev/null || echo "FAIL lint $$run (no result)"; \
+		grep -q '^PASS' $(LINT_BUILD)/$$run.result 2>/dev/null || status=1; \
+	 done; \
+	 passed=$$(cat $(LINT_BUILD)/*.result 2>/dev/null | grep -c '^PASS'); \
+	 echo "lint: $$passed of $(words $(LINT_RUNS)) builds clean"; \
+	 exit $$status
+
+lint-run: $(addprefix $(LINT_BUILD)/,$(addsuffix .result,$(LINT_RUNS)))
+
+# Verilator -Wall and slang on one build, z<size>-<build>
+$(LINT_BUILD)/%.result:
+	@mkdir -p $(LINT_BUILD)
+	@z=$(subst z,,$(word 1,$(subst -, ,$*))); build=$(word 2,$(subst -, ,$*)); \
+	 { verilator --lint-only -Wall --top-module tvn_top lint/waivers.vlt -GZ=$$z \
+		$(addprefix -G,$(call top_params,$(word 2,$(subst -, ,$*)))) $(TOP_FILES) \
+	   && slang -q -G Z=$$z $(foreach p,$(call top_params,$(word 2,$(subst -, ,$*))),-G $(p)) \
+		--top tvn_top $(TOP_FILES); } >$(LINT_BUILD)/$*.log 2>&1; \
+	 if [ $$? -eq 0 ]; then echo "PASS lint Z=$$z $$build"; \
+	 else echo "FAIL lint Z=$$z $$build (see $(LINT_BUILD)/$*.log)"; sed 's/^/    /' $(LINT_BUILD)/$*.log | head -n 20; \
+	 fi >$@
 
 # the Z = 512 read takes Yosys over ten minutes, so CI elaborates at Z = 64;
 # make elab ELAB_SIZES="64 512" reads both
 ELAB_SIZES ?= 64
+ELAB_RUNS = $(foreach z,$(ELAB_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
+ELAB_BUILD := $(BUILD)/elab
+
 elab:
-	@for z in $(ELAB_SIZES); do bash scripts/elab.sh $$z || exit 1; done
+	@rm -f $(ELAB_BUILD)/*.result
+	@$(MAKE) --no-print-directory -k -j$(words $(ELAB_RUNS)) elab-run || true
+	@status=0; \
+	 for run in $(ELAB_RUNS); do \
+		cat $(ELAB_BUILD)/$$run.result 2>/dev/null || echo "FAIL elab $$run (no result)"; \
+		grep -q '^PASS' $(ELAB_BUILD)/$$run.result 2>/dev/null || status=1; \
+	 done; \
+	 passed=$$(cat $(ELAB_BUILD)/*.result 2>/dev/null | grep -c '^PASS'); \
+	 echo "elab: $$passed of $(words $(ELAB_RUNS)) builds clean"; \
+	 exit $$status
+
+elab-run: $(addprefix $(ELAB_BUILD)/,$(addsuffix .result,$(ELAB_RUNS)))
+
+$(ELAB_BUILD)/%.result:
+	@mkdir -p $(ELAB_BUILD)
+	@bash scripts/elab.sh $(ELAB_BUILD) $* $(subst z,,$(word 1,$(subst -, ,$*))) \
+		$(call top_params,$(word 2,$(subst -, ,$*))) >$@
 
 # protocol models, outside CI
 MODELS := tvn_protocol tvn_seq_pipeline
@@ -66,3 +117,4 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+

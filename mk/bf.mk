@@ -21,7 +21,7 @@ BF_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 BF_CODE_HEADER := $(BF_BUILD)/include/tvn_code.h
 
 BF_VERILATOR := verilator --binary --timing --assert -j 0 -O2 \
-	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	-CFLAGS "-O1 -I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
 
 BF_SOURCES := $(BF_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_BF) dv/bf/tb_bf.sv

@@ -8,36 +8,46 @@ COV_TB_FILES := rtl/tvn_top_sim.f rtl/tvn_top.f rtl/tvn_checkers.f $(wildcard dv
 	dv/model/tvn_model.c dv/model/tvn_model_dpi.c dv/model/tvn_model_dpi_pkg.sv
 
 COV_VERILATOR := verilator --binary --timing --assert -j 0 -O1 --x-assign unique --x-initial unique \
-	--coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb \
-	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(COV_Z64)/include)"
+	--coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
+	--timescale 1ns/1ps -Idv/tb -CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(COV_Z64)/include)"
 
 $(COV_Z64)/include/tvn_code.h: rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) dv/model/tvn_code.py $< $@
 
+# the one Z = 64 top-level build: make test and make coverage both run it
 # tb.mk is read after this file, so its variables are used in recipes only
 $(COV_Z64)/Vtvn_tb_top: $(COV_TB_FILES) $(COV_Z64)/include/tvn_code.h $(COV_SOURCES) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(COV_Z64)
-	$(COV_VERILATOR) --Mdir $(COV_Z64) --top-module tvn_tb_top -GZ=64 -f $(TB_TOP_LIST) \
+	$(COV_VERILATOR) --Mdir $(COV_Z64) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 -f $(TB_TOP_LIST) \
 		$(COV_SOURCES) $(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		>$(COV_Z64)/build.log 2>&1 || (tail -n 40 $(COV_Z64)/build.log; exit 1)
 
-# every test runs to the end with the seeds of the regression, so a failing
-# test is listed as missing data instead of stopping the others
+# One run of a test gives its verdict to make test and its data to make coverage.
+# A failed run keeps its verdict until the build changes, and its data is dropped.
+$(COV_RUN)/%.result: $(COV_Z64)/Vtvn_tb_top
+	@mkdir -p $(COV_RUN)
+	@rm -f $(COV_RUN)/$*.dat
+	@$< +test=$* +seed=$(TB_SEED_$*) +verilator+rand+reset+2 +verilator+seed+$(TB_SEED_$*) \
+		+verilator+coverage+file+$(COV_RUN)/$*.dat >$(COV_RUN)/$*.log 2>&1; status=$$?; \
+	 if [ $$status -eq 0 ] && grep -q "tb $*: PASS" $(COV_RUN)/$*.log; then echo pass; \
+	 else rm -f $(COV_RUN)/$*.dat; echo fail; fi >$@
+
+COV_RESULTS = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(TB_Z64_TESTS)))
+
 .PHONY: coverage
-coverage: $(COV_Z64)/Vtvn_tb_top
-	@rm -rf $(COV_RUN) && mkdir -p $(COV_RUN)
-	@printf '%s\n' $(foreach test,$(TB_Z64_TESTS),"$(test) $(TB_SEED_$(test))") | \
-		xargs -P $(COV_JOBS) -n 2 sh -c '$(COV_Z64)/Vtvn_tb_top +test=$$0 +seed=$$1 \
-		+verilator+rand+reset+2 +verilator+seed+$$1 +verilator+coverage+file+$(COV_RUN)/$$0.dat \
-		>$(COV_RUN)/$$0.log 2>&1 && grep -q "tb $$0: PASS" $(COV_RUN)/$$0.log \
-		|| { rm -f $(COV_RUN)/$$0.dat; echo $$0 >>$(COV_RUN)/failed; }; true'
-	@for test in $(TB_Z64_TESTS); do \
-		if test -f $(COV_RUN)/$$test.dat; then echo "tb $$test: PASS"; else echo "tb $$test: FAIL"; fi; \
-	done
-	@verilator_coverage --write $(COV_Z64)/merged.dat $(COV_RUN)/*.dat
-	@rm -rf $(COV_Z64)/annotated && verilator_coverage --annotate $(COV_Z64)/annotated \
-		--annotate-min 1 $(COV_Z64)/merged.dat >/dev/null
-	@$(PYTHON) scripts/coverage.py $(COV_Z64)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-		--cover-module dv/coverage/tvn_top_cover.sv \
-		$$(test -f $(COV_RUN)/failed && sed 's/^/--missing /' $(COV_RUN)/failed)
+
+# every test runs to the end, so a failing test is listed as missing data
+# instead of stopping the others
+coverage:
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) $(COV_RESULTS)
+	@missing=""; \
+	 for test in $(TB_Z64_TESTS); do \
+		if grep -qx pass $(COV_RUN)/$$test.result; then echo "tb $$test: PASS"; \
+		else echo "tb $$test: FAIL"; missing="$$missing --missing $$test"; fi; \
+	 done; \
+	 verilator_coverage --write $(COV_Z64)/merged.dat $(COV_RUN)/*.dat && \
+	 rm -rf $(COV_Z64)/annotated && \
+	 verilator_coverage --annotate $(COV_Z64)/annotated --annotate-min 1 $(COV_Z64)/merged.dat >/dev/null && \
+	 $(PYTHON) scripts/coverage.py $(COV_Z64)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+		--cover-module dv/coverage/tvn_top_cover.sv $$missing

@@ -23,7 +23,7 @@ CTX_SIM_FILES := \
 	dv/ctx/tb_ctx.sv
 
 CTX_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
-	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	-Idv/tb --top-module tb_ctx
 
 # Z = 512 gives a guard of exactly five budget units and runs the maximum
@@ -32,26 +32,36 @@ CTX_SEEDS := 1 2 3
 
 TESTS += ctx_unit
 
-.PHONY: test-ctx_unit
+.PHONY: test-ctx_unit test-ctx_unit_z64
 
-test-ctx_unit:
-	@mkdir -p $(CTX_BUILD)/z64 $(CTX_BUILD)/z512
-	@$(CTX_VERILATOR) --Mdir $(CTX_BUILD)/z64 -GZ=64 -o tb_ctx $(CTX_SIM_FILES) \
-		>$(CTX_BUILD)/z64/build.log 2>&1 & small=$$!; \
-	 $(CTX_VERILATOR) --Mdir $(CTX_BUILD)/z512 -GZ=512 -o tb_ctx $(CTX_SIM_FILES) \
-		>$(CTX_BUILD)/z512/build.log 2>&1 & large=$$!; \
-	 status=0; \
-	 wait $$small || { tail -n 20 $(CTX_BUILD)/z64/build.log; status=1; }; \
-	 wait $$large || { tail -n 20 $(CTX_BUILD)/z512/build.log; status=1; }; \
-	 exit $$status
-	@rm -f $(CTX_BUILD)/run.log
+$(CTX_BUILD)/z%/tb_ctx: $(CTX_SIM_FILES)
+	@mkdir -p $(@D)
+	@$(CTX_VERILATOR) --Mdir $(@D) -GZ=$* -o tb_ctx $(CTX_SIM_FILES) >$(@D)/build.log 2>&1 \
+		|| (tail -n 20 $(@D)/build.log; exit 1)
+
+# short seeds at Z = 64
+define ctx_short
+	@rm -f $(CTX_BUILD)/$(1)
 	@for s in $(CTX_SEEDS); do \
 		$(CTX_BUILD)/z64/tb_ctx +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s +short \
-			| tee -a $(CTX_BUILD)/run.log; \
+			| tee -a $(CTX_BUILD)/$(1); \
 	done
+endef
+
+# passing runs against the expected count
+define ctx_tally
+	@passes=$$(grep -c "ctx_unit: PASS" $(CTX_BUILD)/$(1)); \
+	 runs=$$(grep -c "ctx_unit: Z" $(CTX_BUILD)/$(1)); \
+	 echo "ctx_unit: $$passes of $$runs runs passed"; \
+	 [ "$$runs" -eq $(2) ] && [ "$$passes" -eq $(2) ]
+endef
+
+test-ctx_unit_z64: $(CTX_BUILD)/z64/tb_ctx
+	$(call ctx_short,run_z64.log)
+	$(call ctx_tally,run_z64.log,$(words $(CTX_SEEDS)))
+
+test-ctx_unit: $(CTX_BUILD)/z64/tb_ctx $(CTX_BUILD)/z512/tb_ctx
+	$(call ctx_short,run.log)
 	@$(CTX_BUILD)/z512/tb_ctx +verilator+rand+reset+2 +verilator+seed+7 +seed=7 \
 		| tee -a $(CTX_BUILD)/run.log
-	@passes=$$(grep -c "ctx_unit: PASS" $(CTX_BUILD)/run.log); \
-	 runs=$$(grep -c "ctx_unit: Z" $(CTX_BUILD)/run.log); \
-	 echo "ctx_unit: $$passes of $$runs runs passed"; \
-	 [ "$$runs" -eq 4 ] && [ "$$passes" -eq 4 ]
+	$(call ctx_tally,run.log,$(words $(CTX_SEEDS) 7))

@@ -32,7 +32,7 @@ MS_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 MS_CODE_HEADER := $(MS_BUILD)/include/tvn_code.h
 
 MS_VERILATOR := verilator --binary --timing --assert -j 0 -O2 \
-	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	-CFLAGS "-O1 -I$(abspath $(MS_BUILD)/include) -I$(abspath dv/model)"
 
 MS_SOURCES := $(MS_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_MS) dv/ms/tvn_ms_tb.sv

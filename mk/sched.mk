@@ -26,11 +26,11 @@ LINT_FILES_SCHED := \
 	rtl/sched/tvn_sched_checker.sv
 
 SCHED_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
-	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS)
 
 TESTS += ram_unit fifo_unit sched_unit
 
-.PHONY: test-ram_unit test-fifo_unit test-sched_unit
+.PHONY: test-ram_unit test-fifo_unit test-sched_unit test-sched_unit_z64
 
 test-ram_unit:
 	@mkdir -p $(SCHED_BUILD)/ram_unit
@@ -80,6 +80,10 @@ define sched_run
 		>$(SCHED_BUILD)/$(1)/run.log 2>&1; status=$$?; tail -n 12 $(SCHED_BUILD)/$(1)/run.log; \
 		test $$status -eq 0 && grep -q "sched_unit: PASS" $(SCHED_BUILD)/$(1)/run.log
 endef
+
+test-sched_unit_z64: $(foreach v,sched_unit sched_unit_bf,$(SCHED_BUILD)/$(v)/tb_sched)
+	$(call sched_run,sched_unit,13)
+	$(call sched_run,sched_unit_bf,15)
 
 test-sched_unit: $(foreach v,sched_unit sched_unit_512 sched_unit_bf sched_unit_bf_512,$(SCHED_BUILD)/$(v)/tb_sched)
 	$(call sched_run,sched_unit,13)

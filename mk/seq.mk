@@ -30,7 +30,7 @@ TESTS += seq_unit
 
 $(BUILD)/seq/Vtb_seq: $(SEQ_SIM_FILES)
 	@mkdir -p $(BUILD)/seq
-	verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 		--x-assign unique --x-initial unique \
 		--top-module tb_seq --Mdir $(BUILD)/seq/obj -o ../Vtb_seq $(SEQ_SIM_FILES) \
 		> $(BUILD)/seq/build.log 2>&1 || { tail -n 40 $(BUILD)/seq/build.log; exit 1; }

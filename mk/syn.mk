@@ -26,33 +26,35 @@ SYN_RAM_FILES := \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 SYN_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --timescale 1ns/1ps \
-	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS)
 
 SYN_RUN_FLAGS := +verilator+rand+reset+2
 
 TESTS += syn_unit llr_unit
 
-.PHONY: test-syn_unit test-llr_unit
+.PHONY: test-syn_unit test-syn_unit_z64 test-syn_unit_z512 test-llr_unit
+
+SYN_UNIT_FILES := $(SYN_PACKAGES) $(filter-out rtl/llr/%,$(LINT_FILES_SYN)) dv/syn/tb_syn.sv
+LLR_UNIT_FILES := $(SYN_PACKAGES) $(SYN_RAM_FILES) $(filter-out rtl/syn/%,$(LINT_FILES_SYN)) dv/llr/tb_llr.sv
+
+SYN_SEED_64 := 21
+SYN_SEED_512 := 22
+
+$(SYN_BUILD)/syn_unit_%/tb_syn: $(SYN_UNIT_FILES)
+	@mkdir -p $(@D)
+	$(SYN_VERILATOR) --Mdir $(@D) --top-module tb_syn -o tb_syn -GZ=$* $(SYN_UNIT_FILES)
 
 # syndrome unit at both circulant sizes, line rate measured at 512
-test-syn_unit:
-	@mkdir -p $(SYN_BUILD)/syn_unit_64 $(SYN_BUILD)/syn_unit_512
-	$(SYN_VERILATOR) --Mdir $(SYN_BUILD)/syn_unit_64 --top-module tb_syn -o tb_syn -GZ=64 \
-		$(SYN_PACKAGES) $(filter-out rtl/llr/%,$(LINT_FILES_SYN)) dv/syn/tb_syn.sv
-	$(SYN_VERILATOR) --Mdir $(SYN_BUILD)/syn_unit_512 --top-module tb_syn -o tb_syn -GZ=512 \
-		$(SYN_PACKAGES) $(filter-out rtl/llr/%,$(LINT_FILES_SYN)) dv/syn/tb_syn.sv
-	$(SYN_BUILD)/syn_unit_64/tb_syn $(SYN_RUN_FLAGS) +verilator+seed+21 \
-		| tee $(SYN_BUILD)/syn_unit_64/run.log
-	$(SYN_BUILD)/syn_unit_512/tb_syn $(SYN_RUN_FLAGS) +verilator+seed+22 \
-		| tee $(SYN_BUILD)/syn_unit_512/run.log
-	@grep -q "syn_unit: PASS" $(SYN_BUILD)/syn_unit_64/run.log
-	@grep -q "syn_unit: PASS" $(SYN_BUILD)/syn_unit_512/run.log
+test-syn_unit_z64 test-syn_unit_z512: test-syn_unit_z%: $(SYN_BUILD)/syn_unit_%/tb_syn
+	$< $(SYN_RUN_FLAGS) +verilator+seed+$(SYN_SEED_$*) | tee $(SYN_BUILD)/syn_unit_$*/run.log
+	@grep -q "syn_unit: PASS" $(SYN_BUILD)/syn_unit_$*/run.log
 
-test-llr_unit:
-	@mkdir -p $(SYN_BUILD)/llr_unit
-	$(SYN_VERILATOR) --Mdir $(SYN_BUILD)/llr_unit --top-module tb_llr -o tb_llr -GZ=512 \
-		$(SYN_PACKAGES) $(SYN_RAM_FILES) $(filter-out rtl/syn/%,$(LINT_FILES_SYN)) \
-		dv/llr/tb_llr.sv
-	$(SYN_BUILD)/llr_unit/tb_llr $(SYN_RUN_FLAGS) +verilator+seed+23 \
-		| tee $(SYN_BUILD)/llr_unit/run.log
+test-syn_unit: test-syn_unit_z64 test-syn_unit_z512
+
+$(SYN_BUILD)/llr_unit/tb_llr: $(LLR_UNIT_FILES)
+	@mkdir -p $(@D)
+	$(SYN_VERILATOR) --Mdir $(@D) --top-module tb_llr -o tb_llr -GZ=512 $(LLR_UNIT_FILES)
+
+test-llr_unit: $(SYN_BUILD)/llr_unit/tb_llr
+	$< $(SYN_RUN_FLAGS) +verilator+seed+23 | tee $(SYN_BUILD)/llr_unit/run.log
 	@grep -q "llr_unit: PASS" $(SYN_BUILD)/llr_unit/run.log

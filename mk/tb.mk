@@ -1,6 +1,7 @@
 # top-level testbench, one shared build per circulant size, both with the bit-flipping decoder
+# the Z = 64 build is the instrumented one in coverage.mk
 TB_BUILD := $(BUILD)/tb
-TB_Z64 := $(BUILD)/tb_z64
+TB_Z64 := $(COV_Z64)
 TB_Z512 := $(BUILD)/tb_z512
 TB_TOP_LIST := rtl/tvn_top_sim.f
 
@@ -12,7 +13,7 @@ TB_INCLUDES := $(wildcard dv/tb/*.svh)
 TB_CODE_HEADER := $(TB_BUILD)/include/tvn_code.h
 
 TB_VERILATOR := verilator --binary --timing --assert -j 0 -O1 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb \
+	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
 	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
 
 TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
@@ -62,13 +63,6 @@ $(TB_BUILD)/selftest/Vtvn_tb_selftest: $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb
 		>$(TB_BUILD)/selftest.build.log 2>&1 || (tail -n 30 $(TB_BUILD)/selftest.build.log; exit 1)
 
 # a missing top file list fails the build
-$(TB_Z64)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
-		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
-	@mkdir -p $(TB_Z64) $(TB_BUILD)
-	$(TB_VERILATOR) --Mdir $(TB_Z64) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 -f $(TB_TOP_LIST) \
-		$(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
-		>$(TB_BUILD)/z64.build.log 2>&1 || (tail -n 40 $(TB_BUILD)/z64.build.log; exit 1)
-
 $(TB_Z512)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TB_Z512) $(TB_BUILD)
@@ -84,8 +78,8 @@ test-tb_selftest: $(TB_BUILD)/selftest/Vtvn_tb_selftest
 		status=$$?; cat $(TB_BUILD)/selftest.log; \
 		test $$status -eq 0 && grep -q "selftest: PASS" $(TB_BUILD)/selftest.log
 
-$(addprefix test-tb_,$(TB_Z64_TESTS)): test-tb_%: $(TB_Z64)/Vtvn_tb_top
-	$(call tb_run,$(TB_Z64)/Vtvn_tb_top,$*,,)
+$(addprefix test-tb_,$(TB_Z64_TESTS)): test-tb_%: $(COV_RUN)/%.result
+	@cat $(COV_RUN)/$*.log; grep -qx pass $<
 
 $(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))): test-tb_%_z512: $(TB_Z512)/Vtvn_tb_top
 	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,$*,+max_cycles=20000000,_z512)
