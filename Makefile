@@ -37,13 +37,14 @@ top_params = EnableBitFlip=$(word 1,$(OPTIONS_$(1))) EnableTracker=$(word 2,$(OP
 LINT_SIZES := 64 512
 LINT_RUNS := $(foreach z,$(LINT_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
 LINT_BUILD := $(BUILD)/lint
+LINT_JOBS ?= $(words $(LINT_RUNS))
 TOP_FILES := -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv)
 
 .PHONY: lint lint-run elab elab-run
 
 lint:
 	@rm -f $(LINT_BUILD)/*.result
-	@$(MAKE) --no-print-directory -k -j$(words $(LINT_RUNS)) lint-run || true
+	@$(MAKE) --no-print-directory -k -j$(LINT_JOBS) lint-run || true
 	@status=0; \
 	 for run in $(LINT_RUNS); do \
 		cat $(LINT_BUILD)/$$run.result 2>/dev/null || echo "FAIL lint $$run (no result)"; \
@@ -72,10 +73,11 @@ $(LINT_BUILD)/%.result:
 ELAB_SIZES ?= 64
 ELAB_RUNS = $(foreach z,$(ELAB_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
 ELAB_BUILD := $(BUILD)/elab
+ELAB_JOBS ?= $(words $(ELAB_RUNS))
 
 elab:
 	@rm -f $(ELAB_BUILD)/*.result
-	@$(MAKE) --no-print-directory -k -j$(words $(ELAB_RUNS)) elab-run || true
+	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) elab-run || true
 	@status=0; \
 	 for run in $(ELAB_RUNS); do \
 		cat $(ELAB_BUILD)/$$run.result 2>/dev/null || echo "FAIL elab $$run (no result)"; \

@@ -12,7 +12,10 @@ FORMAL_PROOFS := \
 	tvn_ctx_tracker-prove \
 	tvn_ctx_tracker-cover \
 	tvn_ctx-bmc \
-	tvn_ctx-cover
+	tvn_ctx-cover \
+	tvn_bf_popcount-w64 \
+	tvn_bf_popcount-w128 \
+	tvn_bf_popcount-w576
 
 FORMAL_TIMEOUT := 600
 

@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/table.tsv"
 # survivors listed with a reason, in the known issues of the README
@@ -103,67 +104,187 @@ def draw(args):
     print(f"{len(picked)} rows added to {TABLE}")
 
 
-def run_one(row):
-    work = os.path.join("build", "mutants", row["id"])
-    shutil.rmtree(work, ignore_errors=True)
-    # the committed tree, so that work in progress never decides a verdict
-    os.makedirs(work)
-    archive = subprocess.run(["git", "archive", "HEAD"], capture_output=True, check=True).stdout
-    subprocess.run(["tar", "-x", "-C", work], input=archive, check=True)
-    target = os.path.join(work, row["file"])
+def locate(lines, row):
+    """Line of the row's text: exact, and the one nearest the recorded line when it occurs more than once."""
+    recorded = int(row["line"])
+    matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None, f"line gone: text of {row['file']}:{recorded} not found"
+    distance = min(abs(m - recorded) for m in matches)
+    nearest = [m for m in matches if abs(m - recorded) == distance]
+    if len(nearest) > 1:
+        return None, f"line gone: text of {row['file']}:{recorded} found at lines {nearest[0]} and {nearest[1]}, both as near"
+    return nearest[0], ""
+
+
+def mutate(tree, row):
+    """Applies the row to a copy of the sources; returns the line used, or None and the reason."""
+    target = os.path.join(tree, row["file"])
+    if not os.path.exists(target):
+        return None, f"line gone: {row['file']} not found"
     with open(target) as f:
         lines = f.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # the line may have moved; take it only where the text is unique
-        matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            shutil.rmtree(work, ignore_errors=True)
-            return row, "gone", f"line gone: {row['file']}:{number}"
-        number = matches[0]
-    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
+    number, reason = locate(lines, row)
+    if number is None:
+        return None, reason
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(target, "w") as f:
         f.writelines(lines)
-    # a wall-clock limit keeps a hung run from stopping the table; it is never a kill
-    process = subprocess.Popen(["make", "--no-print-directory", "-C", work, f"test-{row['test']}"],
+    return number, ""
+
+
+def make(work, target, limit):
+    process = subprocess.Popen(["make", "--no-print-directory", "-C", work, target],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     try:
-        log, _ = process.communicate(timeout=1500)
+        log, _ = process.communicate(timeout=limit)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.communicate()
-        shutil.rmtree(work, ignore_errors=True)
-        return row, "timeout", "ran past the wall-clock limit (not a kill)"
-    result = process
+        return None, ""
+    return process.returncode, log
+
+
+def run_one(row, base, limit):
+    work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    if "%Error" in log and "Exiting due to" in log:
-        return row, "nobuild", "does not build"
-    if result.returncode != 0:
-        return row, "killed", f"killed by {row['test']}"
-    return row, "survived", f"SURVIVED {row['file']}:{number}"
+    shutil.copytree(base, work, symlinks=True)
+    started = time.monotonic()
+    number, reason = mutate(work, row)
+    if number is None:
+        shutil.rmtree(work, ignore_errors=True)
+        return dict(row=row, verdict="gone", line=None, text=reason, seconds=0)
+    moved = f", line {row['line']} now {number}" if number != int(row["line"]) else ""
+
+    # a wall-clock limit keeps a hung run from stopping the table; it is never a kill
+    status, log = make(work, f"build-{row['test']}", limit)
+    built = time.monotonic()
+    if status is None:
+        verdict, text = "timeout", "build ran past the wall-clock limit (not a kill)"
+    elif status != 0 and "no build list for test" in log:
+        verdict, text = "error", f"no build list for test {row['test']}"
+    elif status != 0:
+        verdict, text = "nobuild", "does not build"
+    else:
+        status, log = make(work, f"test-{row['test']}", limit)
+        if status is None:
+            verdict, text = "timeout", "test ran past the wall-clock limit (not a kill)"
+        elif status != 0:
+            verdict, text = "killed", f"killed by {row['test']}"
+        else:
+            verdict, text = "survived", f"SURVIVED {row['test']}"
+    shutil.rmtree(work, ignore_errors=True)
+    finished = time.monotonic()
+    timing = f"build {built - started:.0f} s, test {finished - built:.0f} s"
+    return dict(row=row, verdict=verdict, line=number, text=f"{text}{moved} ({timing})",
+                seconds=finished - started)
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as f:
+        return list(csv.DictReader(f, delimiter="\t"))
+
+
+def write_table(path, fields, rows):
+    with open(path, "w", newline="") as f:
+        writer = csv.DictWriter(f, fields, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def committed_tree(destination, commit="HEAD"):
+    shutil.rmtree(destination, ignore_errors=True)
+    os.makedirs(destination)
+    archive = subprocess.run(["git", "archive", commit], capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", destination], input=archive, check=True)
 
 
 def run(args):
     from concurrent.futures import ThreadPoolExecutor
-    with open(TABLE) as f:
-        rows = [r for r in csv.DictReader(f, delimiter="\t")
-                if (not args.units or r["unit"] in args.units) and (not args.ids or r["id"] in args.ids)]
-    known = {}
-    if os.path.exists(KNOWN):
-        with open(KNOWN) as f:
-            known = {r["id"]: r["reason"] for r in csv.DictReader(f, delimiter="\t")}
-    killed = failed = 0
+    table = read_table(TABLE)
+    rows = [r for r in table
+            if (not args.units or r["unit"] in args.units) and (not args.ids or r["id"] in args.ids)]
+    known = {r["id"]: r for r in read_table(KNOWN)}
+
+    # the committed tree, so that work in progress never decides a verdict
+    base = os.path.join("build", "mutants", "base")
+    committed_tree(base)
+
+    started = time.monotonic()
+    results = []
+    killed = failed = waived = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, text in pool.map(run_one, rows):
+        for result in pool.map(lambda r: run_one(r, base, args.limit), rows):
+            row, verdict, text = result["row"], result["verdict"], result["text"]
             if verdict == "killed":
                 killed += 1
             elif verdict == "survived" and row["id"] in known:
-                text += f" (known survivor: {known[row['id']]})"
+                waived += 1
+                text += f" (known survivor: {known[row['id']]['reason']})"
             else:
                 failed += 1
+            results.append(result)
             print(f"{row['id']} {row['unit']} {text}", flush=True)
-    print(f"{killed} passed, {failed} failed")
+    shutil.rmtree(base, ignore_errors=True)
+    minutes = (time.monotonic() - started) / 60
+    print(f"{killed} killed, {waived} known survivors, {failed} failed, "
+          f"{len(rows)} mutants in {minutes:.1f} min with {args.jobs} jobs")
+    if args.update:
+        update(table, results)
+    return 0 if failed == 0 else 1
+
+
+def update(table, results):
+    """Writes moved lines back and sends rows that do not build or whose line is gone to the retired list."""
+    by_id = {r["row"]["id"]: r for r in results}
+    kept = []
+    retired = read_table(RETIRED)
+    for row in table:
+        result = by_id.get(row["id"])
+        if result and result["verdict"] in ("nobuild", "gone"):
+            reason = "does not build" if result["verdict"] == "nobuild" else result["text"]
+            retired.append(dict(row, reason=reason))
+            print(f"{row['id']} retired: {reason}")
+            continue
+        if result and result["line"] is not None and result["line"] != int(row["line"]):
+            row = dict(row, line=str(result["line"]))
+        kept.append(row)
+    write_table(TABLE, FIELDS, kept)
+    write_table(RETIRED, FIELDS + ["reason"], retired)
+
+
+def prove(args):
+    """Runs the eqy proof of each known survivor that names one, against the commit it names."""
+    table = {r["id"]: r for r in read_table(TABLE)}
+    proofs = [r for r in read_table(KNOWN) if r.get("proof") and (not args.ids or r["id"] in args.ids)]
+    failed = 0
+    for known in proofs:
+        row = table[known["id"]]
+        work = os.path.abspath(os.path.join("build", "mutant-proofs", row["id"]))
+        shutil.rmtree(work, ignore_errors=True)
+        committed_tree(os.path.join(work, "gold"), known["commit"])
+        shutil.copytree(os.path.join(work, "gold"), os.path.join(work, "gate"), symlinks=True)
+        number, reason = mutate(os.path.join(work, "gate"), row)
+        if number is None:
+            print(f"{row['id']} FAIL {reason} at {known['commit']}")
+            failed += 1
+            continue
+        config = os.path.abspath(known["proof"])
+        started = time.monotonic()
+        with open(os.path.join(work, "eqy.log"), "w") as log:
+            status = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", "run", config],
+                                    cwd=work, stdout=log, stderr=subprocess.STDOUT).returncode
+        seconds = time.monotonic() - started
+        where = f"{row['file']}:{number} at {known['commit'][:7]}"
+        if status == 0:
+            print(f"{row['id']} PASS equivalent, {where} ({known['proof']}, {seconds:.0f} s)")
+        else:
+            print(f"{row['id']} FAIL not proved, {where} (see {work}/eqy.log)")
+            failed += 1
+    print(f"mutant proofs: {len(proofs) - failed} of {len(proofs)} proved")
     return 0 if failed == 0 else 1
 
 
@@ -175,10 +296,18 @@ if __name__ == "__main__":
     d.add_argument("--count", type=int, default=30)
     d.add_argument("units", nargs="+", help="unit=rtl/folder=test")
     r = sub.add_parser("run")
-    r.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    r.add_argument("--limit", type=int, default=1500, help="wall-clock limit of a build or a test, in seconds")
+    r.add_argument("--update", action="store_true",
+                   help="write moved lines to the table and retire rows that do not build or whose line is gone")
     r.add_argument("--ids", nargs="*", default=[])
     r.add_argument("units", nargs="*")
+    p = sub.add_parser("prove")
+    p.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    p.add_argument("--ids", nargs="*", default=[])
     a = parser.parse_args()
     if a.command == "draw":
         sys.exit(draw(a))
+    if a.command == "prove":
+        sys.exit(prove(a))
     sys.exit(run(a))
