@@ -120,3 +120,37 @@ pnr:
 clean:
 	rm -rf $(BUILD)
 
+# the product's front end, which rejects some faults that Verilator only warns about
+SLANG_TOP := $(BUILD)/slang/tvn_top.ok
+$(SLANG_TOP): $(wildcard rtl/*/*.sv) rtl/tvn_top.f rtl/tvn_checkers.f
+	@mkdir -p $(@D)
+	@slang -q --top tvn_top $(TOP_FILES) && touch $@
+
+# every task of one proof file, as a test of the mutant table
+test-formal-%:
+	@rm -f $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS))))
+	@$(MAKE) --no-print-directory $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS))))
+	@cat $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS))))
+	@! grep -L '^PASS' $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS)))) | grep -q .
+
+# Builds of each test the mutant table names. The runner makes them before the test,
+# so a mutant that does not build is told apart from one that is killed.
+MUTANT_BUILDS_bf_z64 = $(SLANG_TOP) $(BF_BUILD)/z64/Vtb_bf
+MUTANT_BUILDS_ms_z64 = $(SLANG_TOP) $(MS_BUILD)/z64/Vtvn_ms_tb
+MUTANT_BUILDS_ctx_unit_z64 = $(SLANG_TOP) $(CTX_BUILD)/z64/tb_ctx
+MUTANT_BUILDS_seq_unit = $(SLANG_TOP) $(BUILD)/seq/Vtb_seq
+MUTANT_BUILDS_syn_unit_z64 = $(SLANG_TOP) $(SYN_BUILD)/syn_unit_64/tb_syn
+MUTANT_BUILDS_llr_unit = $(SLANG_TOP) $(SYN_BUILD)/llr_unit/tb_llr
+MUTANT_BUILDS_out_unit_z64 = $(SLANG_TOP) $(OUT_BUILD)/out_z64/tb_out
+MUTANT_BUILDS_regs_unit = $(SLANG_TOP) $(OUT_BUILD)/regs/tb_regs
+MUTANT_BUILDS_sched_unit_z64 = $(SLANG_TOP) $(SCHED_BUILD)/sched_unit/tb_sched $(SCHED_BUILD)/sched_unit_bf/tb_sched
+MUTANT_BUILDS_formal-tvn_bf_popcount = $(SLANG_TOP)
+
+# mutants that survive every test, each proved equal to the design by eqy, outside CI
+.PHONY: mutant-proofs
+mutant-proofs:
+	@$(PYTHON) scripts/mutants.py prove
+
+.SECONDEXPANSION:
+build-%: $$(MUTANT_BUILDS_$$*)
+	@test -n "$(MUTANT_BUILDS_$*)" || { echo "no build list for test $*"; exit 2; }
