@@ -15,6 +15,17 @@ VERILATOR_ELAB_ERRORS := -Werror-USERERROR
 # tests that fail for a reason in the README's known issues
 KNOWN_FAILS :=
 
+TESTS += review_table
+
+.PHONY: list-tests test-review_table
+
+list-tests:
+	@echo $(TESTS)
+
+# every row of both design reviews names a test or run that exists
+test-review_table:
+	@$(PYTHON) scripts/check_review.py
+
 # builds shared by several tests are made first, so the tests can run side by side
 test-prep: $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(MODEL_LIB)
 

@@ -136,7 +136,7 @@ Second review
      - When few checks remain unsatisfied, the bit-flipping decoder solves
        them as parity-only errors by substitution along the dual diagonal and
        lets the CRC decide.
-     - ``bf_z64`` and ``bf_z512`` (adjacent dual-diagonal pairs), ``make bf_figures``, ``tb_latency_z512`` (outside CI)
+     - ``bf_z64`` and ``bf_z512`` (adjacent dual-diagonal pairs), ``make bf_figures``, ``make test-tb_latency_z512`` (outside CI)
    * - 2
      - Clean pages every 288 cycles keep one output buffer busy at all
        times, so a finished soft decode never finds the other buffer empty
@@ -157,7 +157,8 @@ Second review
      - High
      - The read command and the flash command carry a codeword index, kept
        in the context and used for the seed.
-     - every top-level test, with codeword indices 0 to 3
+     - every top-level test draws codeword indices 0 to 3, for example
+       ``tb_random`` and ``tb_end_to_end_z512``
    * - 5
      - After a read fault in a soft tier, the tier's other reads are merged
        into the next tier's buffer.
@@ -165,7 +166,7 @@ Second review
      - A failed multi-read tier sets the discard bits of its other reads and
        releases its buffer only after any burst being written ends. Soft
        tiers are not built in this release.
-     - Not built yet
+     - none yet, because soft tiers are not built in this release
    * - 6
      - A flash command dropped by a kill before it is sent leaks its read ID.
      - High
