@@ -145,11 +145,10 @@ module tb_regs;
     string name;
   } config_reg_t;
 
-  localparam logic [11:0] unmapped[11] = '{
+  localparam logic [11:0] unmapped[10] = '{
       12'h00C,
       12'h018,
       12'h01C,
-      12'h030,
       12'h03C,
       12'h060,
       12'h1FC,
@@ -159,7 +158,7 @@ module tb_regs;
       12'hFFC
   };
 
-  config_reg_t config_regs[4];
+  config_reg_t config_regs[7];
   logic [11:0] counter_addr[8];
   events_t counter_event[8];
   events_t irq_event[7];
@@ -198,6 +197,9 @@ module tb_regs;
     config_regs[1] = '{12'h024, 32'h00000001, 32'h00000003, "MS_CONFIG"};
     config_regs[2] = '{12'h028, 32'h00141410, 32'h003F3F3F, "ITER_LIMITS"};
     config_regs[3] = '{12'h02C, 32'h04444444, 32'h0FFFFFFF, "RETRY_ENTRIES"};
+    config_regs[4] = '{12'h030, 32'h00000404, 32'h00000F0F, "SOFT_STEPS"};
+    config_regs[5] = '{12'h034, 32'h00200409, 32'hFFFF0F0F, "SWEEP_CONFIG"};
+    config_regs[6] = '{12'h038, 32'h00000008, 32'h0000000F, "BF_CONFIG"};
 
     for (int c = 0; c < 8; c++) counter_addr[c] = 12'(12'h040 + 4 * c);
     counter_event[0] = '{busy_tag: 1'b1, default: 1'b0};
@@ -248,7 +250,10 @@ module tb_regs;
     foreach (counter_addr[c]) expect_read(counter_addr[c], 32'h0, "counter");
     if (config_bus.cfg.erased_threshold != 16'h100 || config_bus.cfg.ms_offset != 2'd1 ||
         config_bus.cfg.iter_hard != 6'd16 || config_bus.cfg.iter_soft2 != 6'd20 ||
-        config_bus.cfg.iter_soft3 != 6'd20 || config_bus.cfg.retry_entries != {7{4'd4}})
+        config_bus.cfg.iter_soft3 != 6'd20 || config_bus.cfg.retry_entries != {7{4'd4}} ||
+        config_bus.cfg.soft2_step != 4'd4 || config_bus.cfg.soft3_step != 4'd4 ||
+        config_bus.cfg.sweep_steps != 4'd9 || config_bus.cfg.sweep_step != 4'd4 ||
+        config_bus.cfg.sweep_margin != 16'h20 || config_bus.cfg.bf_pass_cap != 4'd8)
       error("configuration outputs differ from the reset values");
     $display("reset values checked");
 
@@ -277,9 +282,15 @@ module tb_regs;
     write_reg(12'h024, 32'h2, 1'b0, "MS_CONFIG");
     write_reg(12'h028, 32'h000A0B0C, 1'b0, "ITER_LIMITS");
     write_reg(12'h02C, 32'h08765432, 1'b0, "RETRY_ENTRIES");
+    write_reg(12'h030, 32'hFFFF0A03, 1'b0, "SOFT_STEPS");
+    write_reg(12'h034, 32'h0123FB07, 1'b0, "SWEEP_CONFIG");
+    write_reg(12'h038, 32'hFFFFFFF5, 1'b0, "BF_CONFIG");
     if (config_bus.cfg.erased_threshold != 16'h2345 || config_bus.cfg.ms_offset != 2'd2 ||
         config_bus.cfg.iter_hard != 6'h0C || config_bus.cfg.iter_soft2 != 6'h0B ||
-        config_bus.cfg.iter_soft3 != 6'h0A || config_bus.cfg.retry_entries != 28'h8765432)
+        config_bus.cfg.iter_soft3 != 6'h0A || config_bus.cfg.retry_entries != 28'h8765432 ||
+        config_bus.cfg.soft2_step != 4'h3 || config_bus.cfg.soft3_step != 4'hA ||
+        config_bus.cfg.sweep_steps != 4'h7 || config_bus.cfg.sweep_step != 4'hB ||
+        config_bus.cfg.sweep_margin != 16'h0123 || config_bus.cfg.bf_pass_cap != 4'h5)
       error("configuration outputs do not follow the registers");
     $display("read-write registers checked");
 
