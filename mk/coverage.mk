@@ -40,7 +40,7 @@ COV_RESULTS = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(TB_Z64_TESTS)))
 # every test runs to the end, so a failing test is listed as missing data
 # instead of stopping the others
 coverage:
-	@$(MAKE) --no-print-directory -j$(COV_JOBS) $(COV_RESULTS)
+	@$(MAKE) -s --no-print-directory -j$(COV_JOBS) $(COV_RESULTS)
 	@missing=""; \
 	 for test in $(TB_Z64_TESTS); do \
 		if grep -qx pass $(COV_RUN)/$$test.result; then echo "tb $$test: PASS"; \
