@@ -109,28 +109,29 @@ def locate(lines, row):
     recorded = int(row["line"])
     matches = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
-        return None, f"line gone: text of {row['file']}:{recorded} not found"
+        return None, "gone", f"line gone: text of {row['file']}:{recorded} not found"
     distance = min(abs(m - recorded) for m in matches)
     nearest = [m for m in matches if abs(m - recorded) == distance]
     if len(nearest) > 1:
-        return None, f"line gone: text of {row['file']}:{recorded} found at lines {nearest[0]} and {nearest[1]}, both as near"
-    return nearest[0], ""
+        return None, "ambiguous", (f"text of {row['file']}:{recorded} found at lines {nearest[0]} and {nearest[1]}, "
+                                   "both as near, so the row cannot be placed")
+    return nearest[0], "", ""
 
 
 def mutate(tree, row):
-    """Applies the row to a copy of the sources; returns the line used, or None and the reason."""
+    """Applies the row to a copy of the sources; returns the line used, or None, the verdict and the reason."""
     target = os.path.join(tree, row["file"])
     if not os.path.exists(target):
-        return None, f"line gone: {row['file']} not found"
+        return None, "gone", f"line gone: {row['file']} not found"
     with open(target) as f:
         lines = f.readlines()
-    number, reason = locate(lines, row)
+    number, verdict, reason = locate(lines, row)
     if number is None:
-        return None, reason
+        return None, verdict, reason
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(target, "w") as f:
         f.writelines(lines)
-    return number, ""
+    return number, "", ""
 
 
 def make(work, target, limit):
@@ -151,10 +152,10 @@ def run_one(row, base, limit):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(base, work, symlinks=True)
     started = time.monotonic()
-    number, reason = mutate(work, row)
+    number, verdict, reason = mutate(work, row)
     if number is None:
         shutil.rmtree(work, ignore_errors=True)
-        return dict(row=row, verdict="gone", line=None, text=reason, seconds=0)
+        return dict(row=row, verdict=verdict, line=None, text=reason, seconds=0)
     moved = f", line {row['line']} now {number}" if number != int(row["line"]) else ""
 
     # a wall-clock limit keeps a hung run from stopping the table; it is never a kill
@@ -267,7 +268,7 @@ def prove(args):
         shutil.rmtree(work, ignore_errors=True)
         committed_tree(os.path.join(work, "gold"), known["commit"])
         shutil.copytree(os.path.join(work, "gold"), os.path.join(work, "gate"), symlinks=True)
-        number, reason = mutate(os.path.join(work, "gate"), row)
+        number, _, reason = mutate(os.path.join(work, "gate"), row)
         if number is None:
             print(f"{row['id']} FAIL {reason} at {known['commit']}")
             failed += 1
