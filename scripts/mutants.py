@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/table.tsv"
@@ -147,6 +148,33 @@ def make(work, target, limit):
     return process.returncode, log
 
 
+BASELINE = {}
+BASELINE_LOCK = threading.Lock()
+
+
+def baseline(test, base, limit):
+    """Builds and runs a test once without any mutant, so that a kill or a failed build is the mutant's own."""
+    with BASELINE_LOCK:
+        if test not in BASELINE:
+            BASELINE[test] = threading.Lock()
+        lock = BASELINE[test]
+    with lock:
+        done = BASELINE.get(f"{test}:result")
+        if done is None:
+            work = os.path.join("build", "mutants", f"baseline-{test}")
+            shutil.rmtree(work, ignore_errors=True)
+            shutil.copytree(base, work, symlinks=True)
+            status, _ = make(work, f"build-{test}", limit)
+            if status == 0:
+                status, _ = make(work, f"test-{test}", limit)
+                done = "pass" if status == 0 else "test fails without a mutant"
+            else:
+                done = "does not build without a mutant"
+            shutil.rmtree(work, ignore_errors=True)
+            BASELINE[f"{test}:result"] = done
+        return done
+
+
 def run_one(row, base, limit):
     work = os.path.join("build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -176,6 +204,10 @@ def run_one(row, base, limit):
         else:
             verdict, text = "survived", f"SURVIVED {row['test']}"
     shutil.rmtree(work, ignore_errors=True)
+    if verdict in ("killed", "nobuild"):
+        unmutated = baseline(row["test"], base, limit)
+        if unmutated != "pass":
+            verdict, text = "baseline", f"no verdict, {row['test']} {unmutated}"
     finished = time.monotonic()
     timing = f"build {built - started:.0f} s, test {finished - built:.0f} s"
     return dict(row=row, verdict=verdict, line=number, text=f"{text}{moved} ({timing})",
