@@ -6,11 +6,25 @@ export TMPDIR ?= /tmp
 TESTS :=
 LINT_BUILDS :=
 
+# an elaboration-time $error stops every simulation build, as it stops slang and Yosys
+VERILATOR_ELAB_ERRORS := -Werror-USERERROR
+
 -include mk/*.mk
 
 .PHONY: test test-prep lint elab model synth pnr clean
 # tests that fail for a reason in the README's known issues
 KNOWN_FAILS :=
+
+TESTS += review_table
+
+.PHONY: list-tests test-review_table
+
+list-tests:
+	@echo $(TESTS)
+
+# every row of both design reviews names a test or run that exists
+test-review_table:
+	@$(PYTHON) scripts/check_review.py
 
 # builds shared by several tests are made first, so the tests can run side by side
 test-prep: $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(MODEL_LIB)
@@ -20,26 +34,76 @@ test:
 	  { tail -n 40 $(BUILD)/test-prep.log; echo "0 passed, 1 failed"; exit 1; }
 	@KNOWN_FAILS="$(KNOWN_FAILS)" bash scripts/run_tests.sh $(TESTS)
 
-# lint every shipped build: with and without the bit-flipping decoder, at both circulant sizes
+# every shipped build: all three options, none, and each one left out
+# (EnableBitFlip, EnableTracker, EnableStats)
+OPTIONS_all := 1 1 1
+OPTIONS_none := 0 0 0
+OPTIONS_no_bitflip := 0 1 1
+OPTIONS_no_tracker := 1 0 1
+OPTIONS_no_stats := 1 1 0
+TOP_BUILDS := all none no_bitflip no_tracker no_stats
+top_params = EnableBitFlip=$(word 1,$(OPTIONS_$(1))) EnableTracker=$(word 2,$(OPTIONS_$(1))) \
+	EnableStats=$(word 3,$(OPTIONS_$(1)))
+
 LINT_SIZES := 64 512
-VERILATOR_LINT = verilator --lint-only -Wall --top-module tvn_top lint/waivers.vlt
+LINT_RUNS := $(foreach z,$(LINT_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
+LINT_BUILD := $(BUILD)/lint
+LINT_JOBS ?= $(words $(LINT_RUNS))
+TOP_FILES := -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv)
+
+.PHONY: lint lint-run elab elab-run
 
 lint:
-	@for z in $(LINT_SIZES); do for bf in 0 1; do \
-	  echo "verilator -Wall Z=$$z EnableBitFlip=$$bf"; \
-	  $(VERILATOR_LINT) -GZ=$$z -GEnableBitFlip=$$bf -f rtl/tvn_top.f -f rtl/tvn_checkers.f \
-	    $(wildcard rtl/macros/*.sv) || exit 1; \
-	  echo "slang Z=$$z EnableBitFlip=$$bf"; \
-	  slang -q -G Z=$$z -G EnableBitFlip=$$bf --top tvn_top -f rtl/tvn_top.f -f rtl/tvn_checkers.f \
-	    $(wildcard rtl/macros/*.sv) || exit 1; \
-	done; done
-	@echo "lint: clean"
+	@rm -f $(LINT_BUILD)/*.result
+	@$(MAKE) --no-print-directory -k -j$(LINT_JOBS) lint-run || true
+	@status=0; \
+	 for run in $(LINT_RUNS); do \
+		cat $(LINT_BUILD)/$$run.result 2>/dev/null || echo "FAIL lint $$run (no result)"; \
+		grep -q '^PASS' $(LINT_BUILD)/$$run.result 2>/dev/null || status=1; \
+	 done; \
+	 passed=$$(cat $(LINT_BUILD)/*.result 2>/dev/null | grep -c '^PASS'); \
+	 echo "lint: $$passed of $(words $(LINT_RUNS)) builds clean"; \
+	 exit $$status
+
+lint-run: $(addprefix $(LINT_BUILD)/,$(addsuffix .result,$(LINT_RUNS)))
+
+# Verilator -Wall and slang on one build, z<size>-<build>
+$(LINT_BUILD)/%.result:
+	@mkdir -p $(LINT_BUILD)
+	@z=$(subst z,,$(word 1,$(subst -, ,$*))); build=$(word 2,$(subst -, ,$*)); \
+	 { verilator --lint-only -Wall --top-module tvn_top lint/waivers.vlt -GZ=$$z \
+		$(addprefix -G,$(call top_params,$(word 2,$(subst -, ,$*)))) $(TOP_FILES) \
+	   && slang -q -G Z=$$z $(foreach p,$(call top_params,$(word 2,$(subst -, ,$*))),-G $(p)) \
+		--top tvn_top $(TOP_FILES); } >$(LINT_BUILD)/$*.log 2>&1; \
+	 if [ $$? -eq 0 ]; then echo "PASS lint Z=$$z $$build"; \
+	 else echo "FAIL lint Z=$$z $$build (see $(LINT_BUILD)/$*.log)"; sed 's/^/    /' $(LINT_BUILD)/$*.log | head -n 20; \
+	 fi >$@
 
 # the Z = 512 read takes Yosys over ten minutes, so CI elaborates at Z = 64;
 # make elab ELAB_SIZES="64 512" reads both
 ELAB_SIZES ?= 64
+ELAB_RUNS = $(foreach z,$(ELAB_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
+ELAB_BUILD := $(BUILD)/elab
+ELAB_JOBS ?= $(words $(ELAB_RUNS))
+
 elab:
-	@for z in $(ELAB_SIZES); do bash scripts/elab.sh $$z || exit 1; done
+	@rm -f $(ELAB_BUILD)/*.result
+	@$(MAKE) --no-print-directory -k -j$(ELAB_JOBS) elab-run || true
+	@status=0; \
+	 for run in $(ELAB_RUNS); do \
+		cat $(ELAB_BUILD)/$$run.result 2>/dev/null || echo "FAIL elab $$run (no result)"; \
+		grep -q '^PASS' $(ELAB_BUILD)/$$run.result 2>/dev/null || status=1; \
+	 done; \
+	 passed=$$(cat $(ELAB_BUILD)/*.result 2>/dev/null | grep -c '^PASS'); \
+	 echo "elab: $$passed of $(words $(ELAB_RUNS)) builds clean"; \
+	 exit $$status
+
+elab-run: $(addprefix $(ELAB_BUILD)/,$(addsuffix .result,$(ELAB_RUNS)))
+
+$(ELAB_BUILD)/%.result:
+	@mkdir -p $(ELAB_BUILD)
+	@bash scripts/elab.sh $(ELAB_BUILD) $* $(subst z,,$(word 1,$(subst -, ,$*))) \
+		$(call top_params,$(word 2,$(subst -, ,$*))) >$@
 
 # protocol models, outside CI
 MODELS := tvn_protocol tvn_seq_pipeline
@@ -66,3 +130,38 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# the product's front end, which rejects some faults that Verilator only warns about
+SLANG_TOP := $(BUILD)/slang/tvn_top.ok
+$(SLANG_TOP): $(wildcard rtl/*/*.sv) rtl/tvn_top.f rtl/tvn_checkers.f
+	@mkdir -p $(@D)
+	@slang -q --top tvn_top $(TOP_FILES) && touch $@
+
+# every task of one proof file, as a test of the mutant table
+test-formal-%:
+	@rm -f $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS))))
+	@$(MAKE) --no-print-directory $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS))))
+	@cat $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS))))
+	@! grep -L '^PASS' $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(filter $*-%,$(FORMAL_PROOFS)))) | grep -q .
+
+# Builds of each test the mutant table names. The runner makes them before the test,
+# so a mutant that does not build is told apart from one that is killed.
+MUTANT_BUILDS_bf_z64 = $(SLANG_TOP) $(BF_BUILD)/z64/Vtb_bf
+MUTANT_BUILDS_ms_z64 = $(SLANG_TOP) $(MS_BUILD)/z64/Vtvn_ms_tb
+MUTANT_BUILDS_ctx_unit_z64 = $(SLANG_TOP) $(CTX_BUILD)/z64/tb_ctx
+MUTANT_BUILDS_seq_unit = $(SLANG_TOP) $(BUILD)/seq/Vtb_seq
+MUTANT_BUILDS_syn_unit_z64 = $(SLANG_TOP) $(SYN_BUILD)/syn_unit_64/tb_syn
+MUTANT_BUILDS_llr_unit = $(SLANG_TOP) $(SYN_BUILD)/llr_unit/tb_llr
+MUTANT_BUILDS_out_unit_z64 = $(SLANG_TOP) $(OUT_BUILD)/out_z64/tb_out
+MUTANT_BUILDS_regs_unit = $(SLANG_TOP) $(OUT_BUILD)/regs/tb_regs
+MUTANT_BUILDS_sched_unit_z64 = $(SLANG_TOP) $(SCHED_BUILD)/sched_unit/tb_sched $(SCHED_BUILD)/sched_unit_bf/tb_sched
+MUTANT_BUILDS_formal-tvn_bf_popcount = $(SLANG_TOP)
+
+# mutants that survive every test, each proved equal to the design by eqy, outside CI
+.PHONY: mutant-proofs
+mutant-proofs:
+	@$(PYTHON) scripts/mutants.py prove
+
+.SECONDEXPANSION:
+build-%: $$(MUTANT_BUILDS_$$*)
+	@test -n "$(MUTANT_BUILDS_$*)" || { echo "no build list for test $*"; exit 2; }

@@ -27,7 +27,7 @@ SEQ_SIM_FILES := \
 	rtl/common/tvn_fifo.sv \
 	$(LINT_FILES_SEQ) \
 	$(CHECK_FILES_SEQ) \
-	dv/seq/tvn_seq_bind.sv \
+	rtl/seq/tvn_seq_bind.sv \
 	dv/seq/tb_seq.sv
 
 SEQ_SEEDS := 1 2 3
@@ -41,7 +41,7 @@ TESTS += seq_unit
 
 $(BUILD)/seq/%/Vtb_seq: $(SEQ_SIM_FILES)
 	@mkdir -p $(BUILD)/seq/$*
-	verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style \
+	verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 		--x-assign unique --x-initial unique -GEnableTracker=$(SEQ_TRACKER_$*) \
 		--top-module tb_seq --Mdir $(BUILD)/seq/$*/obj -o ../Vtb_seq $(SEQ_SIM_FILES) \
 		> $(BUILD)/seq/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/seq/$*/build.log; exit 1; }
