@@ -24,6 +24,11 @@ export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib
 # 4,096 bits sits in macros behind the RAM wrappers
 export SYNTH_MEMORY_MAX_BITS = 18432
 
+# units above this size (NAND2 equivalents) keep their own module in the
+# netlist, so the synthesis report gives cells and area by unit
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 20000
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
