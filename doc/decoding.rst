@@ -193,6 +193,133 @@ with 2,000 codewords each. They span the floating-point waterfall at Z = 512
 from a failure rate near one half (2.10e-2) down to about 3e-3 (1.90e-2),
 the lowest rate that 2,000 codewords resolve.
 
+The floating-point decode runs in single precision in the C model, with its
+operations in the order of the NumPy model (``dv/model/tvn_float.py``), and
+the first 50 codewords of every point are also decoded by the NumPy model.
+The two must agree on every decision, or the run fails. The run takes five
+processes, one a point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Raw BER
+     - Floating point
+     - Fixed point
+     - Ratio
+     - Unquantized LLR, floating point (not judged)
+   * - 1.90e-2
+     - 0.0045
+     - 0.0045
+     - 1.00
+     - 0
+   * - 1.95e-2
+     - 0.0255
+     - 0.0265
+     - 1.04
+     - 0
+   * - 2.00e-2
+     - 0.0785
+     - 0.1120
+     - 1.43
+     - 0.0015
+   * - 2.05e-2
+     - 0.2225
+     - 0.2855
+     - 1.28
+     - 0.0075
+   * - 2.10e-2
+     - 0.4770
+     - 0.5490
+     - 1.15
+     - 0.0250
+
+The table is from ``make ber BER_FLAGS=--unquantized`` at Z = 512. The ratio
+is at most 1.43, so the target is met. The last column decodes the
+unquantized channel LLR of each cell in floating point. Its gap to the other
+columns is the loss of the 3-bit read itself, which no decoder arithmetic can
+recover.
+
+Choice of arithmetic
+~~~~~~~~~~~~~~~~~~~~
+
+The arithmetic was chosen in the C model (``tvn_ms_arith``), which takes the
+APP width, the message magnitude width, the channel scale and the offset. An
+option must keep the ratio at or below 1.5 at all five points, which leaves
+margin under the factor of two. The chosen option (8-bit APP, 5-bit
+magnitudes, channel times 4, offset 3) is the smallest measured that does.
+
+The memory of one min-sum slot at Z = 512 is given below. The three Q-buffer
+banks (35 words of 9 Z bits each) are shared by both slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Bits
+   * - APP values, 72 x 512 x 8
+     - 294,912
+   * - Edge signs, two banks of 137 x 512
+     - 140,288
+   * - Layer minima, 8 x 512 x (6 + 5 + 5)
+     - 65,536
+   * - Channel signs, 72 x 512
+     - 36,864
+   * - Total
+     - 537,600
+
+The rejected options are listed below with the bits of one slot and the
+worst ratio found. Rows marked Z = 64 were measured on 400 codewords at raw
+BER 2.0e-2 and 2.2e-2 only, near the top of the Z = 64 waterfall, and the
+others on the five points above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - APP bits, magnitude bits, channel scale, offset
+     - Bits per slot
+     - Worst ratio
+     - Reason
+   * - 7, 3, 1, 1 (former arithmetic)
+     - 484,352
+     - 1.52 (Z = 64)
+     - Coarse offset and message steps
+   * - 7, 4, 2, 1
+     - 492,544
+     - 1.89
+     - Meets the target without margin
+   * - 7, 4, 2, 2
+     - 492,544
+     - 1.52 (Z = 64)
+     - Offset of a whole channel step
+   * - 7, 4, 4, 3
+     - 492,544
+     - 37.3
+     - A 15-unit message cannot outweigh a 28-unit channel value
+   * - 7, 5, 2, 1
+     - 500,736
+     - 4.11
+     - APP limit of 63 is reached early
+   * - 7, 5, 2, 2
+     - 500,736
+     - 14.7
+     - Offset of a whole channel step
+   * - 7, 5, 4, 3
+     - 500,736
+     - 1.59 (Z = 64)
+     - APP limit of 63 against channel values up to 28
+   * - 8, 3, 4, 3
+     - 521,216
+     - 2.93 (Z = 64)
+     - Message limit of 7
+   * - 8, 4, 4, 3
+     - 529,408
+     - 37.3
+     - As 7, 4, 4, 3
+   * - 8, 5, 2, 1
+     - 537,600
+     - 1.89
+     - Meets the target without margin, at the cost of the chosen option
+
 Weighted bit flipping
 ---------------------
 
