@@ -121,7 +121,8 @@ Unit interfaces
        columns follow. The decode begins after the last column. A kill of
        the job's tag and generation after its start was taken drops the
        job: its remaining columns are still taken, the slot frees and no
-       result is given. Every other decode gives a result.
+       result is given. Every other decode gives a result, and a slot frees
+       only after its result is taken.
    * - ``tvn_source_if``
      - sched or ms to out
      - A header, then information columns 0 to 63 with ``data_last`` and

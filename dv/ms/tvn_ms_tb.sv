@@ -77,6 +77,7 @@ module tvn_ms_tb;
   int job_count;
   logic [31:0] rng_state;
   semaphore load_lock;
+  semaphore kill_lock;
 
   tvn_llr_load_if #(.Z(Z)) load ();
   tvn_ms_ctrl_if ctrl ();
@@ -226,42 +227,53 @@ module tvn_ms_tb;
     load.llr   <= beat;
   endtask
 
+  // Every driver changes its signals at the falling edge and samples ready a
+  // step later, because writes and reads next to the rising edge race the DUT
+  // and the other driver threads.
   task automatic kill_job(ms_job job);
-    if (job.finished || job.killed) return;
+    kill_lock.get(1);
+    @(negedge clk);
+    if (job.finished || job.killed) begin
+      kill_lock.put(1);
+      return;
+    end
     kill.valid <= 1'b1;
     kill.tag   <= job.tag;
     kill.gen   <= job.gen;
     @(posedge clk);
     job.killed = 1'b1;
     job.kill_cycle = cycle;
-    kill.valid <= 1'b0;
     kills_sent++;
-  endtask
-
-  task automatic kill_later(ms_job job, longint delay);
-    repeat (delay) @(posedge clk);
-    kill_job(job);
+    @(negedge clk);
+    kill.valid <= 1'b0;
+    kill_lock.put(1);
   endtask
 
   // the start goes first or with column 0, and the columns follow
   task automatic run_job(ms_job job);
     longint last_cycle;
+    longint elapsed;
+    int column;
+    bit take;
+    bit fire_kill;
+
     load_lock.get(1);
-    while (!ctrl.slot_free[job.slot]) @(posedge clk);
+    if (job.kill_at_start) kill_lock.get(1);
+    @(negedge clk);
+    while (!ctrl.slot_free[job.slot]) @(negedge clk);
     ctrl.start_valid <= 1'b1;
     ctrl.start_slot  <= job.slot;
     ctrl.start_tag   <= job.tag;
     ctrl.start_gen   <= job.gen;
     ctrl.start_seed  <= job.seed;
     ctrl.start_limit <= IterWidth'(job.limit);
+    if (job.start_with_column) drive_column(job, 0);
     if (job.kill_at_start) begin
       kill.valid <= 1'b1;
       kill.tag   <= job.tag;
       kill.gen   <= job.gen;
     end
-    if (job.start_with_column) drive_column(job, 0);
-    do @(posedge clk); while (!ctrl.start_ready);
-    ctrl.start_valid <= 1'b0;
+    @(posedge clk);
     job.start_cycle = cycle;
     job.solo = active[!job.slot] == null;
     active[job.slot] = job;
@@ -269,25 +281,54 @@ module tvn_ms_tb;
       active[!job.slot].solo = 1'b0;
     end
     if (job.kill_at_start) begin
-      kill.valid <= 1'b0;
       job.killed = 1'b1;
       job.kill_cycle = cycle;
       kills_sent++;
       kills_at_start++;
     end
-    if (job.kill_after >= 0) begin
-      fork
-        kill_later(job, job.kill_after);
-      join_none
+    @(negedge clk);
+    ctrl.start_valid <= 1'b0;
+    if (job.kill_at_start) begin
+      kill.valid <= 1'b0;
+      kill_lock.put(1);
     end
 
-    for (int c = 0; c < 72; c++) begin
-      if (c > 0 || !job.start_with_column) drive_column(job, c);
-      do @(posedge clk); while (!load.ready);
+    // columns, with a kill at its cycle when it falls inside the load
+    column  = 0;
+    elapsed = 0;
+    while (column < 72) begin
+      drive_column(job, column);
+      fire_kill = job.kill_after >= 0 && !job.killed && elapsed >= job.kill_after &&
+          kill_lock.try_get(1) != 0;
+      if (fire_kill) begin
+        kill.valid <= 1'b1;
+        kill.tag   <= job.tag;
+        kill.gen   <= job.gen;
+      end
+      #1;
+      take = load.ready;
+      @(posedge clk);
+      elapsed++;
+      if (fire_kill) begin
+        job.killed = 1'b1;
+        job.kill_cycle = cycle;
+        kills_sent++;
+      end
+      if (take) column++;
+      @(negedge clk);
+      if (fire_kill) begin
+        kill.valid <= 1'b0;
+        kill_lock.put(1);
+      end
     end
     load.valid <= 1'b0;
     last_cycle = cycle;
     load_lock.put(1);
+
+    if (job.kill_after >= 0 && !job.killed) begin
+      repeat (job.kill_after - elapsed) @(posedge clk);
+      kill_job(job);
+    end
 
     if (job.kill_after_last >= 0) begin
       repeat (job.kill_after_last) @(posedge clk);
@@ -498,6 +539,13 @@ module tvn_ms_tb;
       if (ctrl.result_valid && ctrl.result_ready)
         $display("trace %0d: result slot %0d", cycle, ctrl.result_slot);
       if (kill.valid) $display("trace %0d: kill %0d %0d", cycle, kill.tag, kill.gen);
+      if (dut.u_control.issuing && dut.u_control.index == '0)
+        $display(
+            "trace %0d: slot %0d iteration %0d",
+            cycle,
+            dut.u_control.current,
+            dut.u_control.entry_iteration
+        );
     end
   end
 
@@ -703,6 +751,7 @@ module tvn_ms_tb;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
     rng_state = 32'h9E37_79B9 ^ seed;
     load_lock = new(1);
+    kill_lock = new(1);
     tvn_model_init(Z);
     period_min = 1 << 30;
     period_max = 0;
@@ -744,10 +793,12 @@ module tvn_ms_tb;
     $display(
         "ms_z%0d: %0d kills sent, %0d jobs dropped with no result, %0d after their result, %0d streams finished after a kill",
         Z, kills_sent, kills_dropped, kills_after_result, streams_after_kill);
-    $display("ms_z%0d: %0d kills in the start cycle, %0d during the load, %0d just after the last column",
-             Z, kills_at_start, kills_in_load, kills_after_last);
-    $display("ms_z%0d: full-confidence wrong cells, %0d decodes corrected and %0d failed, %0d saturated APP writes",
-             Z, strong_successes, strong_failures, saturated_writes);
+    $display(
+        "ms_z%0d: %0d kills in the start cycle, %0d during the load, %0d just after the last column",
+        Z, kills_at_start, kills_in_load, kills_after_last);
+    $display(
+        "ms_z%0d: full-confidence wrong cells, %0d decodes corrected and %0d failed, %0d saturated APP writes",
+        Z, strong_successes, strong_failures, saturated_writes);
     $display("ms_z%0d: %0d preemptions in mid-decode", Z, preemptions);
     if (period_count > 0) begin
       $display(

@@ -209,11 +209,8 @@ module tvn_ms_control
             limit_q[s] <= ctrl.start_limit;
           end
           iter_issued[s] <= '0;
-          iter_done[s] <= '0;
-          run_count[s] <= '0;
-          halt[s] <= 1'b0;
-          halt_write[s] <= 1'b0;
-          reads_done[s] <= 1'b0;
+          iter_done[s]   <= '0;
+          run_count[s]   <= '0;
         end
 
         // A killed job still takes its remaining columns, because the mapper
@@ -226,6 +223,9 @@ module tvn_ms_control
             state[s] <= SlotFree;
           end else begin
             state[s] <= SlotDecoding;
+            halt[s] <= 1'b0;
+            halt_write[s] <= 1'b0;
+            reads_done[s] <= 1'b0;
           end
         end
 
@@ -287,7 +287,7 @@ module tvn_ms_control
 
         if (state[s] == SlotFinishing && !result_pending[s] && !offer_pending[s] &&
             !readout_busy[s] && drain[s] == '0 && !(running && current == s[0]) &&
-            !kill_hit[s]) begin
+            !(ctrl.result_valid && ctrl.result_slot == s[0]) && !kill_hit[s]) begin
           state[s] <= SlotFree;
         end
       end
