@@ -33,6 +33,7 @@ module tvn_ms_tb;
     int corrected;
     longint kill_after;
     int kill_after_last;
+    int kill_after_header;
     bit kill_at_start;
     bit start_with_column;
     bit killed;
@@ -203,6 +204,7 @@ module tvn_ms_tb;
     job.beta = beta;
     job.kill_after = -1;
     job.kill_after_last = -1;
+    job.kill_after_header = -1;
     job.start_with_column = random_word() % 2;
     make_llr(job, level);
     foreach (model_llr[n]) model_llr[n] = job.llr[n];
@@ -333,6 +335,11 @@ module tvn_ms_tb;
     if (job.kill_after_last >= 0) begin
       repeat (job.kill_after_last) @(posedge clk);
       if (!job.killed) kills_after_last++;
+      kill_job(job);
+    end
+    if (job.kill_after_header >= 0) begin
+      while (!job.header_taken && !job.finished) @(posedge clk);
+      repeat (job.kill_after_header) @(posedge clk);
       kill_job(job);
     end
     if (job.killed && job.kill_cycle <= last_cycle && !job.kill_at_start) kills_in_load++;
@@ -713,6 +720,18 @@ module tvn_ms_tb;
         1: job.kill_after = random_range(0, 70);
         default: job.kill_after_last = random_range(0, 3);
       endcase
+      wait_slot(job.slot);
+      fork
+        run_job(job);
+      join_none
+      @(posedge clk);
+      while (active[job.slot] != job && !job.finished) @(posedge clk);
+    end
+
+    // kills in the middle of a stream whose header was taken
+    for (int j = 0; j < 4; j++) begin
+      job = new_job(KindClean, 0, j % 2, 20, 3);
+      job.kill_after_header = random_range(0, 30);
       wait_slot(job.slot);
       fork
         run_job(job);
