@@ -1,4 +1,4 @@
-// min-sum core job control: slot state, start after load, result
+// min-sum core job control: slot state, start ahead of the load, result
 interface tvn_ms_ctrl_if;
   import tvn_pkg::*;
 
