@@ -32,6 +32,7 @@ test-prep: $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(MODEL_LIB)
 test:
 	@mkdir -p $(BUILD) && $(MAKE) --no-print-directory -j$(shell nproc) test-prep >$(BUILD)/test-prep.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/test-prep.log; echo "0 passed, 1 failed"; exit 1; }
+	@$(MAKE) --no-print-directory -s -j$(shell nproc) $(COV_RESULTS) >>$(BUILD)/test-prep.log 2>&1
 	@KNOWN_FAILS="$(KNOWN_FAILS)" bash scripts/run_tests.sh $(TESTS)
 
 # every shipped build: all three options, none, and each one left out

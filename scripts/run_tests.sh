@@ -3,7 +3,7 @@
 # KNOWN_FAILS names tests that fail for a listed known issue; they run and are
 # reported, but do not fail the run
 set -u
-jobs=${TEST_JOBS:-3}
+jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p build/logs
 rm -f build/logs/*.status
 
