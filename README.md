@@ -81,20 +81,22 @@ tests use galois from PyPI, which `.ci/run` installs.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the builds with and without the bit-flipping decoder, at Z = 64 and Z = 512, waivers in `lint/waivers.vlt` |
-| `make elab` | Yosys reads the whole design at Z = 64 and rejects latches, loops, undriven and multiply driven nets (`ELAB_SIZES="64 512"` adds Z = 512, which takes Yosys over ten minutes) |
-| `make test` | Model, unit and top-level tests; ends with `N passed, N failed` |
+| `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, side by side, waivers in `lint/waivers.vlt` |
+| `make elab` | Yosys reads the five builds at Z = 64 and rejects latches, loops, undriven and multiply driven nets |
+| `make test` | Model, unit and top-level tests and the review-table check; ends with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
-| `make coverage` | Line and branch coverage of `rtl/` over the Z = 64 top-level tests, with cover points |
-| `python3 scripts/mutants.py run` | The mutant table `dv/mutants/table.tsv`, each fault on a copy against its test |
-| `make model` | Murphi models of the request protocol and of the sequencer pipeline |
-| `make ber` | C fixed-point model against the NumPy floating-point model |
-| `make bf_figures` | Bit-flipping figures at raw BER 1e-3 |
+| `make coverage` | Line and branch coverage of `rtl/` over the Z = 64 top-level tests, with cover points; it reuses the runs of `make test` when they are there |
+| `python3 scripts/mutants.py run` | The mutant table `dv/mutants/table.tsv`, each fault on a copy against its test, side by side |
+| `make mutant-proofs` | eqy proofs of the mutants listed as equivalent (outside CI) |
+| `make model` | Murphi models of the request protocol with the soft tiers and of the sequencer pipeline (outside CI) |
+| `make ber` | C fixed-point model against the floating-point model at the five points of the *Decoding specification* (outside CI) |
+| `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
+| `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
 | `make synth` | OpenROAD flow synthesis and floorplan timing at Z = 512 |
 | `make pnr` | OpenROAD flow to routing at Z = 64, from the same `syn/config.mk` and SDC |
 
-CI runs `bash .ci/run`, which installs galois and runs lint, elab, test,
-formal, coverage and the mutants.
+CI runs `bash .ci/run`, which installs galois and runs lint, elab, formal,
+test, coverage and the mutants, and prints the wall time of each stage.
 
 `make pnr` uses Z = 64 and `make synth` Z = 512, both from `syn/config.mk`
 and `syn/constraint.sdc`. Where this README names a package that the
