@@ -65,16 +65,29 @@ package tvn_macro_pkg;
     return (size + tile_size - 1) / tile_size;
   endfunction
 
-  // smallest total footprint wins, fewer macros on a tie
+  // A tiling within a quarter of the smallest footprint wins when it needs fewer
+  // macros, because every macro adds a halo, pins and a power grid cut that the
+  // footprint alone does not show. A tie in count goes to the smaller footprint.
+  localparam int unsigned AreaSlackNum = 5;
+  localparam int unsigned AreaSlackDen = 4;
+
   function automatic int unsigned best_sram(input int unsigned depth, input int unsigned width);
+    longint unsigned least_area = 0;
     int unsigned best = 0;
     longint unsigned best_area = 0;
     int unsigned best_count = 0;
     for (int unsigned kind = 0; kind < SramKinds; kind++) begin
       macro_shape_t shape = sram_shape(kind);
+      longint unsigned area = tiles(depth, shape.depth) * tiles(width, shape.width) *
+          sram_footprint(kind);
+      if (kind == 0 || area < least_area) least_area = area;
+    end
+    for (int unsigned kind = 0; kind < SramKinds; kind++) begin
+      macro_shape_t shape = sram_shape(kind);
       int unsigned count = tiles(depth, shape.depth) * tiles(width, shape.width);
       longint unsigned area = count * sram_footprint(kind);
-      if (kind == 0 || area < best_area || (area == best_area && count < best_count)) begin
+      if (area * AreaSlackDen <= least_area * AreaSlackNum &&
+          (best_count == 0 || count < best_count || (count == best_count && area < best_area))) begin
         best = kind;
         best_area = area;
         best_count = count;
@@ -84,14 +97,22 @@ package tvn_macro_pkg;
   endfunction
 
   function automatic int unsigned best_regfile(input int unsigned depth, input int unsigned width);
+    longint unsigned least_area = 0;
     int unsigned best = 0;
     longint unsigned best_area = 0;
     int unsigned best_count = 0;
     for (int unsigned kind = 0; kind < RegfileKinds; kind++) begin
       macro_shape_t shape = regfile_shape(kind);
+      longint unsigned area = tiles(depth, shape.depth) * tiles(width, shape.width) *
+          regfile_footprint(kind);
+      if (kind == 0 || area < least_area) least_area = area;
+    end
+    for (int unsigned kind = 0; kind < RegfileKinds; kind++) begin
+      macro_shape_t shape = regfile_shape(kind);
       int unsigned count = tiles(depth, shape.depth) * tiles(width, shape.width);
       longint unsigned area = count * regfile_footprint(kind);
-      if (kind == 0 || area < best_area || (area == best_area && count < best_count)) begin
+      if (area * AreaSlackDen <= least_area * AreaSlackNum &&
+          (best_count == 0 || count < best_count || (count == best_count && area < best_area))) begin
         best = kind;
         best_area = area;
         best_count = count;
