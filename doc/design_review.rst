@@ -164,9 +164,10 @@ Second review
        into the next tier's buffer.
      - Medium
      - A failed multi-read tier sets the discard bits of its other reads and
-       releases its buffer only after any burst being written ends. Soft
-       tiers are not built in this release.
-     - none yet, because soft tiers are not built in this release
+       releases its buffer only after any burst being written ends. Every
+       soft beat also names its reservation, so the assembler merges a late
+       burst into no other tier (see the review of the soft path).
+     - ``tb_soft_fault``, ``seq_unit``, ``asm_z64``
    * - 6
      - A flash command dropped by a kill before it is sent leaks its read ID.
      - High

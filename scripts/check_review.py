@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
-"""Every row of both design reviews must name a test or run that exists and runs."""
+"""Every row of the design reviews must name a test or run that exists and runs."""
 import re
 import subprocess
 import sys
 
 REVIEW = "doc/design_review.rst"
-SECTIONS = ("First review", "Second review")
+SECTIONS = ("First review", "Second review", "Review of the soft path")
 
 
 def review_rows(text):
