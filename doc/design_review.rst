@@ -263,7 +263,7 @@ requirements and the plan alone.
      - Medium
      - The write is accepted and the new request uses the new value, because
        no unit reads the configuration for a request before its start.
-     - Not covered by a directed test
+     - ``tb_idle_write``
    * - 10
      - The point of commitment was not defined, so a request committed while
        the stream was busy could complete past its budget.

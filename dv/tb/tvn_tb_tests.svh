@@ -878,6 +878,43 @@ task automatic test_reset();
   expect_that(value[0], "STATUS.IDLE after traffic following reset");
 endtask
 
+// an idle register written in the access cycle in which a read command is taken
+task automatic test_idle_write();
+  bit met;
+  met = 0;
+  for (int delay = 0; delay < 6 && !met; delay++) begin
+    tvn_tb_request request;
+    realtime write_time;
+    realtime command_time;
+    request = make_request(free_tag(), CellsClean, 0.0);
+    write_time = -1;
+    command_time = -1;
+    fork
+      configure(RegErasedThreshold, 32'hFFFF);
+      begin
+        repeat (delay) @(posedge clk);
+        send(request);
+      end
+      begin
+        do @(posedge clk); while (!(psel && penable && pwrite && pready));
+        write_time = $realtime;
+      end
+      begin
+        do @(posedge clk); while (!(cmd_tvalid && cmd_tready));
+        command_time = $realtime;
+      end
+    join
+    drain();
+    if (write_time == command_time) begin
+      met = 1;
+      expect_that(request.status == StatusErased,
+                  "a read taken in the cycle of an ERASED_THRESHOLD write uses the new value");
+    end
+    configure(RegErasedThreshold, 32'h100);
+  end
+  expect_that(met, "a read command is taken in the access cycle of an idle register write");
+endtask
+
 task automatic test_registers();
   int unsigned value;
   int unsigned build;
@@ -1113,6 +1150,7 @@ task automatic run_test();
     "budget_edges": test_budget_edges();
     "reset": test_reset();
     "registers": test_registers();
+    "idle_write": test_idle_write();
     "interrupt": test_interrupt();
     "random": test_random();
     "end_to_end": test_end_to_end();
