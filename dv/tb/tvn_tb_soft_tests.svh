@@ -784,10 +784,10 @@ task automatic test_latency();
     samples.push_back(sb.all[i].first_beat_cycle - sb.all[i].reads[0].last_cycle);
   samples.sort();
   p999 = samples.size() > 0 ? samples[(samples.size()*999)/1000] : -1;
-  $display("tb latency: %0d hard codewords at raw BER 1e-3 beside %0d soft requests at 1.3e-2 %s",
-           samples.size(), soft_count, $sformatf(
-           "(one at a time), %0d soft decodes, median %0d, 99.9th percentile %0d cycles",
-           sb.soft_decodes, samples.size() > 0 ? samples[samples.size()/2] : -1, p999));
+  $display("tb latency: %0d hard codewords at raw BER 1e-3 beside %0d soft requests at 1.3e-2",
+           samples.size(), soft_count);
+  $display("tb latency: (one at a time), %0d soft decodes, median %0d, 99.9th percentile %0d cycles",
+           sb.soft_decodes, samples.size() > 0 ? samples[samples.size()/2] : -1, p999);
   expect_that(samples.size() >= count, $sformatf("at least %0d samples", count));
   expect_that(samples.size() > 0 && p999 <= 1000, "99.9th percentile within 1,000 cycles");
 endtask
