@@ -886,11 +886,13 @@ task automatic test_idle_write();
     tvn_tb_request request;
     realtime write_time;
     realtime command_time;
+    int unsigned unused;
+    bit slave_error;
     request = make_request(free_tag(), CellsClean, 0.0);
     write_time = -1;
     command_time = -1;
     fork
-      configure(RegErasedThreshold, 32'hFFFF);
+      apb_access(1, RegErasedThreshold, 32'hFFFF, unused, slave_error);
       begin
         repeat (delay) @(posedge clk);
         send(request);
@@ -904,11 +906,16 @@ task automatic test_idle_write();
         command_time = $realtime;
       end
     join
+    if (!slave_error) cfg.erased_threshold = 32'hFFFF;
     drain();
     if (write_time == command_time) begin
       met = 1;
+      expect_that(!slave_error, "an idle register write in the cycle a read is taken is accepted");
       expect_that(request.status == StatusErased,
                   "a read taken in the cycle of an ERASED_THRESHOLD write uses the new value");
+    end else begin
+      expect_that(slave_error == (command_time < write_time),
+                  "an idle register write after a read is taken ends in PSLVERR");
     end
     configure(RegErasedThreshold, 32'h100);
   end
