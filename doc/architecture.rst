@@ -863,6 +863,90 @@ Memories
      - under 4,096 bits each
      - flops
 
+Synthesis
+---------
+
+Synthesis keeps every unit above 20,000 NAND2 equivalents as its own module,
+so the report gives cells by unit. The table gives standard cells (macros
+not counted) from the synthesis step of the OpenROAD flow at the slow corner.
+At Z = 64 the whole design of this release was synthesized. At Z = 512 the
+run is of the hard-path design before the soft-read assembler, the read-level
+tracker and the statistics counters were added, with 7-bit APP values and
+3-bit messages, because the Z = 512 run takes over two hours on this machine
+and the present design has not been through it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at Z = 64
+     - Cells at Z = 512 (hard-path design)
+     - Budget at Z = 64
+     - Reason for the budget
+   * - Min-sum core (``tvn_ms``)
+     - 81,600
+     - 643,800
+     - 80,000
+     - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
+       grow with Z and are the decoder itself.
+   * - Scheduler with the bit-flipping decoder
+     - 56,300
+     - 401,600
+     - 40,000
+     - The flip decisions and eight rotators grow with Z. The flip mask
+       sets belong in macros, which leaves about 40,000.
+   * - Recovery sequencer (``tvn_seq``)
+     - 67,500
+     - in the top level
+     - 30,000
+     - 32 contexts of request fields, offsets and counters are read by the
+       ladder and the issue path in every cycle. Centre and valley offsets
+       are the growth of this release and can move to a register file.
+   * - Output unit (``tvn_out``)
+     - 46,500
+     - 15,400
+     - 15,000
+     - At Z = 64 the two output buffers of 4,096 bits sit in flops, because
+       the wrappers keep arrays up to 4,096 bits there. In macros the unit is
+       about 15,000 cells, as at Z = 512.
+   * - Context manager (``tvn_ctx``)
+     - 30,500
+     - 27,800
+     - 30,000
+     - 32 contexts with parallel watchdog compares and the read tracker do
+       not depend on Z.
+   * - LLR mapper (``tvn_llr``)
+     - 6,900
+     - 42,800
+     - 7,000
+     - Z table lookups a column.
+   * - Syndrome unit, assembler, tracker, statistics, registers
+     - 103,600
+     - 110,100 (syndrome unit, sequencer, registers)
+     - 60,000
+     - The syndrome unit's Z-wide rotator and popcounts, the tracker's
+       figures and history (7,936 bits) and the statistics counters (2,336
+       bits) are flops.
+   * - Total
+     - 393,100
+     - 1,241,500
+     - 262,000
+     -
+
+The whole block at Z = 64 is ten times the 40,000 cells that one layout can
+take, and the min-sum core alone is twice that. ``make pnr`` therefore cannot
+lay out the block whole, and the flow has no unit-by-unit layout yet. The
+macros at Z = 64 are 41 ``fakeram7_128x64``, 8 ``fakeram7_64x256``, 6
+``fakeregfile_128x64``, 46 ``fakeregfile_32x46`` and 12
+``fakeregfile_64x64``. The RAM wrappers take the tiling with the fewest
+macros among those within a quarter of the smallest footprint, which took
+the macros at Z = 64 from 217 (139 of them ``fakeram7_64x28``) to 113. The
+Z = 512 hard-path design, synthesized before that rule, has 1,335 macros
+(991 ``fakeram7_64x28`` and 268 ``fakeregfile_32x46``). The rule has not yet
+been measured at Z = 512. The layer-minimum stores keep many
+``fakeregfile_32x46`` tiles at Z = 512 under any rule, because each is 8 words
+deep and 8,192 bits wide.
+
 Formal proofs
 -------------
 
