@@ -150,13 +150,15 @@ test-formal-%:
 MUTANT_BUILDS_bf_z64 = $(SLANG_TOP) $(BF_BUILD)/z64/Vtb_bf
 MUTANT_BUILDS_ms_z64 = $(SLANG_TOP) $(MS_BUILD)/z64/Vtvn_ms_tb
 MUTANT_BUILDS_ctx_unit_z64 = $(SLANG_TOP) $(CTX_BUILD)/z64/tb_ctx
-MUTANT_BUILDS_seq_unit = $(SLANG_TOP) $(BUILD)/seq/Vtb_seq
+MUTANT_BUILDS_seq_unit = $(SLANG_TOP) $(BUILD)/seq/tracker/Vtb_seq $(BUILD)/seq/no_tracker/Vtb_seq
 MUTANT_BUILDS_syn_unit_z64 = $(SLANG_TOP) $(SYN_BUILD)/syn_unit_64/tb_syn
 MUTANT_BUILDS_llr_unit = $(SLANG_TOP) $(SYN_BUILD)/llr_unit/tb_llr
 MUTANT_BUILDS_out_unit_z64 = $(SLANG_TOP) $(OUT_BUILD)/out_z64/tb_out
 MUTANT_BUILDS_regs_unit = $(SLANG_TOP) $(OUT_BUILD)/regs/tb_regs
 MUTANT_BUILDS_sched_unit_z64 = $(SLANG_TOP) $(SCHED_BUILD)/sched_unit/tb_sched $(SCHED_BUILD)/sched_unit_bf/tb_sched
 MUTANT_BUILDS_formal-tvn_bf_popcount = $(SLANG_TOP)
+MUTANT_BUILDS_asm_z64 = $(SLANG_TOP) $(ASM_BUILD)/z64/tb_asm
+MUTANT_BUILDS_stats_unit = $(SLANG_TOP) $(STATS_BINARIES)
 
 # mutants that survive every test, each proved equal to the design by eqy, outside CI
 .PHONY: mutant-proofs

@@ -27,11 +27,13 @@ TESTS += asm_z64 asm_z512
 .PHONY: test-asm_z64 test-asm_z512 lint-asm
 
 # one build and one fixed seed per circulant size
-test-asm_z64 test-asm_z512: test-asm_z%:
-	@mkdir -p $(ASM_BUILD)/z$*
-	$(ASM_VERILATOR) --Mdir $(ASM_BUILD)/z$* -GZ=$* -o tb_asm \
+$(ASM_BUILD)/z%/tb_asm: $(ASM_COMMON_FILES) $(LINT_FILES_ASM) dv/asm/tb_asm.sv
+	@mkdir -p $(@D)
+	$(ASM_VERILATOR) --Mdir $(@D) -GZ=$* -o tb_asm \
 		$(ASM_COMMON_FILES) $(LINT_FILES_ASM) dv/asm/tb_asm.sv \
-		>$(ASM_BUILD)/z$*/build.log 2>&1 || { tail -n 30 $(ASM_BUILD)/z$*/build.log; exit 1; }
+		>$(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
+test-asm_z64 test-asm_z512: test-asm_z%: $(ASM_BUILD)/z%/tb_asm
 	$(ASM_BUILD)/z$*/tb_asm $(ASM_RUN_FLAGS) +verilator+seed+$(if $(filter 64,$*),41,42) \
 		| tee $(ASM_BUILD)/z$*/run.log
 	@grep -q "asm_unit Z=$*: PASS" $(ASM_BUILD)/z$*/run.log

@@ -26,13 +26,14 @@ TESTS += stats_unit
 
 .PHONY: test-stats_unit lint-stats elab-stats
 
-test-stats_unit:
-	@for w in $(STATS_WIDTHS); do \
-		mkdir -p $(STATS_BUILD)/w$$w; \
-		$(STATS_VERILATOR) --Mdir $(STATS_BUILD)/w$$w -GCounterWidth=$$w -o tb_stats \
-			$(STATS_SIM_FILES) >$(STATS_BUILD)/w$$w/build.log 2>&1 || \
-			{ tail -n 20 $(STATS_BUILD)/w$$w/build.log; exit 1; }; \
-	done
+$(STATS_BUILD)/w%/tb_stats: $(STATS_SIM_FILES)
+	@mkdir -p $(@D)
+	@$(STATS_VERILATOR) --Mdir $(@D) -GCounterWidth=$* -o tb_stats \
+		$(STATS_SIM_FILES) >$(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
+
+STATS_BINARIES = $(foreach w,$(STATS_WIDTHS),$(STATS_BUILD)/w$(w)/tb_stats)
+
+test-stats_unit: $(STATS_BINARIES)
 	@rm -f $(STATS_BUILD)/run.log
 	@for w in $(STATS_WIDTHS); do for s in $(STATS_SEEDS); do \
 		$(STATS_BUILD)/w$$w/tb_stats +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
