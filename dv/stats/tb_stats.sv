@@ -66,6 +66,7 @@ module tb_stats;
   real p_write;
   int hot_word;
   real p_hot;
+  bit out_of_range;
 
   // coverage
   int n_reads;
@@ -118,11 +119,11 @@ module tb_stats;
           cleared_here[GroupBase[4]+now.die])
         n_clear_meets_event++;
     end
-    if (now.bf) begin
+    if (now.bf && now.passes < GroupSize[2]) begin
       bump(GroupBase[2] + now.passes);
       if (cleared_here[GroupBase[2]+now.passes]) n_clear_meets_event++;
     end
-    if (now.ms) begin
+    if (now.ms && now.iterations < GroupSize[3]) begin
       bump(GroupBase[3] + now.iterations);
       if (cleared_here[GroupBase[3]+now.iterations]) n_clear_meets_event++;
     end
@@ -156,6 +157,11 @@ module tb_stats;
     now.passes = rng.range(0, 8);
     now.ms = rng.chance(p_ms);
     now.iterations = rng.range(0, 20);
+    if (out_of_range) begin
+      now.done = 1'b0;
+      now.passes = rng.range(9, 15);
+      now.iterations = rng.range(21, 63);
+    end
     if (rng.chance(p_read)) begin
       now.read = 1'b1;
       now.word = pick_word();
@@ -297,6 +303,19 @@ module tb_stats;
       repeat (rng.range(0, 5)) advance();
       read_all("after reset");
     end
+
+    // Decode counts past their groups, which the checker rules out at the
+    // ports, are dropped rather than counted into a neighbouring word.
+    $assertoff(0, u_dut.u_checker.bf_passes_known);
+    $assertoff(0, u_dut.u_checker.ms_iterations_known);
+    out_of_range = 1'b1;
+    p_bf = 0.5;
+    p_ms = 0.5;
+    repeat (300) advance();
+    out_of_range = 1'b0;
+    read_all("counts past their groups");
+    $asserton(0, u_dut.u_checker.bf_passes_known);
+    $asserton(0, u_dut.u_checker.ms_iterations_known);
 
     $display("stats_unit: CounterWidth %0d, %0d events, %0d reads (%0d unlisted, %0d saturated)",
              CounterWidth, n_events, n_reads, n_unlisted_reads, n_saturated_reads);
