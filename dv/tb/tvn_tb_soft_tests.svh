@@ -1,5 +1,6 @@
 // raw error rates where the hard decode fails and the 2-bit or only the 3-bit soft decode works
 localparam real Soft2Ber = 1.0e-2;
+localparam int SoftTimeoutFires[6] = '{1500, 2500, 3500, 5000, 7000, 10000};
 localparam real Soft3Ber = 1.6e-2;
 
 function automatic void add_rule(tvn_tb_request request, int tier, int index, int delay = 0,
@@ -351,6 +352,23 @@ task automatic test_soft_cancel();
   end
   expect_that(ok > 0 && cancelled > 0, "the soft cancel sweep straddles the commit");
   expect_idle("the soft commit sweep");
+
+  // a watchdog that fires inside the soft tier, found by moving the fire time
+  begin
+    bit seen;
+    seen = 0;
+    foreach (SoftTimeoutFires[i]) begin
+      tvn_tb_request request;
+      if (seen) break;
+      request = soft2_request(free_tag(), Soft2Ber, 3);
+      request.budget_code = budget_for_fire(SoftTimeoutFires[i]);
+      send(request);
+      wait_done(request);
+      if (request.status == StatusTimeout && request.tier >= TierSoft2) seen = 1;
+    end
+    expect_that(seen, "a request times out in a soft tier");
+    expect_idle("a timeout in a soft tier");
+  end
 endtask
 
 // cells at their state centres with strong errors: every tier fails, every sweep is flat
