@@ -933,6 +933,15 @@ and the present design has not been through it.
      - 262,000
      -
 
+After synthesis at Z = 64 the worst setup slack at the slow corner is +373
+ps with an ideal clock (a minimum period of 2,752 ps). The worst path runs
+from ``fdata_tid`` through the read-ID lookup and the buffer check to
+``fdata_tready``, an input-to-output path that the port delays of the SDC
+bound. The worst hold slack before clock-tree synthesis is -51 ps, from the
+register block's table address flop straight into an LLR table macro, which
+hold repair after clock-tree synthesis is expected to fix. No path starts at
+an APB input and ends at a macro pin.
+
 The whole block at Z = 64 is ten times the 40,000 cells that one layout can
 take, and the min-sum core alone is twice that. ``make pnr`` therefore cannot
 lay out the block whole, and the flow has no unit-by-unit layout yet. The

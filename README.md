@@ -110,54 +110,55 @@ product's, and the conditions are those of the test.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Hard-path latency, 99.9th percentile | 1,000 cycles | 579 cycles (median 268) over 2,000 hard codewords, raw BER 1e-3, read time 1,000 to 2,000 cycles | `make test-tb_latency_z512` |
-| Sustained throughput | 4.0 GB/s | 4.54 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 to 2,200 cycles | `make test-tb_throughput_z512` |
-| Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 64 and 512, with preemption and kills; bit-flipping results likewise | `make test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512` |
-| Soft-decode failure rate against floating point | within a factor of 2 | not met, factor up to 17 at Z = 64 (table in the *Decoding specification*) | `make ber` |
+| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | the test of `make test-tb_latency_z512`, run with the same build flags |
+| Hard-path latency, short run in CI | 1,000 cycles | 598 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512` |
+| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512` |
+| Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber` |
+| Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode; bit-flipping results likewise | `make test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512` |
 | Bounded completion | every request within its budget | held in every top-level test | `make test` |
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures` |
 | Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule` |
-| Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles | `make test-syn_unit` |
-| Post-synthesis setup slack at Z = 64, slow corner | 0 or more | +637 ps (201,313 cells, build without the bit-flipping decoder, ideal clock, before placement) | the synthesis and floorplan steps of `make pnr` |
-| Line and branch coverage of `rtl/` | 90 % | 95.2 % of lines and 97.3 % of branches after the listed exclusions (87.5 % and 95.5 % before), every cover point hit | `make coverage` |
-| Formal proofs | all pass | 10 of 10 (FIFO, scheduler buffers and read tracker by k-induction; context manager bounded at depth 10) | `make formal` |
-| Mutants killed | 30 of 30 | 24 killed, 6 listed survivors (see known issues) | `python3 scripts/mutants.py run` |
+| Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit` |
+| Synthesis at Z = 64 | | 393,069 cells and 113 macros, by unit in the *Microarchitecture*, Synthesis | the synthesis step of `make pnr` |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +373 ps (period 2,752 ps, ideal clock, before placement); worst path from `fdata_tid` through the read-ID lookup to `fdata_tready` | the synthesis and floorplan steps of `make pnr` |
+| Synthesis at Z = 512 | | 1,241,525 cells and 1,335 macros for the hard-path design before the soft units; the present design not synthesized at Z = 512 | `make synth` |
+| Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.1 % of branches after the listed exclusions (90.5 % and 96.0 % before), over the 31 Z = 64 top-level tests, every cover point hit | `make coverage` |
+| Formal proofs | all pass | 13 of 13 (FIFO, scheduler buffers, read tracker and bit-flipping popcount by k-induction; context manager bounded at depth 10) | `make formal` |
+| Mutants | every row killed or proved, at most two waived | 34 rows run: every one killed, except m09 and m12 proved equivalent by eqy and m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
+| CI wall time on this machine (8 cores) | half an hour | CI_TIME | `bash .ci/run` |
 
 ## Known issues
 
 Each line is a failing target, a missed target or a feature not yet built.
 
-- Soft reads (tiers 3 and 4), the soft-read assembler, valley search (tier 2)
-  with the read-level tracker, and the statistics counters are not built.
-  The ladder in this release is hard read, table retry and uncorrectable.
-- The soft-decode accuracy target is missed (`make ber`). With 4-bit channel
-  values from a 3-bit soft read, 3-bit messages and 7-bit APP values the
-  fixed-point decode fails far more often than the floating-point model.
-- The hard-path latency was measured over 2,000 codewords, not 10,000,
-  because 10,000 take about 23 minutes. The target's condition of a min-sum
-  core busy with a soft decode was not reproduced, because soft decoding is
-  not built.
-- `make pnr` has not been run to the end. It lays out the whole block at
-  Z = 64, but synthesis at Z = 64 gives 201,313 cells, far past the 40,000
-  cells a whole-block layout can take, so the layout must go unit by unit,
-  and that flow is not written yet. `make synth` at Z = 512 has not been run,
-  so timing at Z = 512 is not known.
-- The post-synthesis report at Z = 64 shows a hold violation of 80 ps from
-  `paddr` to the LLR table macro, which hold repair after placement is
-  expected to fix but which no run has shown fixed.
-- Several stores tile badly onto the macros (121 `fakeram7_64x28` tiles at
-  Z = 64), which costs area.
-- Six mutants survive and are listed in `dv/mutants/known_survivors.tsv`.
-  Five are judged equivalent by reading (loop passes past the end of a
-  vector, and a clamp of 8 to 8) and one only trips an elaboration check, but
-  none has an eqy or mcy proof, and that is more than the two waivers the
-  flow allows. The mutant runner reports them and does not fail on them.
-- The context manager proof is bounded at depth 10, and four of its proved
-  properties are not yet concurrent SVA. The bit-flipping paths of the
-  scheduler have no assertions of their own.
-- A kill that reaches a hard decode while it is being loaded into the
-  min-sum core does not stop that decode; its result is dropped, which costs
-  core time.
-- The bit-flipping pass cap is fixed at 8 and has no register.
+- `make pnr` has not been run. The block at Z = 64 synthesizes to 393,069
+  cells, ten times what one layout can take, and the min-sum core alone is
+  about 82,000. The flow has no unit-by-unit layout yet, and the units over
+  their budgets (*Microarchitecture*, Synthesis) are not yet reduced: the
+  output buffers at Z = 64 sit in flops, the sequencer's context table is in
+  flops, and the bit-flipping flip masks are not in macros.
+- The present design has not been synthesized at Z = 512. The last Z = 512
+  run is of the hard-path design before the soft units (1,241,525 cells and
+  1,335 macros), and its timing report had not finished when this release
+  was cut, so no setup slack at Z = 512 is known. The 8-bit APP and 5-bit
+  message datapath was timed only alone at Z = 8 (1.06 ns register to
+  register).
+- The hold check at Z = 64 before clock-tree synthesis shows -51 ps from the
+  register block's table address flop into an LLR table macro. Hold repair
+  after clock-tree synthesis is expected to fix it, but no run has shown it.
+- CI takes CI_TOTAL on this machine, over the half hour it aims at, and has
+  not been timed on two cores, where it may not fit the two-hour limit.
+- The context manager proof is bounded at depth 10 and does not close by
+  k-induction. The *Microarchitecture*, Formal proofs, gives why the bound
+  covers every single-request path.
+- A soft job whose request is killed while the job waits in the sequencer's
+  job queue still reaches the scheduler, which loads and decodes it. The
+  result is dropped, so no data or completion is affected, but the decode
+  costs core time and is counted by the statistics, which the interface
+  specification excludes.
+- The hard-decode accuracy of the min-sum core at the new reset offset of 3
+  has not been measured; only the soft decode was (`make ber`).
+- `tvn_sched.sv` (649 lines) and `tvn_seq.sv` (614 lines) are over the
+  600-line guide.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
