@@ -144,14 +144,14 @@ Second review
      - High
      - Once a hard source has been admitted ahead of a waiting soft source,
        the soft source takes the next free buffer.
-     - ``out_unit`` (steady hard traffic with a soft source waiting)
+     - ``out_unit`` (steady hard traffic with a soft source waiting), ``tb_soft_backpressure``
    * - 3
      - The retry-budget rule sends a request to the uncorrectable tier when
        valley search does not fit, although the soft tiers would fit.
      - Medium
      - A tier that does not fit the remaining budget is skipped. Table retry
        uses as many entries as the budget allows.
-     - ``seq_unit`` (budgets against retry-table entries); tiers 2 to 4 are not built
+     - ``seq_unit`` (skips of tiers 2 and 3 by budget), ``tb_soft`` and ``tb_valley`` (the ladder predicted by the reference model)
    * - 4
      - The scrambler seed needs a codeword index that no port carries.
      - High

@@ -110,7 +110,7 @@ product's, and the conditions are those of the test.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | the test of `make test-tb_latency_z512`, run with the same build flags |
+| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | `make test-tb_latency_z512` |
 | Hard-path latency, short run in CI | 1,000 cycles | 598 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512` |
 | Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512` |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber` |
@@ -124,7 +124,7 @@ product's, and the conditions are those of the test.
 | Synthesis at Z = 512 | | 1,241,525 cells and 1,335 macros for the hard-path design before the soft units; the present design not synthesized at Z = 512 | `make synth` |
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.1 % of branches after the listed exclusions (90.5 % and 96.0 % before), over the 31 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13 (FIFO, scheduler buffers, read tracker and bit-flipping popcount by k-induction; context manager bounded at depth 10) | `make formal` |
-| Mutants | every row killed or proved, at most two waived | 34 rows run: every one killed, except m09 and m12 proved equivalent by eqy and m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
+| Mutants | every row killed or proved, at most two waived | 33 rows run: every one killed, except m09 and m12 proved equivalent by eqy and m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
 | CI wall time on this machine (8 cores) | half an hour | CI_TIME | `bash .ci/run` |
 
 ## Known issues
