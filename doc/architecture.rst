@@ -942,6 +942,10 @@ register block's table address flop straight into an LLR table macro, which
 hold repair after clock-tree synthesis is expected to fix. No path starts at
 an APB input and ends at a macro pin.
 
+The floorplan timing of the Z = 512 hard-path run reports a worst slack of
+-5,975 ps, but that path is the unbuffered reset net from ``rst_n`` into a
+min-sum APP macro. Data-pin timing of that run was not extracted.
+
 The whole block at Z = 64 is ten times the 40,000 cells that one layout can
 take, and the min-sum core alone is twice that. ``make pnr`` therefore cannot
 lay out the block whole, and the flow has no unit-by-unit layout yet. The

@@ -139,8 +139,10 @@ Each line is a failing target, a missed target or a feature not yet built.
   flops, and the bit-flipping flip masks are not in macros.
 - The present design has not been synthesized at Z = 512. The last Z = 512
   run is of the hard-path design before the soft units (1,241,525 cells and
-  1,335 macros), and its timing report had not finished when this release
-  was cut, so no setup slack at Z = 512 is known. The 8-bit APP and 5-bit
+  1,335 macros). Its floorplan timing reports a worst slack of -5,975 ps,
+  but on the unbuffered reset net from `rst_n` to a min-sum APP macro, and
+  the data-pin-only timing that the flow needs before placement was not
+  extracted, so no setup slack of a data path at Z = 512 is known. The 8-bit APP and 5-bit
   message datapath was timed only alone at Z = 8 (1.06 ns register to
   register).
 - The hold check at Z = 64 before clock-tree synthesis shows -51 ps from the
