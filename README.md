@@ -124,8 +124,8 @@ product's, and the conditions are those of the test.
 | Synthesis at Z = 512 | | 1,241,525 cells and 1,335 macros for the hard-path design before the soft units; the present design not synthesized at Z = 512 | `make synth` |
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.1 % of branches after the listed exclusions (90.5 % and 96.0 % before), over the 31 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13 (FIFO, scheduler buffers, read tracker and bit-flipping popcount by k-induction; context manager bounded at depth 10) | `make formal` |
-| Mutants | every row killed or proved, at most two waived | 33 rows run: every one killed, except m09 and m12 proved equivalent by eqy and m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | CI_TIME | `bash .ci/run` |
+| Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09 and m12 proved equivalent by eqy, m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
+| CI wall time on this machine (8 cores) | half an hour | 2,366 s (lint 27 s, elab 27 s, formal 193 s, test 1,140 s, coverage 1 s, mutants 978 s) in a clean clone with an empty HOME | `bash .ci/run` |
 
 ## Known issues
 
@@ -148,8 +148,10 @@ Each line is a failing target, a missed target or a feature not yet built.
 - The hold check at Z = 64 before clock-tree synthesis shows -51 ps from the
   register block's table address flop into an LLR table macro. Hold repair
   after clock-tree synthesis is expected to fix it, but no run has shown it.
-- CI takes CI_TOTAL on this machine, over the half hour it aims at, and has
-  not been timed on two cores, where it may not fit the two-hour limit.
+- CI takes 39 minutes on this machine, over the half hour it aims at, and
+  has not been timed on two cores, where it may not fit the two-hour limit.
+- Mutant m39 is waived without a proof, and the eqy proof of m12 was made
+  before its line moved into `tvn_seq_ladder.sv` and has not been rerun.
 - The context manager proof is bounded at depth 10 and does not close by
   k-induction. The *Microarchitecture*, Formal proofs, gives why the bound
   covers every single-request path.
