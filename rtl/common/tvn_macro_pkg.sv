@@ -65,27 +65,37 @@ package tvn_macro_pkg;
     return (size + tile_size - 1) / tile_size;
   endfunction
 
+  function automatic macro_shape_t kind_shape(input bit regfile, input int unsigned kind);
+    return regfile ? regfile_shape(kind) : sram_shape(kind);
+  endfunction
+
+  function automatic longint unsigned kind_footprint(input bit regfile, input int unsigned kind);
+    return regfile ? regfile_footprint(kind) : sram_footprint(kind);
+  endfunction
+
   // A tiling within a quarter of the smallest footprint wins when it needs fewer
   // macros, because every macro adds a halo, pins and a power grid cut that the
   // footprint alone does not show. A tie in count goes to the smaller footprint.
   localparam int unsigned AreaSlackNum = 5;
   localparam int unsigned AreaSlackDen = 4;
 
-  function automatic int unsigned best_sram(input int unsigned depth, input int unsigned width);
+  function automatic int unsigned best_kind(input bit regfile, input int unsigned depth,
+                                            input int unsigned width);
+    int unsigned kinds = regfile ? RegfileKinds : SramKinds;
     longint unsigned least_area = 0;
     int unsigned best = 0;
     longint unsigned best_area = 0;
     int unsigned best_count = 0;
-    for (int unsigned kind = 0; kind < SramKinds; kind++) begin
-      macro_shape_t shape = sram_shape(kind);
+    for (int unsigned kind = 0; kind < kinds; kind++) begin
+      macro_shape_t shape = kind_shape(regfile, kind);
       longint unsigned area = tiles(depth, shape.depth) * tiles(width, shape.width) *
-          sram_footprint(kind);
+          kind_footprint(regfile, kind);
       if (kind == 0 || area < least_area) least_area = area;
     end
-    for (int unsigned kind = 0; kind < SramKinds; kind++) begin
-      macro_shape_t shape = sram_shape(kind);
+    for (int unsigned kind = 0; kind < kinds; kind++) begin
+      macro_shape_t shape = kind_shape(regfile, kind);
       int unsigned count = tiles(depth, shape.depth) * tiles(width, shape.width);
-      longint unsigned area = count * sram_footprint(kind);
+      longint unsigned area = count * kind_footprint(regfile, kind);
       if (area * AreaSlackDen <= least_area * AreaSlackNum &&
           (best_count == 0 || count < best_count || (count == best_count && area < best_area))) begin
         best = kind;
@@ -96,29 +106,12 @@ package tvn_macro_pkg;
     return best;
   endfunction
 
+  function automatic int unsigned best_sram(input int unsigned depth, input int unsigned width);
+    return best_kind(1'b0, depth, width);
+  endfunction
+
   function automatic int unsigned best_regfile(input int unsigned depth, input int unsigned width);
-    longint unsigned least_area = 0;
-    int unsigned best = 0;
-    longint unsigned best_area = 0;
-    int unsigned best_count = 0;
-    for (int unsigned kind = 0; kind < RegfileKinds; kind++) begin
-      macro_shape_t shape = regfile_shape(kind);
-      longint unsigned area = tiles(depth, shape.depth) * tiles(width, shape.width) *
-          regfile_footprint(kind);
-      if (kind == 0 || area < least_area) least_area = area;
-    end
-    for (int unsigned kind = 0; kind < RegfileKinds; kind++) begin
-      macro_shape_t shape = regfile_shape(kind);
-      int unsigned count = tiles(depth, shape.depth) * tiles(width, shape.width);
-      longint unsigned area = count * regfile_footprint(kind);
-      if (area * AreaSlackDen <= least_area * AreaSlackNum &&
-          (best_count == 0 || count < best_count || (count == best_count && area < best_area))) begin
-        best = kind;
-        best_area = area;
-        best_count = count;
-      end
-    end
-    return best;
+    return best_kind(1'b1, depth, width);
   endfunction
 
 endpackage
