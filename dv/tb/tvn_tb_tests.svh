@@ -53,10 +53,9 @@ function automatic int budget_for_fire(longint delay);
   return code < 0 ? 0 : int'(code);
 endfunction
 
-function automatic tvn_tb_request make_request(int tag, cells_e cells, real raw_ber = 1.0e-3,
-                                               real shift = 0.0, int retry_budget = 8,
-                                               int budget_code = 16'hFFFF, int page_type = -1,
-                                               int die = -1, real disturb = 0.0);
+function automatic tvn_tb_request make_request(
+    int tag, cells_e cells, real raw_ber = 1.0e-3, real shift = 0.0, int retry_budget = 8,
+    int budget_code = 16'hFFFF, int page_type = -1, int die = -1, real disturb = 0.0);
   tvn_tb_request request;
   request = new();
   request.tag = tag;
@@ -981,15 +980,20 @@ task automatic test_registers();
 
   // wait states: two on a table or statistics read, none elsewhere
   apb_waits_measure(0, RegRetryTable + 8, waits);
-  expect_that(waits == 2, $sformatf("a retry-table read holds PREADY low %0d cycles, expected 2", waits));
+  expect_that(waits == 2, $sformatf(
+              "a retry-table read holds PREADY low %0d cycles, expected 2", waits));
   apb_waits_measure(0, RegLlrTable + 8, waits);
-  expect_that(waits == 2, $sformatf("an LLR-table read holds PREADY low %0d cycles, expected 2", waits));
+  expect_that(waits == 2, $sformatf(
+              "an LLR-table read holds PREADY low %0d cycles, expected 2", waits));
   apb_waits_measure(0, RegStats + 4 * 40, waits);
-  expect_that(waits == 2, $sformatf("a statistics read holds PREADY low %0d cycles, expected 2", waits));
+  expect_that(waits == 2, $sformatf(
+              "a statistics read holds PREADY low %0d cycles, expected 2", waits));
   apb_waits_measure(0, RegSoftSteps, waits);
-  expect_that(waits == 0, $sformatf("a SOFT_STEPS read holds PREADY low %0d cycles, expected 0", waits));
+  expect_that(waits == 0, $sformatf(
+              "a SOFT_STEPS read holds PREADY low %0d cycles, expected 0", waits));
   apb_waits_measure(1, RegStats + 4 * 40, waits);
-  expect_that(waits == 0, $sformatf("a statistics write holds PREADY low %0d cycles, expected 0", waits));
+  expect_that(waits == 0, $sformatf(
+              "a statistics write holds PREADY low %0d cycles, expected 0", waits));
 
   // unmapped addresses
   foreach (unmapped[i]) begin
@@ -1131,7 +1135,91 @@ task automatic test_throughput();
   expect_that(rate >= 4.0, "sustained throughput of 4.0 GB/s");
 endtask
 
+// Each test runs from an initial block of its own, so the simulator compiles every test as
+// a separate routine instead of one very large one.
+int started_index = -1;
+
+`define TVN_TB_TEST(name, index) \
+  initial begin \
+    wait (started_index == index); \
+    test_``name(); \
+    finish(); \
+  end
+
+`TVN_TB_TEST(clean, 0)
+`TVN_TB_TEST(erased, 1)
+`TVN_TB_TEST(hard, 2)
+`TVN_TB_TEST(retry, 3)
+`TVN_TB_TEST(uncorrectable, 4)
+`TVN_TB_TEST(budget_zero, 5)
+`TVN_TB_TEST(cancel, 6)
+`TVN_TB_TEST(timeout, 7)
+`TVN_TB_TEST(tag_reuse, 8)
+`TVN_TB_TEST(flash_errors, 9)
+`TVN_TB_TEST(bad_commands, 10)
+`TVN_TB_TEST(budget_edges, 11)
+`TVN_TB_TEST(reset, 12)
+`TVN_TB_TEST(registers, 13)
+`TVN_TB_TEST(idle_write, 14)
+`TVN_TB_TEST(interrupt, 15)
+`TVN_TB_TEST(random, 16)
+`TVN_TB_TEST(end_to_end, 17)
+`TVN_TB_TEST(throughput, 18)
+`TVN_TB_TEST(latency, 19)
+`TVN_TB_TEST(soft, 20)
+`TVN_TB_TEST(valley, 21)
+`TVN_TB_TEST(valley_flat, 22)
+`TVN_TB_TEST(history, 23)
+`TVN_TB_TEST(soft_cancel, 24)
+`TVN_TB_TEST(sweep_cancel, 25)
+`TVN_TB_TEST(soft_fault, 26)
+`TVN_TB_TEST(llr_saturate, 27)
+`TVN_TB_TEST(soft_preempt, 28)
+`TVN_TB_TEST(soft_iter_limit, 29)
+`TVN_TB_TEST(soft_backpressure, 30)
+`TVN_TB_TEST(soft_reset, 31)
+`TVN_TB_TEST(stats, 32)
+`TVN_TB_TEST(random_soft, 33)
+
+localparam string TestNames[34] = '{
+    "clean",
+    "erased",
+    "hard",
+    "retry",
+    "uncorrectable",
+    "budget_zero",
+    "cancel",
+    "timeout",
+    "tag_reuse",
+    "flash_errors",
+    "bad_commands",
+    "budget_edges",
+    "reset",
+    "registers",
+    "idle_write",
+    "interrupt",
+    "random",
+    "end_to_end",
+    "throughput",
+    "latency",
+    "soft",
+    "valley",
+    "valley_flat",
+    "history",
+    "soft_cancel",
+    "sweep_cancel",
+    "soft_fault",
+    "llr_saturate",
+    "soft_preempt",
+    "soft_iter_limit",
+    "soft_backpressure",
+    "soft_reset",
+    "stats",
+    "random_soft"
+};
+
 task automatic run_test();
+  int index = -1;
   if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 5000000;
   fork
     begin
@@ -1142,42 +1230,12 @@ task automatic run_test();
     end
   join_none
   reset_dut();
-  case (test_name)
-    "clean": test_clean();
-    "erased": test_erased();
-    "hard": test_hard();
-    "retry": test_retry();
-    "uncorrectable": test_uncorrectable();
-    "budget_zero": test_budget_zero();
-    "cancel": test_cancel();
-    "timeout": test_timeout();
-    "tag_reuse": test_tag_reuse();
-    "flash_errors": test_flash_errors();
-    "bad_commands": test_bad_commands();
-    "budget_edges": test_budget_edges();
-    "reset": test_reset();
-    "registers": test_registers();
-    "idle_write": test_idle_write();
-    "interrupt": test_interrupt();
-    "random": test_random();
-    "end_to_end": test_end_to_end();
-    "throughput": test_throughput();
-    "latency": test_latency();
-    "soft": test_soft();
-    "valley": test_valley();
-    "valley_flat": test_valley_flat();
-    "history": test_history();
-    "soft_cancel": test_soft_cancel();
-    "sweep_cancel": test_sweep_cancel();
-    "soft_fault": test_soft_fault();
-    "llr_saturate": test_llr_saturate();
-    "soft_preempt": test_soft_preempt();
-    "soft_iter_limit": test_soft_iter_limit();
-    "soft_backpressure": test_soft_backpressure();
-    "soft_reset": test_soft_reset();
-    "stats": test_stats();
-    "random_soft": test_random_soft();
-    default: sb.error({"unknown test ", test_name});
-  endcase
-  finish();
+  foreach (TestNames[i]) begin
+    if (TestNames[i] == test_name) index = i;
+  end
+  if (index < 0) begin
+    sb.error({"unknown test ", test_name});
+    finish();
+  end
+  started_index = index;
 endtask
