@@ -1,0 +1,37 @@
+[gold]
+read_slang --allow-toplevel-iface-ports --top tvn_stats \
+  gold/rtl/common/tvn_pkg.sv \
+  gold/rtl/common/tvn_stats_if.sv \
+  gold/rtl/common/tvn_table_if.sv \
+  gold/rtl/stats/tvn_stats_group.sv \
+  gold/rtl/stats/tvn_stats.sv
+prep -flatten -top tvn_stats
+memory
+opt_clean
+
+[gate]
+read_slang --allow-toplevel-iface-ports --top tvn_stats \
+  gate/rtl/common/tvn_pkg.sv \
+  gate/rtl/common/tvn_stats_if.sv \
+  gate/rtl/common/tvn_table_if.sv \
+  gate/rtl/stats/tvn_stats_group.sv \
+  gate/rtl/stats/tvn_stats.sv
+prep -flatten -top tvn_stats
+memory
+opt_clean
+
+[match tvn_stats]
+# The gate passes a count of 21 into the event stage, so these nets differ while
+# every counter agrees. They are left unmatched to keep them inside the counter partitions.
+gold-nomatch /event_(valid|index).*/
+gold-nomatch /(g_group\[3\]\.u_group\.)?hit_(valid|index).*/
+
+[strategy sat]
+use sat
+depth 2
+timeout 60
+
+[strategy sby]
+use sby
+engine abc pdr
+timeout 600
