@@ -1,15 +1,19 @@
 [tasks]
 bmc
+prove
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 10
+prove: mode prove
+prove: depth 10
 cover: mode cover
 cover: depth 10
 
 [engines]
 bmc: smtbmc bitwuzla
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

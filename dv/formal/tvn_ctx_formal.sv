@@ -54,6 +54,12 @@ module tvn_ctx_formal
   // cycle budget as the interface specification states it
   localparam int unsigned Guard = 64 * Z / StreamWidth + 64;
   localparam int unsigned TimerWidth = CycleBudgetWidth + BudgetUnitLog2 + 1;
+  localparam int unsigned BudgetUnit = 1 << BudgetUnitLog2;
+  localparam int unsigned TimeWidth = CycleBudgetWidth + BudgetUnitLog2;
+
+  // context states of tvn_ctx, whose enum Yosys cannot reach through the hierarchy
+  localparam logic [1:0] StateCommitted = 2'd2;
+  localparam logic [1:0] StateCompleting = 2'd3;
 
   logic cmd_tready;
   logic cpl_tvalid;
@@ -180,6 +186,11 @@ module tvn_ctx_formal
   logic pending_eligible;
   logic pending_contested;
 
+  logic [TagWidth:0] queued;
+  logic in_completion;
+  logic grant_answer;
+  logic [TimeWidth-1:0] time_left;
+
   assign command = command_t'(cmd_tdata);
   assign beat = completion_t'(cpl_tdata);
   assign cmd_take = cmd_tvalid && cmd_tready;
@@ -261,7 +272,8 @@ module tvn_ctx_formal
       end
 
       if (commit.rsp_valid && commit.rsp_grant && pending_tag == watched) granted <= 1'b1;
-      if (commit.done_valid && commit.done_tag == watched && closed && may_ok) done_seen <= 1'b1;
+      if (commit.done_valid && commit.done_tag == watched && outstanding && closed && may_ok)
+        done_seen <= 1'b1;
     end
   end
 
@@ -329,6 +341,100 @@ module tvn_ctx_formal
     if (rst_n && kill_seq.valid && kill_seq.tag == watched) begin
       kill_current :
       assert (outstanding && closed && kill_seq.gen == generation && (may_cancel || may_timeout));
+    end
+  end
+
+  // Induction invariants. The watched context, the completion queue and the
+  // start, kill and commit registers are tied to the reference request, because
+  // the induction step otherwise starts from states that no reset reaches.
+  always_comb begin
+    queued = '0;
+    for (int i = 0; i < TagCount; i++) begin
+      if (TagWidth'(TagWidth'(i) - u_ctx.u_queue.head) < u_ctx.u_queue.count &&
+          u_ctx.u_queue.entries[i] == watched) begin
+        queued = queued + 1'b1;
+      end
+    end
+  end
+
+  assign in_completion = u_ctx.cpl_valid_q && u_ctx.cpl_beat_q.tag == watched;
+  assign grant_answer = pending && u_ctx.rsp_grant_q && pending_tag == watched;
+  assign time_left = u_ctx.contexts[watched].deadline - u_ctx.now;
+
+  // time base and queue pointers
+  always_comb begin
+    if (!started) begin
+      time_base : assert (u_ctx.accept_base == u_ctx.now + TimeWidth'(BudgetUnit - Guard));
+      queue_count_bound : assert (u_ctx.u_queue.count <= TagCount);
+      queue_tail :
+      assert (u_ctx.u_queue.tail == TagWidth'(u_ctx.u_queue.head + u_ctx.u_queue.count));
+      response_valid : assert (u_ctx.rsp_valid_q == pending);
+    end
+  end
+
+  // watched context against the reference request
+  always_comb begin
+    if (!started) begin
+      busy_when_outstanding : assert (u_ctx.tag_busy[watched] == outstanding);
+      context_generation : assert (u_ctx.contexts[watched].gen == generation);
+      active_when_open : assert (u_ctx.tag_active[watched] == (outstanding && !closed));
+      deadline_left : assert (remaining == (outstanding && !closed ? {1'b0, time_left} : '1));
+      start_only_active :
+      assert (!u_ctx.contexts[watched].start_pending || u_ctx.tag_active[watched]);
+      finish_only_completing :
+      assert (!u_ctx.contexts[watched].finish_pending ||
+          u_ctx.contexts[watched].state == StateCompleting);
+      open_without_cause :
+      assert (!outstanding || closed ||
+          !(may_ok || may_cancel || may_timeout || may_uncorrectable || may_erased || done_seen));
+      committed_after_grant :
+      assert (!(outstanding && closed) ||
+          may_ok == (u_ctx.contexts[watched].state == StateCommitted ||
+          u_ctx.contexts[watched].status == StatusOk));
+      granted_after_answer : assert (!outstanding || granted == (may_ok && !grant_answer));
+      answer_while_committed :
+      assert (!grant_answer || u_ctx.contexts[watched].state == StateCommitted);
+      answer_matches_reference :
+      assert (!(pending && pending_tag == watched) || u_ctx.rsp_grant_q == pending_eligible);
+    end
+  end
+
+  // status of a completing context against the first events
+  always_comb begin
+    if (!started && u_ctx.contexts[watched].state == StateCompleting) begin
+      completing_status :
+      assert ((u_ctx.contexts[watched].status == StatusOk && may_ok && done_seen) ||
+          (u_ctx.contexts[watched].status == StatusCancelled && may_cancel) ||
+          (u_ctx.contexts[watched].status == StatusTimeout && may_timeout) ||
+          (u_ctx.contexts[watched].status == StatusUncorrectable && may_uncorrectable) ||
+          (u_ctx.contexts[watched].status == StatusErased && may_erased));
+    end
+  end
+
+  // one place at a time on the way out
+  always_comb begin
+    if (!started) begin
+      queued_once :
+      assert (queued + (TagWidth + 1)'(in_completion) ==
+          (TagWidth + 1)'(u_ctx.contexts[watched].state == StateCompleting &&
+          !u_ctx.contexts[watched].finish_pending));
+      if (in_completion) begin
+        completion_status : assert (u_ctx.cpl_beat_q.status == u_ctx.contexts[watched].status);
+      end
+      if (u_ctx.kill_valid_q && u_ctx.kill_tag_q == watched) begin
+        kill_registered :
+        assert (u_ctx.contexts[watched].state == StateCompleting &&
+            u_ctx.kill_gen_q == generation &&
+            (u_ctx.contexts[watched].status == StatusTimeout ||
+            u_ctx.contexts[watched].status == StatusCancelled));
+      end
+      if (u_ctx.start_valid_q && u_ctx.start_req_q.tag == watched) begin
+        start_registered :
+        assert (outstanding && u_ctx.start_req_q.gen == generation &&
+            !u_ctx.contexts[watched].start_pending &&
+            !(u_ctx.contexts[watched].state == StateCompleting &&
+            !u_ctx.contexts[watched].finish_pending));
+      end
     end
   end
 
