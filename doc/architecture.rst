@@ -968,17 +968,49 @@ discard requests included, and closes by k-induction at depth 4. Its
 induction step runs on Bitwuzla, because Yices does not finish it once a
 discard request compares owners across entries.
 
-The context manager proof is bounded at depth 10. It has not been closed by
-k-induction. At depth 10 the induction step fails on ``kill_current`` from a
-state of the context table that no reset reaches, and closing it needs
-invariants that tie the context table, the completion queue and the start
-and kill registers to the reference model.
+The context manager proof follows one request of a watched tag, which the
+solver may choose freely, against a reference model of that request. It
+closes by k-induction (task ``prove``). The induction step holds from
+depth 1 with the invariants below, which are asserted in the proof harness
+and proved with the properties. Without them it fails on ``kill_current``
+from a context table state that no reset reaches. The task runs at depth 10,
+so its base case is as deep as the bounded task ``bmc`` and a fault on any
+path of one request shows as a trace from reset.
 
-The bound covers every path of one request. The proof runs at Z = 120, where
-G is 124 cycles and budget code 1 fires 4 cycles after acceptance. Step 0 is
-the forced reset, and the first command can be taken at step 1. The table
-gives the step at which the watched request's completion is taken, from the
-cover task with ``cpl_tready`` high.
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - State tied to the reference request
+   * - ``time_base``, ``deadline_left``
+     - ``accept_base`` runs ``BudgetUnit - G`` ahead of ``now``, and an active
+       context's deadline less ``now`` equals the cycles the reference has left
+   * - ``busy_when_outstanding``, ``active_when_open``, ``context_generation``
+     - state and generation of the watched context
+   * - ``committed_after_grant``, ``granted_after_answer``,
+       ``answer_while_committed``, ``answer_matches_reference``,
+       ``response_valid``
+     - commit grant, its answer and the committed state
+   * - ``completing_status``, ``open_without_cause``
+     - status of a completing context against the events that ended it
+   * - ``queue_count_bound``, ``queue_tail``, ``queued_once``,
+       ``completion_status``
+     - the watched tag is in the completion queue or the completion
+       register at most once, and only after its finish is sent
+   * - ``start_only_active``, ``finish_only_completing``, ``start_registered``,
+       ``kill_registered``
+     - start and kill registers name the watched request of the right state
+       and generation
+
+The reference sets its last-beat flag only while the request is outstanding.
+A stray ``done_valid`` in the cycle of an acceptance would otherwise mark the
+new request as already delivered.
+
+The proof runs at Z = 120, where G is 124 cycles and budget code 1 fires 4
+cycles after acceptance, so the cover task reaches every way a request ends.
+Step 0 is the forced reset, and the first command can be taken at step 1.
+The table gives the step at which the watched request's completion is taken
+in the cover task with ``cpl_tready`` high.
 
 .. list-table::
    :header-rows: 1
@@ -992,14 +1024,9 @@ cover task with ``cpl_tready`` high.
    * - Watchdog timeout after acceptance
      - 8
 
-A timeout at acceptance and a sequencer outcome take no longer than a cancel.
-From its terminal event a request needs three more cycles to its completion
-beat, and a larger budget code only adds cycles in which the context waits in
-the active state, which the bound already contains. The two steps left over
-allow one other completion ahead in the queue or one cycle of ``cpl_tready``
-low. Longer paths (a full completion queue, a generation wrap, long stalls of
-``cpl_tready``) are checked by the context manager checker in every unit and
-top-level test. The checker holds all properties of this proof as concurrent
+The context manager checker holds all properties of this proof as concurrent
 assertions, including the four that were immediate assertions of the proof
 only: ``completion_after_end``, ``status_from_first_event``,
-``refusal_only_when_ended`` and ``kill_after_cancel_or_timeout``.
+``refusal_only_when_ended`` and ``kill_after_cancel_or_timeout``. The
+induction invariants read the completion queue's storage and are kept in the
+proof harness only.
