@@ -970,12 +970,12 @@ discard request compares owners across entries.
 
 The context manager proof follows one request of a watched tag, which the
 solver may choose freely, against a reference model of that request. It
-closes by k-induction (task ``prove``). The induction step holds from
-depth 1 with the invariants below, which are asserted in the proof harness
-and proved with the properties. Without them it fails on ``kill_current``
-from a context table state that no reset reaches. The task runs at depth 10,
-so its base case is as deep as the bounded task ``bmc`` and a fault on any
-path of one request shows as a trace from reset.
+closes by k-induction at depth 4 (task ``prove``). The induction step
+holds from depth 1 with the invariants below, which are asserted in the
+proof harness and proved with the properties. Without them it fails on
+``kill_current`` from a context table state that no reset reaches. The
+bounded task ``bmc`` checks the same assertions to depth 10, which is
+slower but shows a fault on any path of one request as a trace from reset.
 
 .. list-table::
    :header-rows: 1

@@ -7,7 +7,7 @@ cover
 bmc: mode bmc
 bmc: depth 10
 prove: mode prove
-prove: depth 10
+prove: depth 4
 cover: mode cover
 cover: depth 10
 
