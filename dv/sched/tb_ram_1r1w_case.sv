@@ -1,6 +1,8 @@
 module tb_ram_1r1w_case #(
-    parameter int unsigned Width  = 8,
-    parameter int unsigned Depth  = 16,
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 16,
+    parameter bit ForceMacro = 1'b0,
+    parameter bit Masked = 1'b0,
     parameter int unsigned Cycles = 2000 + 2 * Depth
 ) (
     input logic clk,
@@ -18,6 +20,7 @@ module tb_ram_1r1w_case #(
   logic write_en;
   logic [AddrWidth-1:0] write_addr;
   logic [Width-1:0] write_data;
+  logic [Width-1:0] write_mask;
 
   logic [Width-1:0] model[Depth];
   bit written[Depth];
@@ -25,18 +28,37 @@ module tb_ram_1r1w_case #(
   bit check_known;
   logic [Width-1:0] expected;
 
-  tvn_ram_1r1w #(
-      .Width(Width),
-      .Depth(Depth)
-  ) u_dut (
-      .clk(clk),
-      .read_en(read_en),
-      .read_addr(read_addr),
-      .read_data(read_data),
-      .write_en(write_en),
-      .write_addr(write_addr),
-      .write_data(write_data)
-  );
+  // an unmasked case leaves the mask port at its default
+  if (Masked) begin : g_masked
+    tvn_ram_1r1w #(
+        .Width(Width),
+        .Depth(Depth),
+        .ForceMacro(ForceMacro)
+    ) u_dut (
+        .clk(clk),
+        .read_en(read_en),
+        .read_addr(read_addr),
+        .read_data(read_data),
+        .write_en(write_en),
+        .write_addr(write_addr),
+        .write_data(write_data),
+        .write_mask(write_mask)
+    );
+  end else begin : g_plain
+    tvn_ram_1r1w #(
+        .Width(Width),
+        .Depth(Depth),
+        .ForceMacro(ForceMacro)
+    ) u_dut (
+        .clk(clk),
+        .read_en(read_en),
+        .read_addr(read_addr),
+        .read_data(read_data),
+        .write_en(write_en),
+        .write_addr(write_addr),
+        .write_data(write_data)
+    );
+  end
 
   function automatic logic [Width-1:0] random_word();
     logic [Words*32-1:0] word;
@@ -57,6 +79,7 @@ module tb_ram_1r1w_case #(
     read_addr = '0;
     write_addr = '0;
     write_data = '0;
+    write_mask = '1;
     for (int i = 0; i < Depth; i++) begin
       written[i] = 0;
     end
@@ -80,6 +103,7 @@ module tb_ram_1r1w_case #(
       write_en = cycle < Cycles && $urandom_range(0, 3) != 0;
       write_addr = AddrWidth'($urandom_range(0, Depth - 1));
       write_data = random_word();
+      write_mask = Masked && written[write_addr] ? random_word() : '1;
       read_en = cycle < Cycles && cycle >= Depth / 2 && $urandom_range(0, 3) != 0;
       read_addr = $urandom_range(0, 3) == 0 ? write_addr : AddrWidth'($urandom_range(0, Depth - 1));
       if (read_en) begin
@@ -90,8 +114,9 @@ module tb_ram_1r1w_case #(
           collisions++;
         end
       end
+      // the first write of a word is whole, as in the history of the tracker
       if (write_en) begin
-        model[write_addr]   = write_data;
+        model[write_addr]   = (model[write_addr] & ~write_mask) | (write_data & write_mask);
         written[write_addr] = 1;
       end
     end

@@ -1,6 +1,7 @@
 module tb_ram_sp_case #(
-    parameter int unsigned Width  = 8,
-    parameter int unsigned Depth  = 16,
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 16,
+    parameter bit ForceMacro = 1'b0,
     parameter int unsigned Cycles = 2000 + 2 * Depth
 ) (
     input logic clk,
@@ -25,7 +26,8 @@ module tb_ram_sp_case #(
 
   tvn_ram_sp #(
       .Width(Width),
-      .Depth(Depth)
+      .Depth(Depth),
+      .ForceMacro(ForceMacro)
   ) u_dut (
       .clk(clk),
       .en(en),

@@ -1,6 +1,8 @@
 module tvn_ram_1r1w #(
     parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 16
+    parameter int unsigned Depth = 16,
+    // macros even when the array would fit in flops
+    parameter bit ForceMacro = 1'b0
 ) (
     input logic clk,
     input logic read_en,
@@ -8,18 +10,20 @@ module tvn_ram_1r1w #(
     output logic [Width-1:0] read_data,
     input logic write_en,
     input logic [$clog2(Depth)-1:0] write_addr,
-    input logic [Width-1:0] write_data
+    input logic [Width-1:0] write_data,
+    // bits left low keep their stored value
+    input logic [Width-1:0] write_mask = '1
 );
   import tvn_macro_pkg::*;
 
   localparam int unsigned AddrWidth = $clog2(Depth);
 
-  if (Width * Depth <= FlopBitsMax) begin : g_flops
+  if (!ForceMacro && Width * Depth <= FlopBitsMax) begin : g_flops
     logic [Width-1:0] memory[Depth];
 
     always_ff @(posedge clk) begin
       if (write_en) begin
-        memory[write_addr] <= write_data;
+        memory[write_addr] <= (memory[write_addr] & ~write_mask) | (write_data & write_mask);
       end
     end
 
@@ -43,6 +47,7 @@ module tvn_ram_1r1w #(
     logic [RowWidth-1:0] write_row;
     logic [RowWidth-1:0] data_row;
     logic [PaddedWidth-1:0] padded_write_data;
+    logic [PaddedWidth-1:0] padded_write_mask;
     logic [PaddedWidth-1:0] row_read_data[Rows];
 
     // address split
@@ -59,6 +64,7 @@ module tvn_ram_1r1w #(
     end
 
     assign padded_write_data = PaddedWidth'(write_data);
+    assign padded_write_mask = PaddedWidth'(write_mask);
 
     // tile array
     for (genvar r = 0; r < Rows; r++) begin : g_row
@@ -73,7 +79,8 @@ module tvn_ram_1r1w #(
             .read_data(row_read_data[r][c*Shape.width+:Shape.width]),
             .write_en(write_en && write_row == RowWidth'(r)),
             .write_addr(macro_write_addr),
-            .write_data(padded_write_data[c*Shape.width+:Shape.width])
+            .write_data(padded_write_data[c*Shape.width+:Shape.width]),
+            .write_mask(padded_write_mask[c*Shape.width+:Shape.width])
         );
       end
     end

@@ -1,6 +1,8 @@
 module tvn_ram_sp #(
     parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 16
+    parameter int unsigned Depth = 16,
+    // macros even when the array would fit in flops
+    parameter bit ForceMacro = 1'b0
 ) (
     input logic clk,
     input logic en,
@@ -13,7 +15,7 @@ module tvn_ram_sp #(
 
   localparam int unsigned AddrWidth = $clog2(Depth);
 
-  if (Width * Depth <= FlopBitsMax) begin : g_flops
+  if (!ForceMacro && Width * Depth <= FlopBitsMax) begin : g_flops
     logic [Width-1:0] memory[Depth];
 
     always_ff @(posedge clk) begin

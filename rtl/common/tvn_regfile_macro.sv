@@ -8,7 +8,8 @@ module tvn_regfile_macro #(
     output logic [Width-1:0] read_data,
     input logic write_en,
     input logic [$clog2(Depth)-1:0] write_addr,
-    input logic [Width-1:0] write_data
+    input logic [Width-1:0] write_data,
+    input logic [Width-1:0] write_mask
 );
 
   if (Depth == 128 && Width == 64) begin : g_128x64
@@ -20,7 +21,7 @@ module tvn_regfile_macro #(
         .raddr_in(read_addr),
         .waddr_in(write_addr),
         .wdata_in(write_data),
-        .wmask_in({Width{1'b1}}),
+        .wmask_in(write_mask),
         .rdata_out(read_data)
     );
   end else if (Depth == 64 && Width == 64) begin : g_64x64
@@ -32,7 +33,7 @@ module tvn_regfile_macro #(
         .raddr_in(read_addr),
         .waddr_in(write_addr),
         .wdata_in(write_data),
-        .wmask_in({Width{1'b1}}),
+        .wmask_in(write_mask),
         .rdata_out(read_data)
     );
   end else if (Depth == 32 && Width == 46) begin : g_32x46
@@ -44,7 +45,7 @@ module tvn_regfile_macro #(
         .raddr_in(read_addr),
         .waddr_in(write_addr),
         .wdata_in(write_data),
-        .wmask_in({Width{1'b1}}),
+        .wmask_in(write_mask),
         .rdata_out(read_data)
     );
   end else begin : g_unknown
