@@ -524,7 +524,7 @@ module tvn_out
   logic [1:0] skid_count;
   logic skid_push;
   logic skid_pop;
-  logic [RowBits-1:0] buffer_rdata[OutBufCount];
+  logic [RowBits-1:0] buffer_rdata;
 
   // commit request
   logic request_pending;
@@ -618,7 +618,7 @@ module tvn_out
   always_ff @(posedge clk) begin
     if (skid_push) begin
       skid[skid_head^(skid_count==2'd1)] <= '{
-          data: buffer_rdata[stream_buffer][read_select*StreamWidth+:StreamWidth],
+          data: buffer_rdata[read_select*StreamWidth+:StreamWidth],
           last: read_last
       };
     end
@@ -632,26 +632,19 @@ module tvn_out
   assign commit.done_valid = done_pulse;
   assign commit.done_tag = done_tag;
 
-  // buffer memories
-  for (genvar b = 0; b < OutBufCount; b++) begin : g_memory
-    logic write_enable;
-    logic read_enable;
-
-    assign write_enable = row_write && column_buffer == 1'(b);
-    assign read_enable  = read_issue && stream_buffer == 1'(b);
-
-    tvn_ram_sp #(
-        .Width(RowBits),
-        .Depth(Rows)
-    ) u_buffer (
-        .clk(clk),
-        .en(write_enable || read_enable),
-        .we(write_enable),
-        .addr(write_enable ? row_addr : RowAddrWidth'(issue_count >> BeatShift)),
-        .wdata(row_data),
-        .rdata(buffer_rdata[b])
-    );
-  end
+  // buffer memory, one buffer in each half
+  tvn_ram_1r1w #(
+      .Width(RowBits),
+      .Depth(OutBufCount * Rows)
+  ) u_buffers (
+      .clk(clk),
+      .read_en(read_issue),
+      .read_addr({stream_buffer, RowAddrWidth'(issue_count >> BeatShift)}),
+      .read_data(buffer_rdata),
+      .write_en(row_write),
+      .write_addr({column_buffer, row_addr}),
+      .write_data(row_data)
+  );
 
   // buffer states
   for (genvar b = 0; b < OutBufCount; b++) begin : g_buffer_state
