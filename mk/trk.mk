@@ -17,7 +17,8 @@ TRK_COMMON_FILES := \
 	rtl/common/tvn_kill_if.sv \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_regfile_macro.sv \
-	rtl/common/tvn_ram_1r1w.sv
+	rtl/common/tvn_ram_1r1w.sv \
+	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 TRK_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -47,7 +48,7 @@ lint-trk:
 	verilator --lint-only -Wall lint/waivers.vlt dv/trk/tvn_trk_lint.vlt --top-module tvn_trk_lint \
 		$(TRK_COMMON_FILES) $(LINT_FILES_TRK) dv/trk/tvn_trk_lint.sv
 	slang -q --top tvn_trk_lint -f lint/slang.f $(TRK_COMMON_FILES) $(LINT_FILES_TRK) \
-		dv/trk/tvn_trk_lint.sv $(wildcard rtl/macros/fakeregfile_*.sv)
+		dv/trk/tvn_trk_lint.sv
 
 # yosys read of the unit through the same harness: no latch, loop, undriven or multiply driven net
 elab-trk:

@@ -214,7 +214,8 @@ module tvn_trk
 
   tvn_ram_1r1w #(
       .Width(FigureWidth),
-      .Depth(FigureDepth)
+      .Depth(FigureDepth),
+      .ForceMacro(1'b1)
   ) u_figures (
       .clk(clk),
       .read_en(search_read_en),

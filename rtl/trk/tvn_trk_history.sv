@@ -8,47 +8,67 @@ module tvn_trk_history
     tvn_history_if.tracker history
 );
 
-  level_offsets_t offsets[DieCount];
+  localparam int unsigned EntryWidth = $bits(level_offsets_t);
+
+  logic [DieCount-1:0] written;
+  logic lookup_written;
   level_offsets_t write_value;
-  logic [ReadLevels-1:0] write_mask;
+  level_offsets_t write_mask;
+  level_offsets_t page_mask;
+  level_offsets_t stored_offsets;
 
   // page levels of the page type onto read levels
   always_comb begin
     write_value = '0;
-    write_mask  = '0;
+    page_mask   = '0;
     for (int unsigned type_index = 0; type_index < PageTypeCount; type_index++) begin
       if (history.write_page_type == PageTypeWidth'(type_index)) begin
         for (int unsigned level = 0; level < PageLevelsMax; level++) begin
           if (PageLevel[type_index][level] != 4'd0) begin
             write_value[PageLevel[type_index][level]-1] = history.write_offsets[level];
-            write_mask[PageLevel[type_index][level]-1]  = 1'b1;
+            page_mask[PageLevel[type_index][level]-1]   = '1;
           end
         end
       end
     end
   end
 
+  // The first write of a die stores the whole entry, zeros included, because
+  // the macro is not cleared at reset and the written flag alone marks it valid.
+  assign write_mask = written[history.write_die] ? page_mask : '1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned die = 0; die < DieCount; die++) begin
-        offsets[die] <= '0;
-      end
+      written <= '0;
     end else if (history.write_valid) begin
-      for (int unsigned level = 0; level < ReadLevels; level++) begin
-        if (write_mask[level]) begin
-          offsets[history.write_die][level] <= write_value[level];
-        end
-      end
+      written[history.write_die] <= 1'b1;
     end
   end
+
+  tvn_ram_1r1w #(
+      .Width(EntryWidth),
+      .Depth(DieCount),
+      .ForceMacro(1'b1)
+  ) u_offsets (
+      .clk(clk),
+      .read_en(1'b1),
+      .read_addr(history.lookup_die),
+      .read_data(stored_offsets),
+      .write_en(history.write_valid),
+      .write_addr(history.write_die),
+      .write_data(write_value),
+      .write_mask(write_mask)
+  );
 
   // a lookup in the cycle of a write to its die returns the old entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      history.lookup_offsets <= '0;
+      lookup_written <= 1'b0;
     end else begin
-      history.lookup_offsets <= offsets[history.lookup_die];
+      lookup_written <= written[history.lookup_die];
     end
   end
+
+  assign history.lookup_offsets = lookup_written ? stored_offsets : '0;
 
 endmodule
