@@ -10,6 +10,7 @@ LINT_FILES_CTX := \
 
 CTX_SIM_FILES := \
 	rtl/common/tvn_pkg.sv \
+	rtl/common/tvn_macro_pkg.sv \
 	rtl/common/tvn_start_if.sv \
 	rtl/common/tvn_outcome_if.sv \
 	rtl/common/tvn_read_alloc_if.sv \
@@ -21,6 +22,9 @@ CTX_SIM_FILES := \
 	rtl/common/tvn_stats_if.sv \
 	rtl/common/tvn_fifo.sv \
 	rtl/common/tvn_fifo_checker.sv \
+	rtl/common/tvn_ram_1r1w.sv \
+	rtl/common/tvn_regfile_macro.sv \
+	$(wildcard rtl/macros/fakeregfile_*.sv) \
 	$(LINT_FILES_CTX) \
 	dv/ctx/tb_ctx.sv
 

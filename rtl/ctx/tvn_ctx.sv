@@ -59,7 +59,6 @@ module tvn_ctx
   } context_t;
 
   typedef struct packed {
-    logic [DieWidth-1:0] die;
     logic [PageAddrWidth-1:0] page_addr;
     logic [CwIndexWidth-1:0] cw_index;
     logic [PageTypeWidth-1:0] page_type;
@@ -69,7 +68,9 @@ module tvn_ctx
 
   context_t contexts[TagCount];
   context_t contexts_next[TagCount];
-  request_fields_t requests[TagCount];
+  logic [DieWidth-1:0] request_die[TagCount];
+  request_fields_t command_fields;
+  request_fields_t start_fields;
 
   logic [TagCount-1:0] tag_busy;
   logic [TagCount-1:0] tag_active;
@@ -117,7 +118,10 @@ module tvn_ctx
   tag_t start_index;
   logic start_load;
   logic start_valid_q;
-  request_t start_req_q;
+  tag_t start_tag_q;
+  gen_t start_gen_q;
+  logic [DieWidth-1:0] start_die_q;
+  request_t start_req_held;
 
   logic queue_push_ready;
   logic queue_pop_valid;
@@ -304,18 +308,38 @@ module tvn_ctx
     end
   end
 
+  // request fields, the die apart because the completion reads it too
   always_ff @(posedge clk) begin
     for (int i = 0; i < TagCount; i++) begin
       if (accept_read && command.tag == tag_t'(i)) begin
-        requests[i].die <= command.die;
-        requests[i].page_addr <= command.page_addr;
-        requests[i].cw_index <= command.cw_index;
-        requests[i].page_type <= command.page_type;
-        requests[i].wl_group <= command.wl_group;
-        requests[i].retry_budget <= command.retry_budget;
+        request_die[i] <= command.die;
       end
     end
   end
+
+  assign command_fields = '{
+          page_addr: command.page_addr,
+          cw_index: command.cw_index,
+          page_type: command.page_type,
+          wl_group: command.wl_group,
+          retry_budget: command.retry_budget
+      };
+
+  // A start reads the fields of a request accepted at least one cycle before,
+  // because start_pending is set only after the acceptance.
+  tvn_ram_1r1w #(
+      .Width($bits(request_fields_t)),
+      .Depth(TagCount),
+      .ForceMacro(1'b1)
+  ) u_requests (
+      .clk(clk),
+      .read_en(start_load),
+      .read_addr(start_index),
+      .read_data(start_fields),
+      .write_en(accept_read),
+      .write_addr(command.tag),
+      .write_data(command_fields)
+  );
 
   // commit response
   always_ff @(posedge clk) begin
@@ -363,28 +387,35 @@ module tvn_ctx
     end
   end
 
+  // the macro holds its read data until the next start
   always_ff @(posedge clk) begin
     if (start_load) begin
-      start_req_q.tag <= start_index;
-      start_req_q.gen <= contexts[start_index].gen;
-      start_req_q.die <= requests[start_index].die;
-      start_req_q.page_addr <= requests[start_index].page_addr;
-      start_req_q.cw_index <= requests[start_index].cw_index;
-      start_req_q.page_type <= requests[start_index].page_type;
-      start_req_q.wl_group <= requests[start_index].wl_group;
-      start_req_q.retry_budget <= requests[start_index].retry_budget;
+      start_tag_q <= start_index;
+      start_gen_q <= contexts[start_index].gen;
+      start_die_q <= request_die[start_index];
     end
   end
 
+  assign start_req_held = '{
+          tag: start_tag_q,
+          gen: start_gen_q,
+          die: start_die_q,
+          page_addr: start_fields.page_addr,
+          cw_index: start_fields.cw_index,
+          page_type: start_fields.page_type,
+          wl_group: start_fields.wl_group,
+          retry_budget: start_fields.retry_budget
+      };
+
   assign start.valid = start_valid_q;
-  assign start.req   = start_req_q;
+  assign start.req = start_req_held;
 
   // finish: queue the completion and send the kill together
   // A context whose start is still on the start port waits, so that its kill
   // never overtakes the start.
   for (genvar i = 0; i < TagCount; i++) begin : g_finish_request
     assign finish_request[i] = contexts[i].finish_pending
-        && !(start_valid_q && start_req_q.tag == tag_t'(i));
+        && !(start_valid_q && start_req_held.tag == tag_t'(i));
   end
 
   tvn_ctx_arbiter #(
@@ -483,7 +514,7 @@ module tvn_ctx
   always_ff @(posedge clk) begin
     if (queue_pop) begin
       cpl_beat_q <= cpl_beat_next;
-      cpl_die_q  <= requests[queue_pop_tag].die;
+      cpl_die_q  <= request_die[queue_pop_tag];
     end
   end
 
