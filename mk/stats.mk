@@ -7,10 +7,17 @@ LINT_FILES_STATS := \
 	rtl/stats/tvn_stats_group_checker.sv \
 	rtl/stats/tvn_stats_bind.sv
 
-STATS_SIM_FILES := \
+STATS_COMMON_FILES := \
 	rtl/common/tvn_pkg.sv \
+	rtl/common/tvn_macro_pkg.sv \
 	rtl/common/tvn_stats_if.sv \
 	rtl/common/tvn_table_if.sv \
+	rtl/common/tvn_regfile_macro.sv \
+	rtl/common/tvn_ram_1r1w.sv \
+	$(wildcard rtl/macros/fakeregfile_*.sv)
+
+STATS_SIM_FILES := \
+	$(STATS_COMMON_FILES) \
 	$(LINT_FILES_STATS) \
 	dv/stats/tb_stats.sv
 
@@ -18,8 +25,8 @@ STATS_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-Idv/tb --top-module tb_stats
 
-# the product width, and six-bit counters that saturate within the run
-STATS_WIDTHS := 32 6
+# the product width, and 14-bit counters that saturate within the run
+STATS_WIDTHS := 32 14
 STATS_SEEDS := 1 2
 
 TESTS += stats_unit
@@ -47,19 +54,16 @@ test-stats_unit: $(STATS_BINARIES)
 # unit lint through a flat-port harness, until the top level instantiates the unit
 lint-stats:
 	verilator --lint-only -Wall lint/waivers.vlt --top-module tvn_stats_lint \
-		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
-		$(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
+		$(STATS_COMMON_FILES) $(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
 	slang -q --top tvn_stats_lint -f lint/slang.f \
-		rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv rtl/common/tvn_table_if.sv \
-		$(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
+		$(STATS_COMMON_FILES) $(LINT_FILES_STATS) dv/stats/tvn_stats_lint.sv
 
 # yosys read of the unit through the same harness: no latch, loop, undriven or multiply driven net
 elab-stats:
 	@mkdir -p $(STATS_BUILD)
 	yosys -q -l $(STATS_BUILD)/elab.log -p "\
-		read_slang --top tvn_stats_lint rtl/common/tvn_pkg.sv rtl/common/tvn_stats_if.sv \
-			rtl/common/tvn_table_if.sv $(filter-out %_checker.sv %_bind.sv,$(LINT_FILES_STATS)) \
-			dv/stats/tvn_stats_lint.sv; \
+		read_slang --top tvn_stats_lint $(STATS_COMMON_FILES) \
+			$(filter-out %_checker.sv %_bind.sv,$(LINT_FILES_STATS)) dv/stats/tvn_stats_lint.sv; \
 		hierarchy -check -top tvn_stats_lint; proc; opt_clean; check -assert; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" >/dev/null
 	@echo "elab-stats: clean"

@@ -12,7 +12,14 @@ module tvn_stats
 
   localparam int unsigned GroupCount = 5;
   localparam int unsigned WordWidth = 7;
+  localparam int unsigned Words = 2 ** WordWidth;
   localparam int unsigned IndexWidth = 5;
+  localparam int unsigned GroupSlots = 2 ** IndexWidth;
+
+  // A carry reaches the macro in any cycle without a register read, and ten
+  // low bits give it 1,024 events of its counter to land before the next wrap.
+  localparam int unsigned LowWidth = 10;
+  localparam int unsigned HighWidth = CounterWidth - LowWidth;
 
   // counter groups in the window, by word address
   localparam int unsigned GroupTier = 0;
@@ -35,8 +42,41 @@ module tvn_stats
   logic [GroupCount-1:0] hit_valid;
   index_t hit_index[GroupCount];
 
-  logic [CounterWidth-1:0] group_value[GroupCount];
-  logic [CounterWidth-1:0] word_value;
+  logic [LowWidth-1:0] group_low[GroupCount];
+  logic [GroupCount-1:0] group_carry;
+  logic [GroupCount-1:0] group_known;
+  logic [GroupSlots-1:0] carry_slots[GroupCount];
+  logic [GroupSlots-1:0] known_slots[GroupCount];
+
+  // carry engine
+  logic [GroupSlots-1:0] waiting[GroupCount];
+  logic select_found;
+  logic [$clog2(GroupCount)-1:0] select_group;
+  index_t select_index;
+  logic [WordWidth-1:0] select_word;
+  logic select_known;
+  logic issue;
+  logic op_valid;
+  logic [$clog2(GroupCount)-1:0] op_group;
+  index_t op_index;
+  logic [WordWidth-1:0] op_word;
+  logic op_known;
+  logic op_done;
+  logic [HighWidth-1:0] high_read;
+  logic [HighWidth-1:0] high_next;
+
+  // register read
+  logic read_pending;
+  logic read_listed;
+  logic [LowWidth-1:0] read_low;
+  logic read_carry;
+  logic read_known;
+  logic [CounterWidth-1:0] read_value;
+  logic [ApbDataWidth-1:0] rdata_held;
+
+  if (CounterWidth < LowWidth + 2) begin : g_width_check
+    $error("tvn_stats needs counters of at least %0d bits", LowWidth + 2);
+  end
 
   // word decode
   assign word = WordWidth'(access.addr);
@@ -78,37 +118,135 @@ module tvn_stats
 
   // counter groups
   for (genvar g = 0; g < GroupCount; g++) begin : g_group
+    localparam int unsigned SlotWidth = $clog2(GroupSize[g]);
+
+    logic [GroupSize[g]-1:0] carry;
+    logic [GroupSize[g]-1:0] known;
+
     tvn_stats_group #(
         .Count(GroupSize[g]),
-        .CounterWidth(CounterWidth)
+        .LowWidth(LowWidth)
     ) u_group (
         .clk(clk),
         .rst_n(rst_n),
         .hit_valid(hit_valid[g]),
-        .hit_index($clog2(GroupSize[g])'(hit_index[g])),
+        .hit_index(SlotWidth'(hit_index[g])),
         .clear_valid(access.write && word_in_group[g]),
-        .clear_index($clog2(GroupSize[g])'(word_index[g])),
-        .read_index($clog2(GroupSize[g])'(word_index[g])),
-        .read_value(group_value[g])
+        .clear_index(SlotWidth'(word_index[g])),
+        .read_index(SlotWidth'(word_index[g])),
+        .read_low(group_low[g]),
+        .read_carry(group_carry[g]),
+        .read_known(group_known[g]),
+        .carry(carry),
+        .known(known),
+        .carry_done(op_done && op_group == $clog2(GroupCount)'(g)),
+        .carry_index(SlotWidth'(op_index)),
+        .carry_full(&high_next)
     );
+
+    assign carry_slots[g] = GroupSlots'(carry);
+    assign known_slots[g] = GroupSlots'(known);
   end
 
-  // register read, zero outside the groups
+  // lowest waiting carry, the one in flight left out
   always_comb begin
-    word_value = '0;
-    for (int unsigned g = 0; g < GroupCount; g++) begin
-      if (word_in_group[g]) begin
-        word_value = group_value[g];
+    select_found = 1'b0;
+    select_group = '0;
+    select_index = '0;
+    for (int g = GroupCount - 1; g >= 0; g--) begin
+      waiting[g] = carry_slots[g];
+      if (op_valid && op_group == $clog2(GroupCount)'(g)) begin
+        waiting[g][op_index] = 1'b0;
+      end
+      for (int k = GroupSlots - 1; k >= 0; k--) begin
+        if (waiting[g][k]) begin
+          select_found = 1'b1;
+          select_group = $clog2(GroupCount)'(g);
+          select_index = index_t'(k);
+        end
       end
     end
   end
 
+  assign select_word = WordWidth'(GroupBase[select_group] + 32'(select_index));
+  assign select_known = known_slots[select_group][select_index];
+
+  // The register read owns the macro read port in its strobe cycle, and a
+  // clear of the chosen counter cancels its carry.
+  assign issue = select_found && !access.read && !(access.write && word == select_word);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      access.rdata <= '0;
-    end else if (access.read) begin
-      access.rdata <= ApbDataWidth'(word_value);
+      op_valid <= 1'b0;
+    end else begin
+      op_valid <= issue;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      op_group <= select_group;
+      op_index <= select_index;
+      op_word  <= select_word;
+      op_known <= select_known;
+    end
+  end
+
+  assign op_done   = op_valid && !(access.write && word == op_word);
+  assign high_next = (op_known ? high_read : '0) + HighWidth'(1);
+
+  // high parts of the counters, by word address
+  tvn_ram_1r1w #(
+      .Width(HighWidth),
+      .Depth(Words),
+      .ForceMacro(1'b1)
+  ) u_high (
+      .clk(clk),
+      .read_en(access.read || issue),
+      .read_addr(access.read ? word : select_word),
+      .read_data(high_read),
+      .write_en(op_done),
+      .write_addr(op_word),
+      .write_data(high_next)
+  );
+
+  // register read, zero outside the groups
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else begin
+      read_pending <= access.read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access.read) begin
+      read_listed <= |word_in_group;
+      read_low <= '0;
+      read_carry <= 1'b0;
+      read_known <= 1'b0;
+      for (int unsigned g = 0; g < GroupCount; g++) begin
+        if (word_in_group[g]) begin
+          read_low   <= group_low[g];
+          read_carry <= group_carry[g];
+          read_known <= group_known[g];
+        end
+      end
+    end
+  end
+
+  assign read_value = read_listed ?
+      {(read_known ? high_read : '0) + HighWidth'(read_carry), read_low} : '0;
+
+  // the engine moves the macro read data on, so the answer is held here
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_held <= '0;
+    end else if (read_pending) begin
+      rdata_held <= ApbDataWidth'(read_value);
+    end
+  end
+
+  assign access.rdata = read_pending ? ApbDataWidth'(read_value) : rdata_held;
 
 endmodule

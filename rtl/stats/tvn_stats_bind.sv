@@ -16,7 +16,7 @@ bind tvn_stats tvn_stats_checker u_checker (
 
 bind tvn_stats_group tvn_stats_group_checker #(
     .Count(Count),
-    .CounterWidth(CounterWidth)
+    .LowWidth(LowWidth)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -24,5 +24,10 @@ bind tvn_stats_group tvn_stats_group_checker #(
     .hit_index(hit_index),
     .clear_valid(clear_valid),
     .clear_index(clear_index),
-    .counts(counts)
+    .low(low),
+    .carry(carry),
+    .known(known),
+    .full(full),
+    .carry_done(carry_done),
+    .carry_index(carry_index)
 );

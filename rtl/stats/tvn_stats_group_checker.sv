@@ -1,6 +1,6 @@
 module tvn_stats_group_checker #(
     parameter int unsigned Count = 8,
-    parameter int unsigned CounterWidth = 32,
+    parameter int unsigned LowWidth = 10,
     localparam int unsigned IndexWidth = $clog2(Count)
 ) (
     input logic clk,
@@ -9,21 +9,30 @@ module tvn_stats_group_checker #(
     input logic [IndexWidth-1:0] hit_index,
     input logic clear_valid,
     input logic [IndexWidth-1:0] clear_index,
-    input logic [CounterWidth-1:0] counts[Count]
+    input logic [LowWidth-1:0] low[Count],
+    input logic [Count-1:0] carry,
+    input logic [Count-1:0] known,
+    input logic [Count-1:0] full,
+    input logic carry_done,
+    input logic [IndexWidth-1:0] carry_index
 );
 
   logic [Count-1:0] hit_here;
   logic [Count-1:0] clear_here;
+  logic [Count-1:0] done_here;
+  logic [Count-1:0] wraps;
   logic [Count-1:0] saturated;
-  logic [Count-1:0][CounterWidth-1:0] count_flat;
+  logic [Count-1:0][LowWidth-1:0] low_flat;
 
   // per-counter terms at module level, because Verilator 5.052 misreads
   // generate-block signals inside |=> properties
   for (genvar k = 0; k < Count; k++) begin : g_flat
     assign hit_here[k]   = hit_valid && hit_index == IndexWidth'(k);
     assign clear_here[k] = clear_valid && clear_index == IndexWidth'(k);
-    assign saturated[k]  = &counts[k];
-    assign count_flat[k] = counts[k];
+    assign done_here[k]  = carry_done && carry_index == IndexWidth'(k);
+    assign wraps[k]      = &low[k];
+    assign saturated[k]  = full[k] && wraps[k];
+    assign low_flat[k]   = low[k];
   end
 
   hit_in_range :
@@ -32,15 +41,31 @@ module tvn_stats_group_checker #(
   clear_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) clear_valid |-> 32'(clear_index) < Count);
 
+  done_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) carry_done |-> 32'(carry_index) < Count);
+
   for (genvar k = 0; k < Count; k++) begin : g_counter
     clear_to_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) clear_here[k] |=> count_flat[k] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        clear_here[k] |=> low_flat[k] == '0 && !carry[k] && !known[k] && !full[k]);
 
     step_of_one :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !clear_here[k] && hit_here[k] && !saturated[k] |=> count_flat[k] == $past(
-        count_flat[k]
-    ) + CounterWidth'(1));
+        !clear_here[k] && hit_here[k] && !saturated[k] |=> low_flat[k] == $past(
+        low_flat[k]
+    ) + LowWidth'(1));
+
+    // a carry still on its way to the macro would be lost
+    carry_never_doubled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !clear_here[k] && hit_here[k] && wraps[k] && !full[k] |-> !carry[k]);
+
+    wrap_raises_carry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !clear_here[k] && hit_here[k] && wraps[k] && !full[k] |=> carry[k]);
+
+    done_only_when_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n) done_here[k] |-> carry[k]);
 
     saturated_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -48,7 +73,7 @@ module tvn_stats_group_checker #(
 
     idle_holds :
     assert property (@(posedge clk) disable iff (!rst_n) !clear_here[k] && !hit_here[k] |=> $stable(
-        count_flat[k]
+        low_flat[k]
     ));
   end
 
