@@ -906,15 +906,15 @@ and the present design has not been through it.
      - 46,500
      - 15,400
      - 15,000
-     - At Z = 64 the two output buffers of 4,096 bits sit in flops, because
-       the wrappers keep arrays up to 4,096 bits there. In macros the unit is
-       about 15,000 cells, as at Z = 512.
+     - Both output buffers share one register file that is a macro at every
+       Z, which leaves the descrambler, the CRC and the commit logic.
    * - Context manager (``tvn_ctx``)
      - 30,500
      - 27,800
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
-       not depend on Z.
+       not depend on Z, and the request fields read only at the start are in
+       a register file.
    * - LLR mapper (``tvn_llr``)
      - 6,900
      - 42,800
@@ -924,9 +924,9 @@ and the present design has not been through it.
      - 103,600
      - 110,100 (syndrome unit, sequencer, registers)
      - 60,000
-     - The syndrome unit's Z-wide rotator and popcounts, the tracker's
-       figures and history (7,936 bits) and the statistics counters (2,336
-       bits) are flops.
+     - The syndrome unit's Z-wide rotator and popcounts stay in logic, while
+       the tracker's figures and history and the high 22 bits of every
+       statistics counter are in register files.
    * - Total
      - 393,100
      - 1,241,500
