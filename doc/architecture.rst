@@ -796,10 +796,24 @@ counted after the clear, and the counter then reads 1. A read returns the
 events up to two cycles before its strobe and the clears up to one cycle
 before it.
 
-The counters are kept in flops. The five groups hold 2,336 bits together and
-the largest, the die group, 1,024 bits, all well under the 4,096-bit limit
-for flop arrays. Flops also give every group a single-cycle read-modify-write
-with no forwarding and leave the register read port free of the increments.
+Each counter keeps its low 10 bits in flops, with a carry flag, a known flag
+and a full flag. The high 22 bits of all counters are in one 128-word
+register file addressed by the counter's word. An increment that wraps the
+low part raises the carry flag. A carry engine takes the lowest waiting carry
+in any cycle without a register read, reads the high part, and writes it back
+plus one in the next cycle, which also drops the carry flag and sets the known
+flag. A high part whose known flag is low reads as zero, so neither reset nor
+a clear writes the register file, and its write port belongs to the engine.
+A clear resets the four fields of its counter and cancels a carry of that
+counter in flight.
+
+A counter takes 1,024 events between two of its own carries, far more than
+the engine needs while register reads leave it cycles, and the group checker
+asserts that a wrap never meets a waiting carry. A counter saturates when its
+high part is all ones after a carry and its low part reaches all ones. A
+register read takes the macro read port in its strobe cycle and returns the
+high part, plus a waiting carry, beside the low part in the next cycle, and
+the answer is held until the next read.
 
 Output unit
 ~~~~~~~~~~~
@@ -835,8 +849,9 @@ Memories
      - 4 x (72 x 512)
      - RAM wrapper, 8 ``fakeram7_128x64`` tiles each
    * - Output buffers
-     - 2 x (64 x 512)
-     - RAM wrapper, 2 ``fakeram7_64x256`` tiles each
+     - 128 x 512, one buffer in each half
+     - one-read one-write wrapper, 8 ``fakeregfile_128x64`` tiles (2
+       ``fakeregfile_64x64`` at Z = 64)
    * - APP, edge signs, channel signs, Q buffer
      - per slot, banked as in the plan
      - RAM wrappers
@@ -852,14 +867,19 @@ Memories
        48 in all (6 ``fakeregfile_64x64`` per buffer at Z = 64)
    * - Sweep figures
      - 2 slots x 4 levels x 16 steps x 32 bits (4,096 bits)
-     - one-read one-write wrapper, in flops at this size
+     - one-read one-write wrapper asked for a macro, 1 ``fakeregfile_128x64``
    * - Offset history
      - 32 dies x 15 read levels x 8 bits (3,840 bits)
-     - flops
+     - one-read one-write wrapper with a write mask, asked for a macro, 3
+       ``fakeregfile_32x46``, and a written flag per die in flops
    * - Statistics counters
-     - 73 x 32 bits (2,336 bits) in five groups
-     - flops
-   * - Context tables, read tracker, retry table
+     - 73 x 32 bits in five groups
+     - low 10 bits in flops, high 22 bits in a one-read one-write wrapper
+       asked for a macro, 1 ``fakeregfile_128x64``
+   * - Context request fields
+     - 32 x 38 bits
+     - one-read one-write wrapper asked for a macro, 1 ``fakeregfile_32x46``
+   * - Context states, read tracker, retry table
      - under 4,096 bits each
      - flops
 
