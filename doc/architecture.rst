@@ -980,6 +980,11 @@ been measured at Z = 512. The layer-minimum stores keep many
 ``fakeregfile_32x46`` tiles at Z = 512 under any rule, because each is 8 words
 deep and 8,192 bits wide.
 
+Arrays up to 4,096 bits stay in flops unless their wrapper is asked for
+macros. The tracker's figures and history, the statistics high parts and the
+context request fields ask for them, because their flops cost more cells
+than the register file's halo costs area.
+
 Formal proofs
 -------------
 
