@@ -30,6 +30,7 @@ bind tvn_ctx tvn_ctx_checker #(
     .start_ready(start.ready),
     .start_tag(start.req.tag),
     .start_gen(start.req.gen),
+    .start_req(start.req),
     .unit_busy(unit_busy),
     .kill_valid(kill_valid_q),
     .kill_tag(kill_tag_q),

@@ -32,6 +32,7 @@ module tvn_ctx_checker
     input logic start_ready,
     input tag_t start_tag,
     input gen_t start_gen,
+    input request_t start_req,
     input logic [TagCount-1:0] unit_busy,
     input logic kill_valid,
     input tag_t kill_tag,
@@ -317,6 +318,12 @@ module tvn_ctx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid && !start_ready |=> start_valid && $stable(
       start_tag
+  ));
+
+  // the request fields come from a macro, whose read data must hold too
+  start_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && !start_ready |=> $stable(
+      start_req
   ));
 
   start_units_free :
