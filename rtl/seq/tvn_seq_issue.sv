@@ -41,13 +41,16 @@ module tvn_seq_issue
     output tag_t lookup_tag,
     input page_offsets_t lookup_page,
 
+    output logic record_read,
+    output tag_t record_tag,
+
     output tag_t form_tag,
     // verilator lint_off UNUSEDSIGNAL
-    // the command takes the request fields and offsets of the context only
+    // the command takes the die, page type and valley bit of the context, and no wordline group
     input context_t form_context,
+    input record_t form_record,
     // verilator lint_on UNUSEDSIGNAL
     input logic [ApbDataWidth-1:0] form_word,
-    input page_offsets_t form_centre,
     output logic centre_valid,
     output page_offsets_t centre_page,
 
@@ -278,18 +281,22 @@ module tvn_seq_issue
 
   // The history is looked up for the read on offer, so its answer reaches the command
   // forming stage of a granted read, and every write before the grant is seen.
-  assign lookup_tag = alloc_tag;
+  assign lookup_tag  = alloc_tag;
+
+  // record of the granted read, for its forming stage
+  assign record_read = alloc_grant;
+  assign record_tag  = alloc_tag;
 
   // command forming
   // The context fields stay put after a kill, and the tag reads busy until the command is
   // queued, so a new request cannot overwrite them meanwhile.
   always_comb begin
     page_offsets_t centre;
-    centre = form_context.valley_valid ? form_context.valley : form_centre;
-    form_page = form_centre;
+    centre = form_context.valley_valid ? form_record.valley : form_record.centre;
+    form_page = form_record.centre;
     unique case (form_kind)
       ReadKindSweep: begin
-        form_page[form_level] = offset_add(form_centre[form_level], form_delta);
+        form_page[form_level] = offset_add(form_record.centre[form_level], form_delta);
       end
       ReadKindSoft: begin
         for (int unsigned level = 0; level < PageLevelsMax; level++) begin
@@ -302,7 +309,7 @@ module tvn_seq_issue
         end else if (form_tier == TierRetry) begin
           form_page = form_word;
         end else if (form_tier == TierValley) begin
-          form_page = form_context.valley;
+          form_page = form_record.valley;
         end
       end
     endcase
@@ -310,8 +317,8 @@ module tvn_seq_issue
     form_command = '0;
     form_command.read_id = form_read_id;
     form_command.die = form_context.die;
-    form_command.page_addr = form_context.page_addr;
-    form_command.cw_index = form_context.cw_index;
+    form_command.page_addr = form_record.page_addr;
+    form_command.cw_index = form_record.cw_index;
     form_command.page_type = form_context.page_type;
     form_command.offsets = spread_offsets(form_context.page_type, form_page);
   end
