@@ -68,6 +68,16 @@ module tvn_seq_issue
 
   typedef logic signed [DeltaWidth-1:0] delta_t;
 
+  // a command as queued, with its offsets still on the page levels
+  typedef struct packed {
+    page_offsets_t page;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [CwIndexWidth-1:0] cw_index;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [DieWidth-1:0] die;
+    read_id_t read_id;
+  } queued_command_t;
+
   issue_plan_t plans[TagCount];
   logic [TierReadsWidth-1:0] remaining[TagCount];
   logic [InFlightWidth-1:0] in_flight[TagCount];
@@ -113,7 +123,8 @@ module tvn_seq_issue
   logic [PageLevelWidth-1:0] form_level;
   delta_t form_delta;
   page_offsets_t form_page;
-  flash_cmd_t form_command;
+  queued_command_t form_command;
+  queued_command_t head_command;
 
   logic [QueueCountWidth-1:0] fcmd_count;
   logic [QueueCountWidth-1:0] fcmd_reserved;
@@ -314,13 +325,12 @@ module tvn_seq_issue
       end
     endcase
 
-    form_command = '0;
-    form_command.read_id = form_read_id;
-    form_command.die = form_context.die;
-    form_command.page_addr = form_record.page_addr;
-    form_command.cw_index = form_record.cw_index;
+    form_command.page = form_page;
     form_command.page_type = form_context.page_type;
-    form_command.offsets = spread_offsets(form_context.page_type, form_page);
+    form_command.cw_index = form_record.cw_index;
+    form_command.page_addr = form_record.page_addr;
+    form_command.die = form_context.die;
+    form_command.read_id = form_read_id;
   end
 
   // the tier 0 offsets become the centre of the later tiers
@@ -336,7 +346,7 @@ module tvn_seq_issue
   assign fcmd_push_valid = form_valid;
 
   tvn_fifo #(
-      .Width($bits(flash_cmd_t)),
+      .Width($bits(queued_command_t)),
       .Depth(FcmdDepth)
   ) u_fcmd_queue (
       .clk(clk),
@@ -346,9 +356,21 @@ module tvn_seq_issue
       .push_data(form_command),
       .pop_valid(fcmd_valid),
       .pop_ready(fcmd_ready),
-      .pop_data(fcmd),
+      .pop_data(head_command),
       .count(fcmd_count)
   );
+
+  // The queue holds the four page-level offsets, and they are placed on the read levels of the
+  // page type as the command leaves, which keeps 88 bits an entry out of the queue.
+  always_comb begin
+    fcmd = '0;
+    fcmd.offsets = spread_offsets(head_command.page_type, head_command.page);
+    fcmd.page_type = head_command.page_type;
+    fcmd.cw_index = head_command.cw_index;
+    fcmd.page_addr = head_command.page_addr;
+    fcmd.die = head_command.die;
+    fcmd.read_id = head_command.read_id;
+  end
 
   // tags with reads held here
   always_comb begin
