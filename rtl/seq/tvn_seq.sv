@@ -39,13 +39,14 @@ module tvn_seq
   context_t contexts[TagCount];
   tag_t lookup_tag;
   page_offsets_t lookup_page;
-  logic centre_valid;
-  page_offsets_t centre_page;
+  logic offsets_valid;
+  logic offsets_retry;
+  page_offsets_t offsets_page;
 
   logic record_write;
   record_t next_record;
-  logic centre_write_valid;
-  tag_t centre_write_tag;
+  logic offsets_write_valid;
+  tag_t offsets_write_tag;
   page_offsets_t sweep_centre;
   logic record_claimed;
   logic issue_record_read;
@@ -109,7 +110,6 @@ module tvn_seq
 
   tag_t form_tag;
   logic [ApbDataWidth-1:0] form_word;
-  logic [ApbDataWidth-1:0] history_word;
   logic [TagCount-1:0] issue_busy;
   logic [TagCount-1:0] soft_busy;
   logic [TagCount-1:0] sweep_busy;
@@ -161,9 +161,9 @@ module tvn_seq
   assign queue_room = job_count + events_in_flight < QueueCountWidth'(JobDepth) &&
       outcome_count + events_in_flight < QueueCountWidth'(OutcomeDepth);
 
-  // a tier 0 read on offer claims the record write port for its centre
+  // a tier 0 or tier 1 read on offer claims the record write port for its offsets
   assign record_claimed = read_alloc.valid && read_alloc.kind == ReadKindHard &&
-      read_alloc.tier == TierHard;
+      (read_alloc.tier == TierHard || read_alloc.tier == TierRetry);
 
   tvn_seq_arbiter #(
       .EnableTracker(EnableTracker)
@@ -246,7 +246,6 @@ module tvn_seq
       .stage2_current(stage2_current),
       .cfg(config_bus.cfg),
       .budget_left(budget_left),
-      .history_word(history_word),
       .sweep_steps(sweep_steps),
       .context_write(context_write),
       .next_context(next_context),
@@ -328,15 +327,13 @@ module tvn_seq
 
   assign history.write_valid = rst_n && history_write_valid;
 
-  // retry table with a port for the flash command and one for the history
+  // retry table
   tvn_seq_retry_table u_retry_table (
       .clk(clk),
       .rst_n(rst_n),
       .retry_table(retry_table),
       .lookup_index(RetryIndexWidth'({contexts[form_tag].page_type, contexts[form_tag].entry})),
-      .lookup_word(form_word),
-      .history_index(RetryIndexWidth'({stage2_context.page_type, stage2_context.entry})),
-      .history_word(history_word)
+      .lookup_word(form_word)
   );
 
   // history lookup for tier 0 reads
@@ -354,11 +351,12 @@ module tvn_seq
       .stage2_write(record_write),
       .stage2_tag(stage2_event.tag),
       .stage2_next(next_record),
-      .centre_valid(centre_valid),
-      .centre_tag(form_tag),
-      .centre_page(centre_page),
-      .centre_write_valid(centre_write_valid),
-      .centre_write_tag(centre_write_tag),
+      .offsets_valid(offsets_valid),
+      .offsets_retry(offsets_retry),
+      .offsets_tag(form_tag),
+      .offsets_page(offsets_page),
+      .offsets_write_valid(offsets_write_valid),
+      .offsets_write_tag(offsets_write_tag),
       .stage1_valid(stage1_valid),
       .stage1_tag(stage1_event.tag),
       .stage2_record(stage2_record),
@@ -406,8 +404,9 @@ module tvn_seq
       .form_context(contexts[form_tag]),
       .form_record(issue_record),
       .form_word(form_word),
-      .centre_valid(centre_valid),
-      .centre_page(centre_page),
+      .offsets_valid(offsets_valid),
+      .offsets_retry(offsets_retry),
+      .offsets_page(offsets_page),
       .fcmd_push_valid(fcmd_push_valid),
       .fcmd_push_ready(fcmd_push_ready),
       .fcmd_valid(fcmd_valid),
@@ -571,8 +570,8 @@ module tvn_seq
     if (plan_valid) begin
       kill.busy[plan_tag] = 1'b1;
     end
-    if (centre_write_valid) begin
-      kill.busy[centre_write_tag] = 1'b1;
+    if (offsets_write_valid) begin
+      kill.busy[offsets_write_tag] = 1'b1;
     end
     if (soft_want_valid || sweep_want_valid) begin
       kill.busy[want_tag] = 1'b1;

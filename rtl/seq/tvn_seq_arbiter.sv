@@ -105,8 +105,8 @@ module tvn_seq_arbiter
   end
 
   // Start and sweep result are the events that write the record file in stage 2. They wait
-  // while the tier 0 read on offer may be granted, because its centre takes the write port two
-  // cycles after the grant, when an event granted now would be in stage 2.
+  // while a tier 0 or tier 1 read on offer may be granted, because its offsets take the write
+  // port two cycles after the grant, when an event granted now would be in stage 2.
   assign source_valid = {
     EnableTracker && sweep_result_valid && !record_claimed,
     sweep_grant_valid,

@@ -86,5 +86,5 @@ bind tvn_seq tvn_seq_checker #(
     .job_push_valid(job_push),
     .job_count(job_count),
     .record_write(record_write),
-    .centre_write_valid(centre_write_valid)
+    .offsets_write_valid(offsets_write_valid)
 );

@@ -103,7 +103,7 @@ module tvn_seq_checker
     input logic [$clog2(JobDepth+1)-1:0] job_count,
 
     input logic record_write,
-    input logic centre_write_valid
+    input logic offsets_write_valid
 );
 
   localparam int unsigned ReadCountWidth = RetryBudgetWidth + 1;
@@ -376,9 +376,9 @@ module tvn_seq_checker
       JobDepth + 1
   ))'(JobDepth));
 
-  // the arbiter keeps stage 2 off the record write port in the cycle of a centre
+  // the arbiter keeps stage 2 off the record write port in the cycle of an offsets write
   one_record_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(record_write && centre_write_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(record_write && offsets_write_valid));
 
   // ladder bounds
   reads_within_budget :

@@ -51,8 +51,9 @@ module tvn_seq_issue
     input record_t form_record,
     // verilator lint_on UNUSEDSIGNAL
     input logic [ApbDataWidth-1:0] form_word,
-    output logic centre_valid,
-    output page_offsets_t centre_page,
+    output logic offsets_valid,
+    output logic offsets_retry,
+    output page_offsets_t offsets_page,
 
     output logic fcmd_push_valid,
     output logic fcmd_push_ready,
@@ -333,9 +334,12 @@ module tvn_seq_issue
     form_command.read_id = form_read_id;
   end
 
-  // the tier 0 offsets become the centre of the later tiers
-  assign centre_valid = form_valid && form_kind == ReadKindHard && form_tier == TierHard;
-  assign centre_page = lookup_page;
+  // The tier 0 offsets become the centre of the later tiers, and those of a table retry are
+  // kept for the history write.
+  assign offsets_valid = form_valid && form_kind == ReadKindHard &&
+      (form_tier == TierHard || form_tier == TierRetry);
+  assign offsets_retry = form_tier == TierRetry;
+  assign offsets_page = form_page;
 
   assign read_alloc.discard_valid = rst_n && form_valid && form_discard;
   assign read_alloc.discard_id = form_read_id;

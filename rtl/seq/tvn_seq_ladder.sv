@@ -16,7 +16,6 @@ module tvn_seq_ladder
     input config_t cfg,
     // verilator lint_on UNUSEDSIGNAL
     input logic [BudgetWidth-1:0] budget_left,
-    input logic [ApbDataWidth-1:0] history_word,
     output logic [SweepStepWidth-1:0] sweep_steps,
 
     output logic context_write,
@@ -147,6 +146,7 @@ module tvn_seq_ladder
             next_record.cw_index = stage2_event.req.cw_index;
             next_record.wl_group = stage2_event.req.wl_group;
             next_record.centre = '0;
+            next_record.retry = '0;
             next_record.valley = '0;
             plan_load = 1'b1;
             plan_entry.tier = TierHard;
@@ -362,7 +362,7 @@ module tvn_seq_ladder
   // offsets of the read that delivered the data
   always_comb begin
     unique case (stage2_context.tier)
-      TierRetry: history_offsets = history_word;
+      TierRetry: history_offsets = stage2_record.retry;
       TierValley: history_offsets = stage2_record.valley;
       default:
       history_offsets = stage2_context.valley_valid ? stage2_record.valley : stage2_record.centre;

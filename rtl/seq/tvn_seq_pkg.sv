@@ -66,11 +66,12 @@ package tvn_seq_pkg;
     logic [CwIndexWidth-1:0] cw_index;
     logic [WlGroupWidth-1:0] wl_group;
     page_offsets_t centre;
+    page_offsets_t retry;
     page_offsets_t valley;
   } record_t;
 
   // Three 46-bit register-file words a tag. The wrapper keeps arrays of up to 4,096 bits in
-  // flops, and 32 records of their own 93 bits would stay there.
+  // flops, and 32 records of their own 125 bits would stay there.
   localparam int unsigned RecordWordWidth = 138;
 
   typedef enum logic [2:0] {

@@ -11,11 +11,12 @@ module tvn_seq_records
     input tag_t stage2_tag,
     input record_t stage2_next,
 
-    input logic centre_valid,
-    input tag_t centre_tag,
-    input page_offsets_t centre_page,
-    output logic centre_write_valid,
-    output tag_t centre_write_tag,
+    input logic offsets_valid,
+    input logic offsets_retry,
+    input tag_t offsets_tag,
+    input page_offsets_t offsets_page,
+    output logic offsets_write_valid,
+    output tag_t offsets_write_tag,
 
     input logic stage1_valid,
     input tag_t stage1_tag,
@@ -34,7 +35,7 @@ module tvn_seq_records
   localparam int unsigned ReaderIssue = 1;
   localparam int unsigned ReaderSweep = 2;
 
-  record_t centre_write_record;
+  record_t offsets_write_record;
   logic write_valid;
   tag_t write_tag;
   record_t write_record;
@@ -42,31 +43,34 @@ module tvn_seq_records
   tag_t read_tag[Readers];
   record_t read_record[Readers];
 
-  // The centre of a tier 0 read is written a cycle after its forming stage, in the cycle
-  // that the arbiter keeps free of record writes from stage 2. The valley is still zero then.
+  // The offsets of a tier 0 read (the centre) or of a table retry are written a cycle after
+  // its forming stage, over the record read at its grant, in the cycle that the arbiter keeps
+  // free of record writes from stage 2. The valley is still zero then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      centre_write_valid <= 1'b0;
+      offsets_write_valid <= 1'b0;
     end else begin
-      centre_write_valid <= centre_valid;
+      offsets_write_valid <= offsets_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (centre_valid) begin
-      centre_write_tag <= centre_tag;
-      centre_write_record.page_addr <= issue_record.page_addr;
-      centre_write_record.cw_index <= issue_record.cw_index;
-      centre_write_record.wl_group <= issue_record.wl_group;
-      centre_write_record.centre <= centre_page;
-      centre_write_record.valley <= '0;
+    if (offsets_valid) begin
+      offsets_write_tag <= offsets_tag;
+      offsets_write_record <= issue_record;
+      offsets_write_record.valley <= '0;
+      if (offsets_retry) begin
+        offsets_write_record.retry <= offsets_page;
+      end else begin
+        offsets_write_record.centre <= offsets_page;
+      end
     end
   end
 
   // one write port for every copy
-  assign write_valid = stage2_write || centre_write_valid;
-  assign write_tag = stage2_write ? stage2_tag : centre_write_tag;
-  assign write_record = stage2_write ? stage2_next : centre_write_record;
+  assign write_valid = stage2_write || offsets_write_valid;
+  assign write_tag = stage2_write ? stage2_tag : offsets_write_tag;
+  assign write_record = stage2_write ? stage2_next : offsets_write_record;
 
   // one copy a reader
   // The sweep request register is loaded from the pick and then held, so its copy reads the
