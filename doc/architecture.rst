@@ -265,8 +265,7 @@ every cycle.
      - One instance for soft buffers and one for sweep slots (only with
        ``EnableTracker``), each with its release line.
    * - ``tvn_seq_retry_table``
-     - The retry table, with one lookup for the flash command and one for the
-       history write.
+     - The retry table, with one lookup for the flash command.
    * - ``tvn_seq_job_queue``
      - Four jobs toward the scheduler, with the kill rewrite of queued jobs.
 
@@ -275,9 +274,11 @@ holds the state, the generation, the die and page type, the tier and retry
 entry, the count of reads of the tier that have arrived, the granted buffer
 or slot and the valley valid bit, which are read and written by nearly every
 event. The record holds the fields that a request writes at its start, at
-its tier 0 read and at its sweep result: page address, codeword index and
-wordline group, the centre and the valley offsets. Records are 93 bits, padded to three 46-bit words so that each copy
-fills three ``fakeregfile_32x46`` macros behind ``tvn_ram_1r1w``.
+its tier 0 and tier 1 reads and at its sweep result: page address, codeword
+index and wordline group, the centre, the offsets of the last table retry
+and the valley offsets. Records are 125 bits, padded to three 46-bit words so
+that each copy fills three ``fakeregfile_32x46`` macros behind
+``tvn_ram_1r1w``.
 
 .. list-table::
    :header-rows: 1
@@ -302,10 +303,13 @@ on offer, so the registered answer reaches the command forming stage of the
 granted read, and every history write before the grant is seen. The tier 0
 command is formed with that answer, and its page-level offsets are written as
 the request's centre one cycle after the forming stage, two cycles after the
-grant. Start and sweep result events are held at the arbiter while a tier 0
-read is on offer, because an event granted in the cycle of that read's grant
-would write the record in the same cycle as the centre. The valley is still
-zero when the centre is written. Without the tracker the centre is zero.
+grant. The retry word of a tier 1 command is written in the same way, and the
+history write of a tier 1 success takes it from the record, so the retry
+table has one lookup port besides the register access. Start and sweep result
+events are held at the arbiter while a tier 0 or tier 1 read is on offer,
+because an event granted in the cycle of that read's grant would write the
+record in the same cycle as its offsets. The valley is still zero when these
+offsets are written. Without the tracker the centre is zero.
 
 Read issue
 ^^^^^^^^^^
@@ -404,7 +408,7 @@ History and kill
 ^^^^^^^^^^^^^^^^
 
 A CRC pass above tier 0 writes the offsets of the delivering read one cycle
-after stage 2: the retry word of the entry for tier 1, the valley offsets for
+after stage 2: the retry word of the last tier 1 read, the valley offsets for
 tier 2 and the soft centre for tiers 3 and 4. Nothing is written without the
 tracker.
 

@@ -2,7 +2,7 @@
 -- two tags; each clock rule is one cycle: grant, stage 1, stage 2 with the
 -- context write-back, the kill, and the read-issue path that reads the table;
 -- the record file has one write port, taken by stage 2 for a start or sweep
--- result and two cycles after its grant by the centre of a tier 0 read
+-- result and two cycles after its grant by the offsets of a tier 0 or 1 read
 
 const
   TAGS: 2;
@@ -47,9 +47,9 @@ var
   alloc_tag: tag_t;
   alloc_gen: gen_t;
   alloc_version: version_t;
-  alloc_first: boolean;                  -- the read on offer is a tier 0 read
-  form_centre: boolean;                  -- its forming stage, which has the centre
-  centre_write: boolean;                 -- the centre write, a cycle after forming
+  alloc_first: boolean;                  -- the read on offer is a tier 0 or 1 read
+  form_centre: boolean;                  -- its forming stage, which has its offsets
+  centre_write: boolean;                 -- the offsets write, a cycle after forming
 
 function kill_hits(k: choice_t; t: tag_t; g: gen_t): boolean;
 begin
@@ -99,7 +99,7 @@ ruleset offer: choice_t; kind: kind_t; writes_record: boolean; next_read: boolea
   begin
     -- arbitration: an event waits while one of its tag sits in stage 1; a context
     -- that wants a read gets no event of its generation until the read is issued;
-    -- an event that writes the record waits while a tier 0 read is on offer
+    -- an event that writes the record waits while a tier 0 or 1 read is on offer
     claimed := false;
     if alloc_valid then
       claimed := alloc_first;
