@@ -49,6 +49,7 @@ module tvn_bf #(
   localparam int unsigned InfoCols = tvn_code_pkg::InfoCols;
   localparam int unsigned RowWidth = $clog2(Rows);
   localparam int unsigned ColWidth = $clog2(Cols);
+  localparam int unsigned ColCountWidth = $clog2(Cols + 1);
   localparam int unsigned Sets = 2;
   localparam int unsigned SolveWeight = 8;
   localparam int unsigned WeightWidth = $clog2(Rows * Z + 1);
@@ -143,7 +144,7 @@ module tvn_bf #(
   logic [Z-1:0] decode_write_data;
 
   logic [Z-1:0] set_read_data[Sets];
-  logic [Cols-1:0] column_written[Sets];
+  logic [ColCountWidth-1:0] written_count[Sets];
   logic decode_written;
   logic readout_written;
   logic readout_set;
@@ -436,22 +437,25 @@ module tvn_bf #(
         .write_data(decode_write_data)
     );
 
-    // a column not yet written in this decode reads as zero
+    // The first pass writes the columns in order and every later write lands on a written
+    // column, so a count of written columns stands in for a flag per column. A column at or
+    // above the count reads as zero.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        column_written[s] <= '0;
+        written_count[s] <= '0;
       end else if (start_fire && held[0] == 1'(s)) begin
-        column_written[s] <= '0;
-      end else if (decode_write_en && job_set == 1'(s)) begin
-        column_written[s][decode_write_col] <= 1'b1;
+        written_count[s] <= '0;
+      end else if (decode_write_en && job_set == 1'(s) &&
+                   ColCountWidth'(decode_write_col) == written_count[s]) begin
+        written_count[s] <= written_count[s] + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (decode_read_en) decode_written <= column_written[job_set][decode_read_col];
+    if (decode_read_en) decode_written <= ColCountWidth'(decode_read_col) < written_count[job_set];
     if (mask_read_en) begin
-      readout_written <= column_written[mask_read_set][mask_read_col];
+      readout_written <= ColCountWidth'(mask_read_col) < written_count[mask_read_set];
       readout_set <= mask_read_set;
     end
   end

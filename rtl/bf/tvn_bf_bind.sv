@@ -26,5 +26,8 @@ bind tvn_bf tvn_bf_checker #(
     .advance(advance),
     .running(running),
     .decode_read_en(decode_read_en),
+    .decode_write_en(decode_write_en),
+    .decode_write_col(decode_write_col),
+    .decode_written_count(written_count[job_set]),
     .syndrome_read_en(syndrome_read_en)
 );

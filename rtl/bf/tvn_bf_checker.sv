@@ -26,6 +26,9 @@ module tvn_bf_checker #(
     input logic advance,
     input logic running,
     input logic decode_read_en,
+    input logic decode_write_en,
+    input logic [$clog2(tvn_code_pkg::BaseCols)-1:0] decode_write_col,
+    input logic [$clog2(tvn_code_pkg::BaseCols+1)-1:0] decode_written_count,
     input logic syndrome_read_en
 );
 
@@ -72,6 +75,10 @@ module tvn_bf_checker #(
 
   decode_set_free :
   assert property (busy |-> !held[job_set]);
+
+  // the written count of a set stands for a flag per column only while writes stay in its prefix
+  decode_write_prefix :
+  assert property (decode_write_en |-> 8'(decode_write_col) <= 8'(decode_written_count));
 
   // pipeline moves only while decoding
   advance_running :
