@@ -46,6 +46,7 @@ module tvn_bf_core #(
   typedef logic [Cols-1:0][Slots-1:0][RowWidth-1:0] row_table_t;
   typedef logic [Cols-1:0][Slots-1:0][AmountWidth-1:0] amount_table_t;
   typedef logic [Cols-1:0][2:0] weight_table_t;
+  typedef logic [Slots-1:0][Rows-1:0] slot_rows_t;
 
   // blocks of each column in increasing row order
   function automatic row_table_t block_rows();
@@ -90,11 +91,33 @@ module tvn_bf_core #(
   localparam amount_table_t BlockShift = block_shifts();
   localparam weight_table_t BlockWeight = block_weights();
 
+  // rows that each slot can hold over the whole base matrix
+  function automatic slot_rows_t slot_rows();
+    slot_rows_t rows_out = '0;
+    for (int c = 0; c < Cols; c++) begin
+      for (int k = 0; k < Slots; k++) begin
+        if (3'(k) < BlockWeight[c]) rows_out[k][BlockRow[c][k]] = 1'b1;
+      end
+    end
+    return rows_out;
+  endfunction
+
+  localparam slot_rows_t SlotRows = slot_rows();
+
+  // fewest unsatisfied checks that flip a bit, from 2 u - w + (mask ? 1 : -1) >= threshold
+  function automatic logic [2:0] flip_need(input logic signed [2:0] threshold,
+                                           input logic [2:0] weight, input logic mask);
+    int bound;
+    bound = int'(threshold) + int'(weight) + (mask ? -1 : 1);
+    return bound <= 0 ? 3'd0 : 3'((bound + 1) / 2);
+  endfunction
+
   typedef struct packed {
     logic valid;
     logic [ColWidth-1:0] col;
     logic [3:0] pass;
-    logic [2:0] threshold;
+    logic [2:0] need_set;
+    logic [2:0] need_clear;
     logic [2:0] weight;
     logic [Slots-1:0][RowWidth-1:0] rows;
     logic [Slots-1:0][AmountWidth-1:0] shifts;
@@ -144,7 +167,8 @@ module tvn_bf_core #(
     if (issue_valid) begin
       stage0.col <= issue_col;
       stage0.pass <= issue_pass;
-      stage0.threshold <= issue_threshold;
+      stage0.need_set <= flip_need(issue_threshold, BlockWeight[issue_col], 1'b1);
+      stage0.need_clear <= flip_need(issue_threshold, BlockWeight[issue_col], 1'b0);
       stage0.weight <= BlockWeight[issue_col];
       stage0.rows <= BlockRow[issue_col];
       stage0.shifts <= BlockShift[issue_col];
@@ -174,7 +198,13 @@ module tvn_bf_core #(
 
   // syndrome rows into lane order
   for (genvar k = 0; k < Slots; k++) begin : g_forward
-    assign forward_in[k] = rows_q[stage0.rows[k]];
+    always_comb begin
+      forward_in[k] = '0;
+      for (int r = 0; r < Rows; r++) begin
+        if (SlotRows[k][r] && stage0.rows[k] == RowWidth'(r)) forward_in[k] = rows_q[r];
+      end
+    end
+
     assign forward_amount[k] = AmountWidth'((Z - int'(stage0.shifts[k])) % Z);
 
     tvn_bf_rotator #(
@@ -193,16 +223,11 @@ module tvn_bf_core #(
   always_comb begin
     for (int lane = 0; lane < Z; lane++) begin
       logic [2:0] unsatisfied;
-      logic signed [4:0] score;
-      logic signed [4:0] threshold;
       unsatisfied = '0;
-      threshold   = {{2{stage1.threshold[2]}}, stage1.threshold};
       for (int k = 0; k < Slots; k++) begin
         if (3'(k) < stage1.weight) unsatisfied = unsatisfied + 3'(forward_out[k][lane]);
       end
-      score = 5'sd2 * $signed({2'b00, unsatisfied}) - $signed({2'b00, stage1.weight}) +
-          (stage1_mask[lane] ? 5'sd1 : -5'sd1);
-      flips[lane] = score >= threshold;
+      flips[lane] = unsatisfied >= (stage1_mask[lane] ? stage1.need_set : stage1.need_clear);
     end
   end
 
@@ -236,7 +261,7 @@ module tvn_bf_core #(
         logic [Z-1:0] toggle;
         toggle = '0;
         for (int k = 0; k < Slots; k++) begin
-          if (3'(k) < stage3.weight && stage3.rows[k] == RowWidth'(r))
+          if (SlotRows[k][r] && 3'(k) < stage3.weight && stage3.rows[k] == RowWidth'(r))
             toggle = toggle ^ back_out[k];
         end
         rows_q[r] <= rows_q[r] ^ toggle;
