@@ -145,6 +145,7 @@ module tvn_bf #(
 
   logic [Z-1:0] set_read_data[Sets];
   logic [ColCountWidth-1:0] written_count[Sets];
+  logic [ColCountWidth-1:0] decode_written_count;
   logic decode_written;
   logic readout_written;
   logic readout_set;
@@ -452,8 +453,10 @@ module tvn_bf #(
     end
   end
 
+  assign decode_written_count = written_count[job_set];
+
   always_ff @(posedge clk) begin
-    if (decode_read_en) decode_written <= ColCountWidth'(decode_read_col) < written_count[job_set];
+    if (decode_read_en) decode_written <= ColCountWidth'(decode_read_col) < decode_written_count;
     if (mask_read_en) begin
       readout_written <= ColCountWidth'(mask_read_col) < written_count[mask_read_set];
       readout_set <= mask_read_set;

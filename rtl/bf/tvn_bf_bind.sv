@@ -28,6 +28,6 @@ bind tvn_bf tvn_bf_checker #(
     .decode_read_en(decode_read_en),
     .decode_write_en(decode_write_en),
     .decode_write_col(decode_write_col),
-    .decode_written_count(written_count[job_set]),
+    .decode_written_count(decode_written_count),
     .syndrome_read_en(syndrome_read_en)
 );
