@@ -28,6 +28,8 @@ LINT_FILES_SCHED := \
 	rtl/sched/tvn_sched_soft_queue.sv \
 	rtl/sched/tvn_sched_load.sv \
 	rtl/sched/tvn_sched_bypass.sv \
+	rtl/sched/tvn_sched_store.sv \
+	rtl/sched/tvn_sched_flip.sv \
 	rtl/sched/tvn_sched.sv \
 	rtl/sched/tvn_sched_checker.sv
 

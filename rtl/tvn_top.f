@@ -55,6 +55,8 @@ rtl/sched/tvn_sched_reader.sv
 rtl/sched/tvn_sched_soft_queue.sv
 rtl/sched/tvn_sched_load.sv
 rtl/sched/tvn_sched_bypass.sv
+rtl/sched/tvn_sched_store.sv
+rtl/sched/tvn_sched_flip.sv
 rtl/sched/tvn_sched.sv
 rtl/llr/tvn_llr.sv
 rtl/ms/tvn_ms_rotator.sv

@@ -128,17 +128,18 @@ module tb_sched;
   logic [CorrCountWidth-1:0] flip_result_corrected;
 
   if (EnableBitFlip) begin : g_flip_probe
-    assign flip_start_fire = u_dut.g_bit_flip.u_bf.start_valid && u_dut.g_bit_flip.u_bf.start_ready;
-    assign flip_start_tag = u_dut.g_bit_flip.u_bf.start_tag;
-    assign flip_start_gen = u_dut.g_bit_flip.u_bf.start_gen;
-    assign flip_result_fire = u_dut.g_bit_flip.u_bf.result_valid &&
-        u_dut.g_bit_flip.u_bf.result_ready;
-    assign flip_result_tag = u_dut.g_bit_flip.u_bf.result_tag;
-    assign flip_result_gen = u_dut.g_bit_flip.u_bf.result_gen;
-    assign flip_result_success = u_dut.g_bit_flip.u_bf.result_success;
-    assign flip_result_killed = u_dut.g_bit_flip.u_bf.result_killed;
-    assign flip_result_passes = u_dut.g_bit_flip.u_bf.result_passes;
-    assign flip_result_corrected = u_dut.g_bit_flip.u_bf.result_corrected;
+    assign flip_start_fire = u_dut.u_flip.g_bit_flip.u_bf.start_valid &&
+        u_dut.u_flip.g_bit_flip.u_bf.start_ready;
+    assign flip_start_tag = u_dut.u_flip.g_bit_flip.u_bf.start_tag;
+    assign flip_start_gen = u_dut.u_flip.g_bit_flip.u_bf.start_gen;
+    assign flip_result_fire = u_dut.u_flip.g_bit_flip.u_bf.result_valid &&
+        u_dut.u_flip.g_bit_flip.u_bf.result_ready;
+    assign flip_result_tag = u_dut.u_flip.g_bit_flip.u_bf.result_tag;
+    assign flip_result_gen = u_dut.u_flip.g_bit_flip.u_bf.result_gen;
+    assign flip_result_success = u_dut.u_flip.g_bit_flip.u_bf.result_success;
+    assign flip_result_killed = u_dut.u_flip.g_bit_flip.u_bf.result_killed;
+    assign flip_result_passes = u_dut.u_flip.g_bit_flip.u_bf.result_passes;
+    assign flip_result_corrected = u_dut.u_flip.g_bit_flip.u_bf.result_corrected;
   end else begin : g_no_flip_probe
     assign flip_start_fire = 1'b0;
     assign flip_start_tag = '0;

@@ -94,9 +94,6 @@ module tvn_sched #(
   logic [Z-1:0] bypass_read_data;
   logic bypass_last_fire;
 
-  logic [Z-1:0] buffer_rdata[Buffers];
-  logic [Z-1:0] syndrome_rdata[Buffers];
-
   // bit-flipping decoder
   logic flip_pick;
   hard_buf_t flip_buf;
@@ -113,15 +110,10 @@ module tvn_sched #(
   logic flip_result_killed;
   logic [PassWidth-1:0] flip_result_passes;
   logic [CorrCountWidth-1:0] flip_result_corrected;
-  logic flip_kill_now;
   logic flip_report;
   logic flip_result_fire;
   logic flip_report_fire;
-  logic flip_release_valid;
-  logic flip_release_set;
-  logic [FlipSets-1:0] release_request;
-  logic [FlipSets-1:0] release_pending;
-  logic mask_read_en;
+  logic [FlipSets-1:0] queued_release;
   logic [Z-1:0] mask_read_data;
   logic flip_busy;
   tag_t flip_busy_tag;
@@ -334,169 +326,88 @@ module tvn_sched #(
   end
 
   // codeword and syndrome stores
-  for (genvar b = 0; b < Buffers; b++) begin : g_buffer
-    logic write_hit;
-    logic load_hit;
-    logic bypass_hit;
-    logic [ColWidth-1:0] addr;
-    logic syndrome_hit;
-    logic flip_read_hit;
+  tvn_sched_store #(
+      .Z(Z)
+  ) u_store (
+      .clk(clk),
+      .write_valid(hard_buf.write_valid),
+      .write_buf(hard_buf.write_buf),
+      .write_col(hard_buf.write_col),
+      .write_data(hard_buf.write_data),
+      .syndrome_valid(hard_buf.syndrome_valid),
+      .syndrome_buf(hard_buf.syndrome_buf),
+      .syndrome_row(hard_buf.syndrome_row),
+      .syndrome_data(hard_buf.syndrome_data),
+      .load_read_en(load_read_en),
+      .load_buf(load_buf),
+      .load_read_col(load_read_col),
+      .load_read_data(load_read_data),
+      .bypass_read_en(bypass_read_en),
+      .bypass_buf(bypass_buf),
+      .bypass_read_col(bypass_read_col),
+      .bypass_flip(bypass_flip),
+      .mask_read_data(mask_read_data),
+      .bypass_read_data(bypass_read_data),
+      .flip_read_en(flip_syndrome_read_en),
+      .flip_buf(flip_buf),
+      .flip_read_row(flip_syndrome_read_row),
+      .flip_read_data(flip_syndrome_read_data)
+  );
 
-    assign write_hit = hard_buf.write_valid && hard_buf.write_buf == hard_buf_t'(b);
-    assign load_hit = load_read_en && load_buf == hard_buf_t'(b);
-    assign bypass_hit = bypass_read_en && bypass_buf == hard_buf_t'(b);
-    assign addr = write_hit ? hard_buf.write_col : load_hit ? load_read_col :
-        ColWidth'(bypass_read_col);
-
-    tvn_ram_sp #(
-        .Width(Z),
-        .Depth(Cols)
-    ) u_codeword (
-        .clk(clk),
-        .en(write_hit || load_hit || bypass_hit),
-        .we(write_hit),
-        .addr(addr),
-        .wdata(hard_buf.write_data),
-        .rdata(buffer_rdata[b])
-    );
-
-    assign syndrome_hit  = hard_buf.syndrome_valid && hard_buf.syndrome_buf == hard_buf_t'(b);
-    assign flip_read_hit = flip_syndrome_read_en && flip_buf == hard_buf_t'(b);
-
-    tvn_ram_sp #(
-        .Width(Z),
-        .Depth(Rows)
-    ) u_syndrome (
-        .clk(clk),
-        .en(syndrome_hit || flip_read_hit),
-        .we(syndrome_hit),
-        .addr(syndrome_hit ? hard_buf.syndrome_row : flip_syndrome_read_row),
-        .wdata(hard_buf.syndrome_data),
-        .rdata(syndrome_rdata[b])
-    );
-  end
-
-  assign load_read_data = buffer_rdata[load_buf];
-  assign bypass_read_data = bypass_flip ? buffer_rdata[bypass_buf] ^ mask_read_data :
-      buffer_rdata[bypass_buf];
-  assign flip_syndrome_read_data = syndrome_rdata[flip_buf];
-
-  // bit-flipping pass ahead of the core
-  always_ff @(posedge clk) begin
-    if (flip_pick) flip_buf <= flip_pick_buf;
-  end
-
-  // a kill that meets a waiting result holds it back one cycle, so it returns as killed
-  assign flip_kill_now = kill.valid && kill.tag == flip_result_tag && kill.gen == flip_result_gen;
-  assign flip_report = flip_result_valid && flip_result_success && !flip_result_killed;
-  assign flip_result_ready = rst_n && !flip_kill_now && !(flip_report && result_valid);
-  assign flip_result_fire = flip_result_valid && flip_result_ready;
-  assign flip_report_fire = flip_result_fire && flip_report;
-
-  // mask sets go back one a cycle
+  // a mask set returns after its readout, or when its queued bypass is killed
   always_comb begin
-    release_request = '0;
-    if (bypass_flip && (bypass_withdraw || bypass_last_fire)) begin
-      release_request[bypass_set] = 1'b1;
-    end
+    queued_release = '0;
     for (int b = 0; b < Buffers; b++) begin
       if (state[b] == BufBypassQueued && kill_hit[b] && flip_ok[b]) begin
-        release_request[flip_set[b]] = 1'b1;
+        queued_release[flip_set[b]] = 1'b1;
       end
     end
   end
 
-  assign flip_release_valid = |release_pending;
-  assign flip_release_set   = !release_pending[0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_pending <= '0;
-    end else begin
-      release_pending <= release_request |
-          (release_pending & ~(flip_release_valid ? FlipSets'(1) << flip_release_set : '0));
-    end
-  end
-
-  assign mask_read_en = bypass_read_en && bypass_flip;
-
-  // pass cap, clamped to 1..8
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pass_cap <= PassWidth'(BfPassCapMax);
-    end else if (config_bus.cfg.bf_pass_cap == '0) begin
-      pass_cap <= PassWidth'(1);
-    end else if (config_bus.cfg.bf_pass_cap > PassWidth'(BfPassCapMax)) begin
-      pass_cap <= PassWidth'(BfPassCapMax);
-    end else begin
-      pass_cap <= config_bus.cfg.bf_pass_cap;
-    end
-  end
-
-  if (EnableBitFlip) begin : g_bit_flip
-    // verilator lint_off UNUSEDSIGNAL
-    logic result_solved;
-    hard_buf_t result_buf;
-    // verilator lint_on UNUSEDSIGNAL
-
-    tvn_bf #(
-        .Z(Z)
-    ) u_bf (
-        .clk(clk),
-        .rst_n(rst_n),
-        .start_valid(flip_pick),
-        .start_ready(flip_start_ready),
-        .start_tag(record[flip_pick_buf].tag),
-        .start_gen(record[flip_pick_buf].gen),
-        .start_buf(flip_pick_buf),
-        .pass_cap(pass_cap),
-        .syndrome_read_en(flip_syndrome_read_en),
-        .syndrome_read_row(flip_syndrome_read_row),
-        .syndrome_read_data(flip_syndrome_read_data),
-        .kill_valid(kill.valid),
-        .kill_tag(kill.tag),
-        .kill_gen(kill.gen),
-        .result_valid(flip_result_valid),
-        .result_ready(flip_result_ready),
-        .result_tag(flip_result_tag),
-        .result_gen(flip_result_gen),
-        .result_buf(result_buf),
-        .result_set(flip_result_set),
-        .result_success(flip_result_success),
-        .result_killed(flip_result_killed),
-        .result_solved(result_solved),
-        .result_passes(flip_result_passes),
-        .result_corrected(flip_result_corrected),
-        .release_valid(flip_release_valid),
-        .release_set(flip_release_set),
-        .mask_read_en(mask_read_en),
-        .mask_read_set(bypass_set),
-        .mask_read_col(ColWidth'(bypass_read_col)),
-        .mask_read_data(mask_read_data),
-        .busy(flip_busy),
-        .busy_tag(flip_busy_tag)
-    );
-  end else begin : g_no_bit_flip
-    // verilator lint_off UNUSEDSIGNAL
-    logic unused_flip;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign unused_flip = ^{flip_syndrome_read_data, mask_read_en, pass_cap};
-    assign flip_start_ready = 1'b0;
-    assign flip_syndrome_read_en = 1'b0;
-    assign flip_syndrome_read_row = '0;
-    assign flip_result_valid = 1'b0;
-    assign flip_result_tag = '0;
-    assign flip_result_gen = '0;
-    assign flip_result_set = 1'b0;
-    assign flip_result_success = 1'b0;
-    assign flip_result_killed = 1'b0;
-    assign flip_result_passes = '0;
-    assign flip_result_corrected = '0;
-    assign mask_read_data = '0;
-    assign flip_busy = 1'b0;
-    assign flip_busy_tag = '0;
-  end
+  // bit-flipping pass ahead of the core
+  tvn_sched_flip #(
+      .Z(Z),
+      .EnableBitFlip(EnableBitFlip)
+  ) u_flip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bf_pass_cap(config_bus.cfg.bf_pass_cap),
+      .pass_cap(pass_cap),
+      .start_valid(flip_pick),
+      .start_ready(flip_start_ready),
+      .start_buf(flip_pick_buf),
+      .start_tag(record[flip_pick_buf].tag),
+      .start_gen(record[flip_pick_buf].gen),
+      .flip_buf(flip_buf),
+      .syndrome_read_en(flip_syndrome_read_en),
+      .syndrome_read_row(flip_syndrome_read_row),
+      .syndrome_read_data(flip_syndrome_read_data),
+      .kill_valid(kill.valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .result_held(result_valid),
+      .result_valid(flip_result_valid),
+      .result_ready(flip_result_ready),
+      .result_tag(flip_result_tag),
+      .result_gen(flip_result_gen),
+      .result_set(flip_result_set),
+      .result_success(flip_result_success),
+      .result_killed(flip_result_killed),
+      .result_passes(flip_result_passes),
+      .result_corrected(flip_result_corrected),
+      .result_fire(flip_result_fire),
+      .report(flip_report),
+      .report_fire(flip_report_fire),
+      .bypass_release(bypass_flip && (bypass_withdraw || bypass_last_fire)),
+      .queued_release(queued_release),
+      .bypass_flip(bypass_flip),
+      .bypass_set(bypass_set),
+      .bypass_read_en(bypass_read_en),
+      .bypass_read_col(bypass_read_col),
+      .mask_read_data(mask_read_data),
+      .busy(flip_busy),
+      .busy_tag(flip_busy_tag)
+  );
 
   // loads toward the min-sum core
   tvn_sched_load #(
