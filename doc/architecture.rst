@@ -549,11 +549,15 @@ buffer. Reset frees both buffers and clears every valid bit.
 Decoder scheduler
 ~~~~~~~~~~~~~~~~~
 
-Each hard buffer is one RAM wrapper instance with its syndrome store. The
-lowest free buffer is allocated first, and a buffer freed in one cycle can be
-allocated in the next. Hard jobs wait in age order, and with ``EnableBitFlip``
-set each one goes through the bit-flipping decoder before it may queue for
-the min-sum core. Soft jobs are held in two entries, one per soft buffer, also
+Each hard buffer has its own codeword store, one single-port RAM wrapper
+instance, so the syndrome unit can fill one buffer while a load and a bypass
+read two others. The syndrome rows of all four buffers share one 1R1W array of
+32 rows. The syndrome unit writes it and only the bit-flipping decoder reads
+it, so the array needs no arbitration, and at Z = 512 its 16,384 bits are
+placed in macros. The lowest free buffer is allocated first, and a buffer
+freed in one cycle can be allocated in the next. Hard jobs wait in age order,
+and with ``EnableBitFlip`` set each one goes through the bit-flipping decoder
+before it may queue for the min-sum core. Soft jobs are held in two entries, one per soft buffer, also
 in age order. The bypass source (``tvn_sched_bypass``) has a separate column
 reader, so a bypass and a load can run at once.
 
@@ -599,13 +603,39 @@ bit-flipping decode that ends without a kill, and an ``ms_valid`` event with
 the iteration count for each min-sum result that the scheduler takes. Both
 events follow their handshakes by one cycle.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``tvn_sched``
+     - Buffer ownership and states, job intake, the hard, bypass and
+       bit-flipping queues in age order, decode results, statistics events,
+       busy bits.
+   * - ``tvn_sched_store``
+     - The codeword store of each buffer with its port selection, the shared
+       syndrome array, and the bypass data xored with the flip mask.
+   * - ``tvn_sched_flip``
+     - The bit-flipping decoder, its result handshake, the return of mask
+       sets, and the pass cap.
+   * - ``tvn_sched_load``
+     - Loads toward the min-sum core, the start on ``tvn_ms_ctrl_if`` and the
+       soft buffer release.
+   * - ``tvn_sched_soft_queue``
+     - The two soft jobs.
+   * - ``tvn_sched_bypass``
+     - The bypass source.
+   * - ``tvn_sched_reader``
+     - A column reader with its skid buffer, used for hard loads, soft loads
+       and the bypass.
+
 
 Bit-flipping decoder
 ~~~~~~~~~~~~~~~~~~~~
 
 ``tvn_bf`` sits inside the scheduler when ``EnableBitFlip`` is set, and every
 hard decode goes to it first. It loads the 8 Z syndrome bits of the read from
-the buffer's syndrome store and never reads the codeword itself, because its
+the shared syndrome array and never reads the codeword itself, because its
 score needs only whether a bit has flipped, which the flip mask holds. A
 column is decided in stage 1 and its flips land in the syndrome at the end of
 stage 3, so they are seen exactly D = 4 decided columns later. Each pass takes
@@ -616,6 +646,23 @@ overlap the decode of the next. A success is offered on the bypass source
 with each column xored with its mask column, and the mask set is released
 after the readout. A failure sends the buffer on to the min-sum core
 unchanged.
+
+Slot k of a column holds its k-th block in row order, so each slot selects
+only among the rows that it can hold in the base matrix (seven, seven, six and
+four rows for slots 0 to 3), and a row takes landing flips only from those
+slots. Four rotators bring the rows into lane order and four more take the
+flips back. Each rotator has one 2:1 mux stage per bit of the shift, with a
+register after the low half of the bits. A bit flips when its count u of
+unsatisfied checks satisfies 2u - w + 1 >= T with its mask bit set, or
+2u - w - 1 >= T with it clear (w the column weight, T the threshold in
+force). Both bounds on u are worked out once for the column at issue, so each
+lane only compares its count.
+
+A mask column that the decode has not yet written reads as zero. The first
+pass writes the columns in order, and every later write lands on a column
+already written, so each set keeps a count of written columns instead of a
+flag per column. The checker asserts that every write stays within that
+prefix.
 
 Min-sum core
 ~~~~~~~~~~~~
@@ -893,8 +940,9 @@ and the present design has not been through it.
      - 56,300
      - 401,600
      - 40,000
-     - The flip decisions and eight rotators grow with Z. The flip mask
-       sets belong in macros, which leaves about 40,000.
+     - The syndrome register, the flip decisions and eight rotators grow
+       with Z. The shared syndrome array of the hard buffers (2,048 bits at
+       Z = 64) and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
      - 67,500
      - in the top level
