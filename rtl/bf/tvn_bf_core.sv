@@ -107,9 +107,10 @@ module tvn_bf_core #(
   // fewest unsatisfied checks that flip a bit, from 2 u - w + (mask ? 1 : -1) >= threshold
   function automatic logic [2:0] flip_need(input logic signed [2:0] threshold,
                                            input logic [2:0] weight, input logic mask);
-    int bound;
-    bound = int'(threshold) + int'(weight) + (mask ? -1 : 1);
-    return bound <= 0 ? 3'd0 : 3'((bound + 1) / 2);
+    logic signed [4:0] bound;
+    bound = $signed({{2{threshold[2]}}, threshold}) + $signed({2'b00, weight}) +
+        (mask ? -5'sd1 : 5'sd1);
+    return bound <= 5'sd0 ? 3'd0 : 3'((bound + 5'sd1) >>> 1);
   endfunction
 
   typedef struct packed {
@@ -205,7 +206,8 @@ module tvn_bf_core #(
       end
     end
 
-    assign forward_amount[k] = AmountWidth'((Z - int'(stage0.shifts[k])) % Z);
+    assign forward_amount[k] = stage0.shifts[k] == '0 ? '0 :
+        AmountWidth'(Z - int'(stage0.shifts[k]));
 
     tvn_bf_rotator #(
         .Z(Z)
