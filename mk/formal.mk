@@ -11,7 +11,7 @@ FORMAL_PROOFS := \
 	tvn_sched-cover \
 	tvn_ctx_tracker-prove \
 	tvn_ctx_tracker-cover \
-	tvn_ctx-bmc \
+	tvn_ctx-prove \
 	tvn_ctx-cover \
 	tvn_bf_popcount-w64 \
 	tvn_bf_popcount-w128 \

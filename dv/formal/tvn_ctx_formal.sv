@@ -428,9 +428,9 @@ module tvn_ctx_formal
             (u_ctx.contexts[watched].status == StatusTimeout ||
             u_ctx.contexts[watched].status == StatusCancelled));
       end
-      if (u_ctx.start_valid_q && u_ctx.start_req_q.tag == watched) begin
+      if (u_ctx.start_valid_q && u_ctx.start_tag_q == watched) begin
         start_registered :
-        assert (outstanding && u_ctx.start_req_q.gen == generation &&
+        assert (outstanding && u_ctx.start_gen_q == generation &&
             !u_ctx.contexts[watched].start_pending &&
             !(u_ctx.contexts[watched].state == StateCompleting &&
             !u_ctx.contexts[watched].finish_pending));

@@ -69,11 +69,12 @@ module tvn_sched_store #(
       codeword_rdata[bypass_buf];
 
   // The syndrome rows of every buffer share one array. The syndrome unit writes it and only the
-  // bit-flipping decoder reads it, so it needs no arbitration, and as one array it is large enough
-  // for macros at Z = 512.
+  // bit-flipping decoder reads it, so it needs no arbitration. It is placed in macros at every Z
+  // because in flops it would be the largest item of the unit at Z = 64.
   tvn_ram_1r1w #(
       .Width(Z),
-      .Depth(Buffers * Rows)
+      .Depth(Buffers * Rows),
+      .ForceMacro(1'b1)
   ) u_syndrome (
       .clk(clk),
       .read_en(flip_read_en),
