@@ -142,7 +142,9 @@ module tb_asm;
 
   function automatic void fail(string what);
     errors++;
-    if (errors <= 25) $display("ERROR %0t cycle %0d: %s", $time, cycle, what);
+    $display("ERROR %0t cycle %0d: %s", $time, cycle, what);
+    $display("asm_unit Z=%0d: FAIL (stopped at the first error)", Z);
+    $finish;
   endfunction
 
   function automatic column_t model_column(int buffer, int col);

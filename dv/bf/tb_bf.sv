@@ -116,6 +116,12 @@ module tb_bf #(
   int failures;
   int kills;
   int pass_histogram[PassCap+1];
+
+  function automatic void mismatch();
+    errors++;
+    $display("bf_z%0d: FAIL (stopped at the first mismatch)", Z);
+    $finish;
+  endfunction
   longint latency_sum;
   int latency_count;
   int latency_max;
@@ -183,7 +189,7 @@ module tb_bf #(
           "MISMATCH %s job %0d: success %0d/%0d passes %0d/%0d solved %0d/%0d corrected %0d/%0d",
           name, jobs, result_success, expect_success, result_passes, expect_passes, result_solved,
           expect_solved, result_corrected, expect_corrected);
-      errors++;
+      mismatch();
     end
   endtask
 
@@ -207,7 +213,7 @@ module tb_bf #(
     end
     if (wrong != 0) begin
       $display("MISMATCH readout of set %0d: %0d decisions differ", set, wrong);
-      errors++;
+      mismatch();
     end
     release_valid <= 1'b1;
     release_set   <= 1'(set);
@@ -228,7 +234,7 @@ module tb_bf #(
     weight = syndrome_of(hard);
     if (weight != tvn_model_syndrome_weight(hard)) begin
       $display("MISMATCH syndrome weight of the stimulus");
-      errors++;
+      mismatch();
     end
     expect_success = tvn_model_bf_decode(hard, PassCap, expect_decision, expect_passes);
     expect_solved = tvn_model_bf_solved();
@@ -263,7 +269,7 @@ module tb_bf #(
         kills++;
         if (result_success) begin
           $display("MISMATCH killed job reported success");
-          errors++;
+          mismatch();
         end
       end else begin
         check_result(expect_success, expect_passes, expect_solved, expect_corrected, name);

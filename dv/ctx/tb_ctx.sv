@@ -256,7 +256,9 @@ module tb_ctx;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+    $display("ERROR cycle %0d: %s", cycle, text);
+    $display("ctx_unit: FAIL (stopped at the first error)");
+    $finish;
   endfunction
 
   function automatic void need(string name, int count, int minimum);

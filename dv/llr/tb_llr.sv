@@ -54,7 +54,9 @@ module tb_llr;
 
   function automatic void fail(string what);
     errors++;
-    if (errors <= 20) $display("ERROR %0t: %s", $time, what);
+    $display("ERROR %0t: %s", $time, what);
+    $display("llr_unit: FAIL (stopped at the first error)");
+    $finish;
   endfunction
 
   // the mapping as the decoding specification states it

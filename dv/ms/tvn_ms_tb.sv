@@ -134,10 +134,8 @@ module tvn_ms_tb;
   function automatic void error(string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
-    if (errors >= 100) begin
-      $display("ms_z%0d: FAIL (stopped after %0d errors)", Z, errors);
-      $finish;
-    end
+    $display("ms_z%0d: FAIL (stopped at the first error)", Z);
+    $finish;
   endfunction
 
   // cycle watchdog: ten times the longest regular run

@@ -214,6 +214,8 @@ module tb_out;
   function automatic void error(string message);
     errors++;
     $display("ERROR %0d: %s", cycle, message);
+    $display("out_unit Z=%0d: FAIL (stopped at the first error)", Z);
+    $finish;
   endfunction
 
   function automatic codeword make_word(int source, bit corrupt, bit refuse,

@@ -93,6 +93,8 @@ module tb_regs;
   function automatic void error(string message);
     errors++;
     $display("ERROR %0t: %s", $time, message);
+    $display("regs_unit: FAIL (stopped at the first error)");
+    $finish;
   endfunction
 
   // apb master, inputs change on the falling edge

@@ -39,9 +39,9 @@ module tb_fifo_case #(
 
   task automatic fail(input string what);
     errors++;
-    if (errors < 5) begin
-      $display("fifo depth %0d: %s at %0t", Depth, what, $time);
-    end
+    $display("fifo depth %0d: %s at %0t", Depth, what, $time);
+    $display("fifo_unit: FAIL (stopped at the first error)");
+    $finish;
   endtask
 
   initial begin

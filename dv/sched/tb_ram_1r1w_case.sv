@@ -69,9 +69,9 @@ module tb_ram_1r1w_case #(
         reads++;
         if (read_data !== expected) begin
           errors++;
-          if (errors < 5) begin
-            $display("ram_1r1w %0dx%0d: read mismatch at cycle %0d", Depth, Width, cycle);
-          end
+          $display("ram_1r1w %0dx%0d: read mismatch at cycle %0d", Depth, Width, cycle);
+          $display("ram_unit: FAIL (stopped at the first error)");
+          $finish;
         end
       end
       check = 0;

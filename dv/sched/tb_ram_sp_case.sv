@@ -64,9 +64,9 @@ module tb_ram_sp_case #(
         reads++;
         if (rdata !== expected) begin
           errors++;
-          if (errors < 5) begin
-            $display("ram_sp %0dx%0d: read mismatch at cycle %0d", Depth, Width, cycle);
-          end
+          $display("ram_sp %0dx%0d: read mismatch at cycle %0d", Depth, Width, cycle);
+          $display("ram_unit: FAIL (stopped at the first error)");
+          $finish;
         end
       end
       check = 0;

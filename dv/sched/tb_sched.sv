@@ -270,7 +270,9 @@ module tb_sched;
 
   task automatic fail(input string what);
     errors++;
-    if (errors <= 10) $display("%0t cycle %0d: %s", $time, cycle, what);
+    $display("%0t cycle %0d: %s", $time, cycle, what);
+    $display("sched_unit: FAIL (stopped at the first error)");
+    $finish;
   endtask
 
   function automatic logic [Z-1:0] random_column();

@@ -291,7 +291,9 @@ module tb_seq #(
 
   task automatic fail(input string message);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    $display("ERROR cycle %0d: %s", cycle, message);
+    $display("FAIL tb_seq: stopped at the first error");
+    $finish;
   endtask
 
   // read levels of each page type, from the page type table of the specification

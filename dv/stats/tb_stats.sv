@@ -79,7 +79,9 @@ module tb_stats;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+    $display("ERROR cycle %0d: %s", cycle, text);
+    $display("stats_unit: FAIL (stopped at the first error)");
+    $finish;
   endfunction
 
   function automatic void need(string name, int count, int minimum);

@@ -205,7 +205,9 @@ module tb_syn;
 
   function automatic void fail(string what);
     errors++;
-    if (errors <= 25) $display("ERROR %0t: %s", $time, what);
+    $display("ERROR %0t: %s", $time, what);
+    $display("syn_unit: FAIL (stopped at the first error)");
+    $finish;
   endfunction
 
   // syndrome straight from the code definition, one check bit at a time

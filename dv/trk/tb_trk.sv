@@ -130,7 +130,9 @@ module tb_trk;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= 30) $display("ERROR cycle %0d, %s: %s", cycle, phase, text);
+    $display("ERROR cycle %0d, %s: %s", cycle, phase, text);
+    $display("trk_unit: FAIL (stopped at the first error)");
+    $finish;
   endfunction
 
   function automatic void need(string name, int count, int minimum);
