@@ -5,6 +5,16 @@ export TMPDIR ?= /tmp
 
 TESTS :=
 LINT_BUILDS :=
+# every binary and library that a test in TESTS runs, each mk file adding its own, the
+# longest of them, which start first, and the generated sources that the builds read
+TEST_BUILDS =
+TEST_BUILDS_FIRST =
+TEST_SOURCES =
+
+# cores that one make run uses; a Verilator build under a make job server takes its
+# compile jobs from that server and ignores --build-jobs
+JOBS ?= $(shell nproc)
+VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1
 
 # an elaboration-time $error stops every simulation build, as it stops slang and Yosys
 VERILATOR_ELAB_ERRORS := -Werror-USERERROR
@@ -26,14 +36,22 @@ list-tests:
 test-review_table:
 	@$(PYTHON) scripts/check_review.py
 
-# builds shared by several tests are made first, so the tests can run side by side
-test-prep: $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(MODEL_LIB)
+# Every build is made first under one job server, and then the tests run side by side,
+# the longest first. A build that fails stops the run before any test. The generated
+# sources come before a .WAIT, because make starts a build whose source is still being
+# written only after every other build on the list.
+test-prep: $(TEST_SOURCES) .WAIT $(TEST_BUILDS_FIRST) $(TEST_BUILDS)
+
+# tests that run longest, started first so that they do not finish last
+TEST_FIRST :=
 
 test:
-	@mkdir -p $(BUILD) && $(MAKE) --no-print-directory -j$(shell nproc) test-prep >$(BUILD)/test-prep.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/test-prep.log; echo "0 passed, 1 failed"; exit 1; }
-	@$(MAKE) --no-print-directory -s -j$(shell nproc) $(COV_RESULTS) >>$(BUILD)/test-prep.log 2>&1
-	@KNOWN_FAILS="$(KNOWN_FAILS)" bash scripts/run_tests.sh $(TESTS)
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-prep >$(BUILD)/test-prep.log 2>&1 || \
+	  { grep -A 20 -m 5 "Error\|error:" $(BUILD)/test-prep.log | head -n 60; \
+	    echo "test builds failed (see $(BUILD)/test-prep.log)"; echo "0 passed, 1 failed"; exit 1; }
+	@KNOWN_FAILS="$(KNOWN_FAILS)" BUILD=$(BUILD) TEST_JOBS=$(JOBS) TEST_FIRST="$(TEST_FIRST)" \
+	  bash scripts/run_tests.sh $(TESTS)
 
 # every shipped build: all three options, none, and each one left out
 # (EnableBitFlip, EnableTracker, EnableStats)

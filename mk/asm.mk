@@ -17,12 +17,13 @@ ASM_COMMON_FILES := \
 	rtl/common/tvn_ram_1r1w.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
-ASM_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --timescale 1ns/1ps \
+ASM_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module tb_asm
 
 ASM_RUN_FLAGS := +verilator+rand+reset+2
 
 TESTS += asm_z64 asm_z512
+TEST_BUILDS += $(ASM_BUILD)/z64/tb_asm $(ASM_BUILD)/z512/tb_asm
 
 .PHONY: test-asm_z64 test-asm_z512 lint-asm
 

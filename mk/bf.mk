@@ -20,14 +20,16 @@ BF_COMMON_FILES := \
 BF_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 BF_CODE_HEADER := $(BF_BUILD)/include/tvn_code.h
 
-BF_VERILATOR := verilator --binary --timing --assert -j 0 -O2 \
+BF_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
-	-CFLAGS "-O1 -I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
+	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
 
 BF_SOURCES := $(BF_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_BF) rtl/bf/tvn_bf_bind.sv \
 	dv/bf/tb_bf.sv
 
 TESTS += bf_z64 bf_z512
+TEST_BUILDS += $(BF_BUILD)/z64/Vtb_bf $(BF_BUILD)/z512/Vtb_bf
+TEST_SOURCES += $(BF_CODE_HEADER)
 
 .PHONY: test-bf_z64 test-bf_z512
 

@@ -24,7 +24,7 @@ CTX_SIM_FILES := \
 	$(LINT_FILES_CTX) \
 	dv/ctx/tb_ctx.sv
 
-CTX_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
+CTX_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	-Idv/tb --top-module tb_ctx
 
@@ -33,6 +33,7 @@ CTX_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
 CTX_SEEDS := 1 2 3
 
 TESTS += ctx_unit
+TEST_BUILDS += $(CTX_BUILD)/z64/tb_ctx $(CTX_BUILD)/z512/tb_ctx
 
 .PHONY: test-ctx_unit test-ctx_unit_z64
 
@@ -41,12 +42,14 @@ $(CTX_BUILD)/z%/tb_ctx: $(CTX_SIM_FILES)
 	@$(CTX_VERILATOR) --Mdir $(@D) -GZ=$* -o tb_ctx $(CTX_SIM_FILES) >$(@D)/build.log 2>&1 \
 		|| (tail -n 20 $(@D)/build.log; exit 1)
 
-# short seeds at Z = 64
+# short seeds at Z = 64, up to the first that fails
 define ctx_short
 	@rm -f $(CTX_BUILD)/$(1)
 	@for s in $(CTX_SEEDS); do \
 		$(CTX_BUILD)/z64/tb_ctx +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s +short \
-			| tee -a $(CTX_BUILD)/$(1); \
+			| tee $(CTX_BUILD)/$(1).last; \
+		cat $(CTX_BUILD)/$(1).last >>$(CTX_BUILD)/$(1); \
+		grep -q "ctx_unit: PASS" $(CTX_BUILD)/$(1).last || exit 1; \
 	done
 endef
 

@@ -23,7 +23,7 @@ FORMAL_TIMEOUT := 600
 
 formal:
 	@rm -f $(addprefix $(FORMAL_BUILD)/,$(addsuffix .result,$(FORMAL_PROOFS)))
-	@$(MAKE) --no-print-directory -k -j$$(nproc) formal-run || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) formal-run || true
 	@status=0; \
 	 for proof in $(FORMAL_PROOFS); do \
 		if [ -f $(FORMAL_BUILD)/$$proof.result ]; then cat $(FORMAL_BUILD)/$$proof.result; \

@@ -6,10 +6,12 @@ MODEL_CFLAGS := -O2 -ffp-contract=off -Wall -Wextra -std=c99 -I$(MODEL_DIR) -I$(
 MODEL_C := $(MODEL_DIR)/tvn_model.c
 MODEL_LIB := $(MODEL_BUILD)/libtvn_model.so
 
-MODEL_VERILATOR := verilator --binary --assert -j 0 -O2 \
+MODEL_VERILATOR := verilator --binary --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wall -Wno-DECLFILENAME
 
 TESTS += model_unit code_galois
+TEST_BUILDS += $(MODEL_BUILD)/tvn_model_test $(MODEL_LIB) $(MODEL_BUILD)/dpi/tvn_model_dpi_tb
+TEST_SOURCES += $(MODEL_HEADER)
 
 .PHONY: test-model_unit test-code_galois ber bf_figures
 
@@ -29,7 +31,7 @@ $(MODEL_LIB): $(MODEL_C) $(MODEL_DIR)/tvn_model.h $(MODEL_HEADER)
 $(MODEL_BUILD)/dpi/tvn_model_dpi_tb: $(MODEL_DIR)/tvn_model_dpi_pkg.sv $(MODEL_DIR)/tvn_model_dpi_tb.sv \
 		$(MODEL_C) $(MODEL_DIR)/tvn_model_dpi.c $(MODEL_HEADER)
 	$(MODEL_VERILATOR) --top-module tvn_model_dpi_tb --Mdir $(@D) -o tvn_model_dpi_tb \
-		-CFLAGS "-O2 -I$(abspath $(MODEL_DIR)) -I$(abspath $(MODEL_BUILD))" \
+		-MAKEFLAGS OPT_FAST=-O2 -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath $(MODEL_BUILD))" \
 		$(MODEL_DIR)/tvn_model_dpi_pkg.sv $(MODEL_DIR)/tvn_model_dpi_tb.sv \
 		$(abspath $(MODEL_C) $(MODEL_DIR)/tvn_model_dpi.c) >$(MODEL_BUILD)/dpi_build.log 2>&1 || { tail -n 30 $(MODEL_BUILD)/dpi_build.log; exit 1; }
 

@@ -31,14 +31,16 @@ MS_COMMON_FILES := \
 MS_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 MS_CODE_HEADER := $(MS_BUILD)/include/tvn_code.h
 
-MS_VERILATOR := verilator --binary --timing --assert -j 0 -O2 \
+MS_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
-	-CFLAGS "-O1 -I$(abspath $(MS_BUILD)/include) -I$(abspath dv/model)"
+	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(MS_BUILD)/include) -I$(abspath dv/model)"
 
 MS_SOURCES := $(MS_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_MS) rtl/ms/tvn_ms_bind.sv \
 	dv/ms/tvn_ms_tb.sv
 
 TESTS += ms_schedule ms_z64 ms_z512
+TEST_BUILDS += $(MS_BUILD)/z64/Vtvn_ms_tb $(MS_BUILD)/z512/Vtvn_ms_tb
+TEST_SOURCES += $(MS_CODE_HEADER)
 
 .PHONY: test-ms_schedule test-ms_z64 test-ms_z512 test-ms_long
 

@@ -31,30 +31,35 @@ LINT_FILES_SCHED := \
 	rtl/sched/tvn_sched.sv \
 	rtl/sched/tvn_sched_checker.sv
 
-SCHED_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
+SCHED_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS)
 
 TESTS += ram_unit fifo_unit sched_unit
+TEST_BUILDS += $(SCHED_BUILD)/ram_unit/tb_ram $(SCHED_BUILD)/fifo_unit/tb_fifo \
+	$(foreach v,sched_unit sched_unit_512 sched_unit_bf sched_unit_bf_512,$(SCHED_BUILD)/$(v)/tb_sched)
 
 .PHONY: test-ram_unit test-fifo_unit test-sched_unit test-sched_unit_z64
 
-test-ram_unit:
-	@mkdir -p $(SCHED_BUILD)/ram_unit
-	@$(SCHED_VERILATOR) --Mdir $(SCHED_BUILD)/ram_unit --top-module tb_ram -o tb_ram \
-		$(LINT_FILES_COMMON) $(SIM_FILES_MACROS) \
-		dv/sched/tb_ram_sp_case.sv dv/sched/tb_ram_1r1w_case.sv dv/sched/tb_ram.sv \
-		>$(SCHED_BUILD)/ram_unit/build.log 2>&1 || (tail -n 30 $(SCHED_BUILD)/ram_unit/build.log; exit 1)
-	@$(SCHED_BUILD)/ram_unit/tb_ram +verilator+rand+reset+2 +verilator+seed+11 \
-		| tee $(SCHED_BUILD)/ram_unit/run.log
+RAM_TB_FILES := $(LINT_FILES_COMMON) $(SIM_FILES_MACROS) \
+	dv/sched/tb_ram_sp_case.sv dv/sched/tb_ram_1r1w_case.sv dv/sched/tb_ram.sv
+FIFO_TB_FILES := $(LINT_FILES_COMMON) dv/sched/tb_fifo_case.sv dv/sched/tb_fifo.sv
+
+$(SCHED_BUILD)/ram_unit/tb_ram: $(RAM_TB_FILES)
+	@mkdir -p $(@D)
+	@$(SCHED_VERILATOR) --Mdir $(@D) --top-module tb_ram -o tb_ram $(RAM_TB_FILES) \
+		>$(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
+
+test-ram_unit: $(SCHED_BUILD)/ram_unit/tb_ram
+	@$< +verilator+rand+reset+2 +verilator+seed+11 | tee $(SCHED_BUILD)/ram_unit/run.log
 	@grep -q "ram_unit: PASS" $(SCHED_BUILD)/ram_unit/run.log
 
-test-fifo_unit:
-	@mkdir -p $(SCHED_BUILD)/fifo_unit
-	@$(SCHED_VERILATOR) --Mdir $(SCHED_BUILD)/fifo_unit --top-module tb_fifo -o tb_fifo \
-		$(LINT_FILES_COMMON) dv/sched/tb_fifo_case.sv dv/sched/tb_fifo.sv \
-		>$(SCHED_BUILD)/fifo_unit/build.log 2>&1 || (tail -n 30 $(SCHED_BUILD)/fifo_unit/build.log; exit 1)
-	@$(SCHED_BUILD)/fifo_unit/tb_fifo +verilator+rand+reset+2 +verilator+seed+12 \
-		| tee $(SCHED_BUILD)/fifo_unit/run.log
+$(SCHED_BUILD)/fifo_unit/tb_fifo: $(FIFO_TB_FILES)
+	@mkdir -p $(@D)
+	@$(SCHED_VERILATOR) --Mdir $(@D) --top-module tb_fifo -o tb_fifo $(FIFO_TB_FILES) \
+		>$(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
+
+test-fifo_unit: $(SCHED_BUILD)/fifo_unit/tb_fifo
+	@$< +verilator+rand+reset+2 +verilator+seed+12 | tee $(SCHED_BUILD)/fifo_unit/run.log
 	@grep -q "fifo_unit: PASS" $(SCHED_BUILD)/fifo_unit/run.log
 
 SCHED_TB_FILES := $(LINT_FILES_COMMON) $(SIM_FILES_MACROS) $(LINT_FILES_SCHED) \
@@ -64,7 +69,7 @@ SCHED_TB_FILES := $(LINT_FILES_COMMON) $(SIM_FILES_MACROS) $(LINT_FILES_SCHED) \
 
 # the testbench links the C model in every variant, and only the bit-flipping ones call it
 SCHED_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
-SCHED_MODEL_FLAGS := -CFLAGS "-O1 -I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
+SCHED_MODEL_FLAGS := -MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
 
 # variant name, then its parameters
 SCHED_VARIANTS := sched_unit:-GZ=64 \

@@ -38,10 +38,11 @@ SEQ_TRACKER_tracker := 1
 SEQ_TRACKER_no_tracker := 0
 
 TESTS += seq_unit
+TEST_BUILDS += $(foreach build,$(SEQ_BUILDS),$(BUILD)/seq/$(build)/Vtb_seq)
 
 $(BUILD)/seq/%/Vtb_seq: $(SEQ_SIM_FILES)
 	@mkdir -p $(BUILD)/seq/$*
-	verilator --binary --timing --assert -j 0 -O2 -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
+	verilator --binary --timing --assert $(VERILATOR_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 		--x-assign unique --x-initial unique -GEnableTracker=$(SEQ_TRACKER_$*) \
 		--top-module tb_seq --Mdir $(BUILD)/seq/$*/obj -o ../Vtb_seq $(SEQ_SIM_FILES) \
 		> $(BUILD)/seq/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/seq/$*/build.log; exit 1; }

@@ -14,7 +14,7 @@ STATS_SIM_FILES := \
 	$(LINT_FILES_STATS) \
 	dv/stats/tb_stats.sv
 
-STATS_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
+STATS_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-Idv/tb --top-module tb_stats
 
@@ -32,12 +32,15 @@ $(STATS_BUILD)/w%/tb_stats: $(STATS_SIM_FILES)
 		$(STATS_SIM_FILES) >$(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; exit 1; }
 
 STATS_BINARIES = $(foreach w,$(STATS_WIDTHS),$(STATS_BUILD)/w$(w)/tb_stats)
+TEST_BUILDS += $(STATS_BINARIES)
 
 test-stats_unit: $(STATS_BINARIES)
 	@rm -f $(STATS_BUILD)/run.log
 	@for w in $(STATS_WIDTHS); do for s in $(STATS_SEEDS); do \
 		$(STATS_BUILD)/w$$w/tb_stats +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
-			| tee -a $(STATS_BUILD)/run.log; \
+			| tee $(STATS_BUILD)/last.log; \
+		cat $(STATS_BUILD)/last.log >>$(STATS_BUILD)/run.log; \
+		grep -q "stats_unit: PASS" $(STATS_BUILD)/last.log || exit 1; \
 	done; done
 	@passes=$$(grep -c "stats_unit: PASS" $(STATS_BUILD)/run.log); \
 	 runs=$$(( $(words $(STATS_WIDTHS)) * $(words $(STATS_SEEDS)) )); \

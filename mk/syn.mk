@@ -30,12 +30,13 @@ SYN_RAM_FILES := \
 	rtl/common/tvn_ram_1r1w.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
-SYN_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --timescale 1ns/1ps \
+SYN_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS)
 
 SYN_RUN_FLAGS := +verilator+rand+reset+2
 
 TESTS += syn_unit llr_unit
+TEST_BUILDS += $(SYN_BUILD)/syn_unit_64/tb_syn $(SYN_BUILD)/syn_unit_512/tb_syn $(SYN_BUILD)/llr_unit/tb_llr
 
 .PHONY: test-syn_unit test-syn_unit_z64 test-syn_unit_z512 test-llr_unit
 

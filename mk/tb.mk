@@ -15,9 +15,9 @@ TB_INCLUDES := $(wildcard dv/tb/*.svh)
 
 TB_CODE_HEADER := $(TB_BUILD)/include/tvn_code.h
 
-TB_VERILATOR := verilator --binary --timing --assert -j 0 -O1 --x-assign unique --x-initial unique \
+TB_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
-	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
+	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
 
 TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
 	flash_errors bad_commands budget_edges reset registers interrupt random \
@@ -28,6 +28,9 @@ TB_BARE_TESTS := clean registers soft valley history soft_fault stats
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))
+TEST_BUILDS_FIRST += $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(TB_BARE)/Vtvn_tb_top
+TEST_BUILDS += $(TB_BUILD)/selftest/Vtvn_tb_selftest
+TEST_SOURCES += $(TB_CODE_HEADER)
 
 # fixed seed of each test
 TB_SEED_clean := 11
@@ -90,8 +93,6 @@ $(TB_BUILD)/selftest/Vtvn_tb_selftest: $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb
 		>$(TB_BUILD)/selftest.build.log 2>&1 || (tail -n 30 $(TB_BUILD)/selftest.build.log; exit 1)
 
 # a missing top file list fails the build
-test-prep: $(TB_BARE)/Vtvn_tb_top
-
 $(TB_BARE)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
 		$(TB_MODEL_SV) $(TB_CODE_HEADER) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(TB_BARE) $(TB_BUILD)

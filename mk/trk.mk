@@ -19,24 +19,29 @@ TRK_COMMON_FILES := \
 	rtl/common/tvn_regfile_macro.sv \
 	rtl/common/tvn_ram_1r1w.sv
 
-TRK_VERILATOR := verilator --binary --timing --assert -j 0 -O1 \
+TRK_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-Idv/tb --top-module tb_trk
 
 TRK_SEEDS := 1 2 3
 
 TESTS += trk_unit
+TEST_BUILDS += $(TRK_BUILD)/tb_trk
 
 .PHONY: test-trk_unit lint-trk elab-trk
 
-test-trk_unit:
+$(TRK_BUILD)/tb_trk: $(TRK_COMMON_FILES) $(LINT_FILES_TRK) dv/trk/tb_trk.sv
 	@mkdir -p $(TRK_BUILD)
 	@$(TRK_VERILATOR) --Mdir $(TRK_BUILD) -o tb_trk $(TRK_COMMON_FILES) $(LINT_FILES_TRK) \
 		dv/trk/tb_trk.sv >$(TRK_BUILD)/build.log 2>&1 || { tail -n 20 $(TRK_BUILD)/build.log; exit 1; }
+
+test-trk_unit: $(TRK_BUILD)/tb_trk
 	@rm -f $(TRK_BUILD)/run.log
 	@for s in $(TRK_SEEDS); do \
 		$(TRK_BUILD)/tb_trk +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
-			| tee -a $(TRK_BUILD)/run.log; \
+			| tee $(TRK_BUILD)/last.log; \
+		cat $(TRK_BUILD)/last.log >>$(TRK_BUILD)/run.log; \
+		grep -q "trk_unit: PASS" $(TRK_BUILD)/last.log || exit 1; \
 	done
 	@passes=$$(grep -c "trk_unit: PASS" $(TRK_BUILD)/run.log); \
 	 echo "trk_unit: $$passes of $(words $(TRK_SEEDS)) runs passed"; \

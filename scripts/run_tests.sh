@@ -1,36 +1,52 @@
 #!/usr/bin/env bash
 # runs each named test target, a few at once, and prints the tally
 # KNOWN_FAILS names tests that fail for a listed known issue; they run and are
-# reported, but do not fail the run
+# reported, but do not fail the run. TEST_FIRST names tests to start ahead of
+# the others, because they run longest.
 set -u
 jobs=${TEST_JOBS:-$(nproc)}
-mkdir -p build/logs
-rm -f build/logs/*.status
+build=${BUILD:-build}
+logs=$build/logs
+mkdir -p "$logs"
+rm -f "$logs"/*.status "$logs"/*.seconds
 
 run_one() {
-  if make --no-print-directory "test-$1" >"build/logs/$1.log" 2>&1; then
-    echo pass >"build/logs/$1.status"
+  local begin=$SECONDS
+  if make --no-print-directory BUILD="$build" "test-$1" >"$logs/$1.log" 2>&1; then
+    echo pass >"$logs/$1.status"
   else
-    echo fail >"build/logs/$1.status"
+    echo fail >"$logs/$1.status"
   fi
+  echo $((SECONDS - begin)) >"$logs/$1.seconds"
 }
 export -f run_one
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+export build logs
+
+# long tests first, then the rest in their listed order
+order=()
+for t in ${TEST_FIRST:-}; do
+  [[ " $* " == *" $t "* ]] && order+=("$t")
+done
+for t in "$@"; do
+  [[ " ${order[*]:-} " == *" $t "* ]] || order+=("$t")
+done
+printf '%s\n' "${order[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 passed=0
 failed=0
 known=()
 for t in "$@"; do
-  status=$(cat "build/logs/$t.status" 2>/dev/null || echo fail)
+  status=$(cat "$logs/$t.status" 2>/dev/null || echo fail)
+  seconds=$(cat "$logs/$t.seconds" 2>/dev/null || echo "?")
   if [ "$status" = pass ]; then
-    echo "PASS $t"
+    echo "PASS $t ($seconds s)"
     passed=$((passed + 1))
   elif [[ " ${KNOWN_FAILS:-} " == *" $t "* ]]; then
-    echo "KNOWN FAIL $t (build/logs/$t.log)"
+    echo "KNOWN FAIL $t ($logs/$t.log)"
     known+=("$t")
   else
-    echo "FAIL $t (build/logs/$t.log)"
-    tail -n 20 "build/logs/$t.log" | sed 's/^/    /'
+    echo "FAIL $t ($logs/$t.log)"
+    tail -n 20 "$logs/$t.log" | sed 's/^/    /'
     failed=$((failed + 1))
   fi
 done
