@@ -135,8 +135,22 @@ def mutate(tree, row):
     return number, "", ""
 
 
+# Rough build seconds of each test in an eight-job run, so that the longest rows start first
+# and none is left alone at the end. The order changes no verdict; a test not listed goes first.
+BUILD_COST = {
+    "sched_unit_z64": 260, "seq_unit": 250, "syn_unit_z64": 185, "ms_z64": 180, "ctx_unit_z64": 165,
+    "bf_z64": 125, "out_unit_z64": 115, "stats_unit": 70, "regs_unit": 65, "asm_z64": 45,
+    "llr_unit": 25, "formal-tvn_bf_popcount": 2,
+}
+
+
+def cost(test):
+    return BUILD_COST.get(test, 1000)
+
+
 def make(work, target, limit):
-    process = subprocess.Popen(["make", "--no-print-directory", "-C", work, target],
+    # every worker holds one core, so each make runs one job at a time
+    process = subprocess.Popen(["make", "--no-print-directory", "-C", work, "JOBS=1", target],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     try:
@@ -150,10 +164,23 @@ def make(work, target, limit):
 
 BASELINE = {}
 BASELINE_LOCK = threading.Lock()
+# baselines run in the working tree when it holds exactly the commit; its builds are made
+# one at a time there, because the tests share some of them
+IN_PLACE = {"on": False}
+WORKING_TREE_LOCK = threading.Lock()
+
+
+def tree_is_committed():
+    """True when the working tree holds exactly the commit, untracked files included."""
+    status = subprocess.run(["git", "status", "--porcelain"], capture_output=True, text=True)
+    return status.returncode == 0 and status.stdout.strip() == ""
 
 
 def baseline(test, base, limit):
-    """Builds and runs a test once without any mutant, so that a kill or a failed build is the mutant's own."""
+    """Builds and runs a test once without any mutant, so that a kill or a failed build is the mutant's own.
+
+    When the working tree is the commit, its own builds are used (after make test they are up to
+    date), which saves a build of every test; otherwise a copy of the commit is built."""
     with BASELINE_LOCK:
         if test not in BASELINE:
             BASELINE[test] = threading.Lock()
@@ -161,16 +188,23 @@ def baseline(test, base, limit):
     with lock:
         done = BASELINE.get(f"{test}:result")
         if done is None:
-            work = os.path.join("build", "mutants", f"baseline-{test}")
-            shutil.rmtree(work, ignore_errors=True)
-            shutil.copytree(base, work, symlinks=True)
-            status, _ = make(work, f"build-{test}", limit)
+            in_place = IN_PLACE["on"]
+            work = "." if in_place else os.path.join("build", "mutants", f"baseline-{test}")
+            if not in_place:
+                shutil.rmtree(work, ignore_errors=True)
+                shutil.copytree(base, work, symlinks=True)
+            if in_place:
+                with WORKING_TREE_LOCK:
+                    status, _ = make(work, f"build-{test}", limit)
+            else:
+                status, _ = make(work, f"build-{test}", limit)
             if status == 0:
                 status, _ = make(work, f"test-{test}", limit)
                 done = "pass" if status == 0 else "test fails without a mutant"
             else:
                 done = "does not build without a mutant"
-            shutil.rmtree(work, ignore_errors=True)
+            if not in_place:
+                shutil.rmtree(work, ignore_errors=True)
             BASELINE[f"{test}:result"] = done
         return done
 
@@ -203,12 +237,12 @@ def run_one(row, base, limit):
             verdict, text = "killed", f"killed by {row['test']}"
         else:
             verdict, text = "survived", f"SURVIVED {row['test']}"
+    finished = time.monotonic()
     shutil.rmtree(work, ignore_errors=True)
     if verdict in ("killed", "nobuild"):
         unmutated = baseline(row["test"], base, limit)
         if unmutated != "pass":
             verdict, text = "baseline", f"no verdict, {row['test']} {unmutated}"
-    finished = time.monotonic()
     timing = f"build {built - started:.0f} s, test {finished - built:.0f} s"
     return dict(row=row, verdict=verdict, line=number, text=f"{text}{moved} ({timing})",
                 seconds=finished - started)
@@ -245,12 +279,20 @@ def run(args):
     # the committed tree, so that work in progress never decides a verdict
     base = os.path.join("build", "mutants", "base")
     committed_tree(base)
+    IN_PLACE["on"] = tree_is_committed()
 
     started = time.monotonic()
     results = []
     killed = failed = waived = 0
+    # the unmutated run of each test starts ahead of the rows, because every kill waits for it
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for result in pool.map(lambda r: run_one(r, base, args.limit), rows):
+        tests = sorted({r["test"] for r in rows}, key=cost, reverse=True)
+        for test in tests:
+            pool.submit(baseline, test, base, args.limit)
+        order = sorted(rows, key=lambda r: cost(r["test"]), reverse=True)
+        futures = {r["id"]: pool.submit(run_one, r, base, args.limit) for r in order}
+        for row in rows:
+            result = futures[row["id"]].result()
             row, verdict, text = result["row"], result["verdict"], result["text"]
             if verdict == "killed":
                 killed += 1
@@ -329,7 +371,7 @@ if __name__ == "__main__":
     d.add_argument("--count", type=int, default=30)
     d.add_argument("units", nargs="+", help="unit=rtl/folder=test")
     r = sub.add_parser("run")
-    r.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    r.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     r.add_argument("--limit", type=int, default=1500, help="wall-clock limit of a build or a test, in seconds")
     r.add_argument("--update", action="store_true",
                    help="write moved lines to the table and retire rows that do not build or whose line is gone")
