@@ -43,7 +43,8 @@ test-review_table:
 test-prep: $(TEST_SOURCES) .WAIT $(TEST_BUILDS_FIRST) $(TEST_BUILDS)
 
 # tests that run longest, started first so that they do not finish last
-TEST_FIRST :=
+TEST_FIRST := ctx_unit ms_z512 tb_soft tb_uncorrectable tb_random_soft ms_z64 tb_retry sched_unit \
+	tb_stats tb_latency_short_z512 tb_soft_bare tb_throughput_z512 tb_soft_cancel tb_valley
 
 test:
 	@mkdir -p $(BUILD)
