@@ -372,7 +372,7 @@ if __name__ == "__main__":
     d.add_argument("units", nargs="+", help="unit=rtl/folder=test")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
-    r.add_argument("--limit", type=int, default=1500, help="wall-clock limit of a build or a test, in seconds")
+    r.add_argument("--limit", type=int, default=3600, help="wall-clock limit of a build or a test, in seconds")
     r.add_argument("--update", action="store_true",
                    help="write moved lines to the table and retire rows that do not build or whose line is gone")
     r.add_argument("--ids", nargs="*", default=[])
