@@ -239,6 +239,59 @@ unquantized channel LLR of each cell in floating point. Its gap to the other
 columns is the loss of the 3-bit read itself, which no decoder arithmetic can
 recover.
 
+Hard input
+^^^^^^^^^^
+
+The same comparison is made on hard input, one read at 0 of the same cells
+(``make ber BER_FLAGS=--hard``). The fixed-point decode maps each bit through
+the reset hard table (+4 for 0, -4 for 1) and runs with the reset offset of 3.
+The floating-point decode maps each bit to its exact LLR, plus or minus
+ln((1 - p) / p) at raw BER p, and runs with an offset of 0.75, the best of
+0.5, 0.75 and 1.0 in a pilot run of 200 codewords a point. Both stop at 20
+iterations as above, although a hard decode of the block stops at the hard
+limit of ``ITER_LIMITS`` (16 at reset). The five points span the
+floating-point hard waterfall at Z = 512 from a failure rate near one half
+(9.0e-3) down to 3e-3 (7.5e-3), with 2,000 codewords each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Raw BER
+     - Floating point
+     - Fixed point
+     - Ratio
+     - Unquantized LLR, floating point (not judged)
+   * - 7.50e-3
+     - 0.0030
+     - 0.0030
+     - 1.00
+     - 0
+   * - 7.75e-3
+     - 0.0070
+     - 0.0080
+     - 1.14
+     - 0
+   * - 8.00e-3
+     - 0.0250
+     - 0.0295
+     - 1.18
+     - 0
+   * - 8.50e-3
+     - 0.1665
+     - 0.1765
+     - 1.06
+     - 0
+   * - 9.00e-3
+     - 0.4680
+     - 0.4875
+     - 1.04
+     - 0
+
+The table is from ``make ber BER_FLAGS="--hard --unquantized"`` at Z = 512.
+The ratio is at most 1.18, so the hard decode meets the factor of two as
+well. The C and NumPy floating-point decodes agreed on all 250 codewords
+decoded by both.
+
 Choice of arithmetic
 ~~~~~~~~~~~~~~~~~~~~
 

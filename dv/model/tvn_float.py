@@ -18,11 +18,18 @@ BER_POINTS = [1.90e-2, 1.95e-2, 2.00e-2, 2.05e-2, 2.10e-2]
 # register reset of the 3-bit soft table, nibble v for count v
 SOFT3_RESET = 0xADEF1236
 
+# hard input: one read at 0 through the reset hard table (+4 for bit 0, -4 for bit 1), at
+# points across the hard waterfall of the floating-point decode at Z = 512
+HARD_BER_POINTS = [7.50e-3, 7.75e-3, 8.00e-3, 8.50e-3, 9.00e-3]
+HARD_RESET = 0x000000C4
+
 # app bits, message magnitude bits, channel shift, offset
 CHOSEN = (8, 5, 2, 3)
 
-# offset of the floating-point decode, the better of 0.5 and 0.75 in a pilot run
+# offset of the floating-point decode, the better of 0.5 and 0.75 in a pilot run, and for
+# hard input the best of 0.5, 0.75 and 1.0
 FLOAT_OFFSET = 0.5
+HARD_FLOAT_OFFSET = 0.75
 
 
 class LayeredMinSum:
@@ -104,23 +111,27 @@ def sigma_of(raw_ber):
     return 1.0 / q_inverse(raw_ber)
 
 
-def soft_counts(codewords, sigma, rng):
+def read_levels(hard):
+    return np.zeros(1) if hard else (np.arange(READS) - READS // 2) * STEP
+
+
+def soft_counts(codewords, sigma, rng, thresholds):
     voltage = np.where(codewords == 1, -1.0, 1.0) + sigma * rng.standard_normal(codewords.shape)
-    thresholds = (np.arange(READS) - READS // 2) * STEP
     counts = (voltage[..., None] < thresholds).sum(axis=-1).astype(np.int8)
     return counts, (2.0 * voltage / sigma ** 2).astype(np.float32)
 
 
-def exact_llr(sigma):
+def exact_llr(sigma, thresholds):
     # log ratio of the two states' probabilities for each count
-    edges = np.concatenate(([-np.inf], (np.arange(READS) - READS // 2) * STEP, [np.inf]))
+    reads = thresholds.size
+    edges = np.concatenate(([-np.inf], thresholds, [np.inf]))
 
     def cdf(x, mean):
         return 0.5 * math.erfc(-(x - mean) / (sigma * math.sqrt(2)))
 
     values = []
-    for count in range(READS + 1):
-        upper, lower = edges[READS - count + 1], edges[READS - count]
+    for count in range(reads + 1):
+        upper, lower = edges[reads - count + 1], edges[reads - count]
         p0 = cdf(upper, 1.0) - cdf(lower, 1.0)
         p1 = cdf(upper, -1.0) - cdf(lower, -1.0)
         values.append(math.log(max(p0, 1e-300) / max(p1, 1e-300)))
@@ -159,7 +170,8 @@ def measure_point(settings, raw_ber):
 
     rng = np.random.default_rng([settings["seed"], int(round(raw_ber * 1e6))])
     sigma = sigma_of(raw_ber)
-    exact = exact_llr(sigma).astype(np.float32)
+    thresholds = read_levels(settings["hard"])
+    exact = exact_llr(sigma, thresholds).astype(np.float32)
     float_fail = unquantized_fail = mismatches = 0
     fixed_fail = [0] * len(arith)
     for first in range(0, codewords_total, batch):
@@ -169,7 +181,7 @@ def measure_point(settings, raw_ber):
             lib.tvn_make_codeword(0, first + i, 0, int(rng.integers(1 << 32)),
                                   info.ctypes.data_as(ctypes.c_void_p),
                                   codewords[i].ctypes.data_as(ctypes.c_void_p))
-        counts, unquantized = soft_counts(codewords, sigma, rng)
+        counts, unquantized = soft_counts(codewords, sigma, rng, thresholds)
         float_llr = exact[counts]
         hard = np.zeros((count, n), dtype=np.uint8)
         done = np.zeros(count, dtype=bool)
@@ -215,11 +227,13 @@ def main():
     parser.add_argument("library")
     parser.add_argument("--z", type=int, default=512)
     parser.add_argument("--codewords", type=int, default=2000)
-    parser.add_argument("--ber", type=float, nargs="+", default=BER_POINTS)
-    parser.add_argument("--table", type=lambda v: int(v, 0), default=SOFT3_RESET)
+    parser.add_argument("--ber", type=float, nargs="+")
+    parser.add_argument("--hard", action="store_true",
+                        help="one hard read at 0 instead of the seven reads of the 3-bit count")
+    parser.add_argument("--table", type=lambda v: int(v, 0))
     parser.add_argument("--arith", type=parse_arith, nargs="+", default=[CHOSEN],
                         help="fixed-point options as app/msg/shift/offset, the first one is judged")
-    parser.add_argument("--float-offset", type=float, default=FLOAT_OFFSET,
+    parser.add_argument("--float-offset", type=float,
                         help="offset of the floating-point decode in natural LLR units")
     parser.add_argument("--unquantized", action="store_true",
                         help="add a floating-point decode of the unquantized channel LLR")
@@ -228,19 +242,26 @@ def main():
     parser.add_argument("--check", type=int, default=50,
                         help="codewords a point also decoded by the NumPy model")
     parser.add_argument("--seed", type=int, default=2026)
-    parser.add_argument("--jobs", type=int, default=len(BER_POINTS),
+    parser.add_argument("--jobs", type=int, default=5,
                         help="points measured side by side")
     args = parser.parse_args()
+    if args.ber is None:
+        args.ber = HARD_BER_POINTS if args.hard else BER_POINTS
+    if args.table is None:
+        args.table = HARD_RESET if args.hard else SOFT3_RESET
+    if args.float_offset is None:
+        args.float_offset = HARD_FLOAT_OFFSET if args.hard else FLOAT_OFFSET
 
     table = table_values(args.table)
     arith = [] if args.float_only else args.arith
     settings = {"package": args.package, "library": args.library, "z": args.z,
                 "codewords": args.codewords, "table": args.table, "arith": arith,
                 "float_offset": args.float_offset, "unquantized": args.unquantized,
-                "batch": args.batch, "seed": args.seed, "check": args.check}
+                "batch": args.batch, "seed": args.seed, "check": args.check, "hard": args.hard}
 
+    channel = "one hard read at 0" if args.hard else f"seven reads, step {STEP}"
     print(f"Z = {args.z}, {args.codewords} codewords a point, iteration cap {ITER_CAP}, "
-          f"read step {STEP}, table {args.table:#010x} ({' '.join(f'{v:+d}' for v in table)}), "
+          f"{channel}, table {args.table:#010x} ({' '.join(f'{v:+d}' for v in table)}), "
           f"floating-point offset {args.float_offset}")
     header = f"{'raw BER':>9} {'float':>8}"
     if args.unquantized:
