@@ -25,6 +25,9 @@ class tvn_tb_attempt;
   bit ms_ran;
   int ms_iterations;
   int depth;
+  int tier;
+  int tier_index;
+  longint trigger_cycle = -1;
   bits_t data;
 
   function bit success();

@@ -21,6 +21,13 @@ localparam int StatsDie = 64;
 // leftover reads of a failed multi-read tier: four queued commands and one being formed
 localparam int LeftoverMax = 5;
 
+// Lower bounds on when a decode can end, used to decide whether a kill came before it. A
+// min-sum result needs the 72 load columns and one cycle a block for each iteration before
+// the last, and the kill is given 16 cycles to reach the decoder.
+localparam int LoadCyclesMin = 72;
+localparam int IterationCyclesMin = 273;
+localparam int KillReach = 16;
+
 class tvn_tb_history_version;
   int offsets[ReadLevelCount];
   longint earliest;
@@ -651,9 +658,12 @@ class tvn_tb_scoreboard;
         cycle < request.accept_cycle + cfg.fire_delay(request.budget_code) && current;
 
     // sweep and soft reads give figures or counts, hard reads an attempt
-    if (fault || length_delta != 0 || (hard_read(read) && (current || request.loose)))
+    if (fault || length_delta != 0 || (hard_read(read) && (current || request.loose))) begin
       read.attempt = evaluate(request, bits, fault, length_delta != 0);
-    else begin
+      read.attempt.trigger_cycle = cycle;
+      read.attempt.tier = read.tier;
+      read.attempt.tier_index = read.tier_index;
+    end else begin
       read.attempt = new();
       read.attempt.kind = read.tier == TierValley ? AttemptSwept :
           (read.tier >= TierSoft2 ? AttemptMerged : AttemptDecodeFail);
@@ -691,6 +701,9 @@ class tvn_tb_scoreboard;
     request.merged++;
     if (request.merged == request.tier_size) begin
       attempt = evaluate_soft(request, read.tier == TierSoft2 ? DepthSoft2 : DepthSoft3);
+      attempt.trigger_cycle = cycle;
+      attempt.tier = read.tier;
+      attempt.tier_index = read.tier_index;
       attempts[attempt.kind]++;
       request.decodes.push_back(attempt);
       if (attempt.kind == AttemptCrcFail) bump(CountMiscorrection, active);
@@ -739,6 +752,42 @@ class tvn_tb_scoreboard;
     foreach (request.decodes[i]) request.decodes[i].data.delete();
   endfunction
 
+  function longint kill_cycle(tvn_tb_request request);
+    longint fire;
+    fire = request.accept_cycle + cfg.fire_delay(request.budget_code);
+    return request.cancel_cycle >= 0 && request.cancel_cycle < fire ? request.cancel_cycle : fire;
+  endfunction
+
+  // A decode of a killed request is counted when a later read shows that it ended before the
+  // kill, and never when the kill came before it could end. Between the two either is allowed.
+  function int killed_decode_counted(tvn_tb_request request, tvn_tb_attempt attempt, bit min_sum);
+    longint kill;
+    longint earliest;
+    kill = kill_cycle(request);
+    if (attempt.trigger_cycle < 0) return -1;
+    earliest = attempt.trigger_cycle;
+    if (min_sum)
+      earliest += LoadCyclesMin + longint'(attempt.ms_iterations - 1) * IterationCyclesMin;
+    if (kill + KillReach < earliest) return 0;
+    foreach (request.reads[i])
+    if (request.reads[i].present_cycle < kill && !request.reads[i].discarded &&
+        (request.reads[i].tier > attempt.tier || (request.reads[i].tier == attempt.tier &&
+                                                  !multi_read(attempt.tier) &&
+                                                  request.reads[i].tier_index > attempt.tier_index)))
+      return 1;
+    return -1;
+  endfunction
+
+  function void count_decode(tvn_tb_request request, tvn_tb_attempt attempt, bit min_sum,
+                             int word, bit exact);
+    int counted;
+    counted = -1;
+    if (exact) counted = 1;
+    else if (!request.loose && request.status inside {StatusTimeout, StatusCancelled})
+      counted = killed_decode_counted(request, attempt, min_sum);
+    if (counted != 0) bump_stats(word, counted == 1);
+  endfunction
+
   // completions count at once, decodes of a request that was not cancelled or timed out too
   function void count_stats(tvn_tb_request request, bit certain);
     bit exact;
@@ -748,9 +797,12 @@ class tvn_tb_scoreboard;
     if (request.status >= 0 && request.status < 5) bump_stats(StatsStatus + request.status, certain);
     bump_stats(StatsDie + request.die, certain);
     foreach (request.decodes[i]) begin
-      if (request.decodes[i].bf_ran) bump_stats(StatsPasses + request.decodes[i].bf_passes, exact);
+      if (request.decodes[i].bf_ran)
+        count_decode(request, request.decodes[i], 0, StatsPasses + request.decodes[i].bf_passes,
+                     exact);
       if (request.decodes[i].ms_ran)
-        bump_stats(StatsIterations + request.decodes[i].ms_iterations, exact);
+        count_decode(request, request.decodes[i], 1,
+                     StatsIterations + request.decodes[i].ms_iterations, exact);
     end
     request.stats_counted = 1;
   endfunction
