@@ -13,6 +13,45 @@ function automatic void add_rule(tvn_tb_request request, int tier, int index, in
   rule_garbage.push_back(garbage);
 endfunction
 
+function automatic void clear_rules();
+  rule_request.delete();
+  rule_tier.delete();
+  rule_index.delete();
+  rule_delay.delete();
+  rule_fault.delete();
+  rule_garbage.delete();
+endfunction
+
+// reads held at the channel until the test returns them
+localparam int HeldReadDelay = 1000000;
+
+function automatic tvn_tb_read waiting_read(tvn_tb_request request, int tier, int index);
+  foreach (outstanding[i])
+  if (outstanding[i].request == request && outstanding[i].tier == tier &&
+      outstanding[i].tier_index == index)
+    return outstanding[i];
+  return null;
+endfunction
+
+// the read is returned from the given cycle on, when it is still held at the channel
+function automatic void release_read(tvn_tb_request request, int index, longint at);
+  tvn_tb_read read;
+  read = waiting_read(request, TierSoft2, index);
+  if (read != null) read.ready_cycle = at;
+endfunction
+
+task automatic wait_soft_reads_waiting(tvn_tb_request request, int limit = 100000);
+  int waited;
+  waited = 0;
+  while (waited < limit && !(waiting_read(request, TierSoft2, 0) != null &&
+         waiting_read(request, TierSoft2, 1) != null && waiting_read(request, TierSoft2, 2) != null))
+  begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_that(waited < limit, $sformatf("%s has its three soft reads at the channel", request.name()));
+endtask
+
 function automatic tvn_tb_read read_at(tvn_tb_request request, int tier, int index);
   foreach (request.reads[i])
   if (request.reads[i].tier == tier && request.reads[i].tier_index == index)
@@ -28,9 +67,9 @@ function automatic int reads_returned(tvn_tb_request request, int tier);
   return count;
 endfunction
 
-// the model's view of a page before it is sent: the hard read fails and the 2-bit soft read
-// at the zero centre decodes
-function automatic bit soft2_recovers(tvn_tb_request request);
+// the model's view of a page before it is sent: the 2-bit soft decode at the zero centre,
+// or null when the hard read already ends the request
+function automatic tvn_tb_attempt soft2_probe(tvn_tb_request request);
   tvn_tb_request probe;
   tvn_tb_attempt attempt;
   int page_offsets[PageLevelsMax];
@@ -39,7 +78,7 @@ function automatic bit soft2_recovers(tvn_tb_request request);
   probe = reread(request.tag, request);
   foreach (offsets[i]) offsets[i] = 0;
   attempt = sb.evaluate(probe, flash.read(probe.page, probe.page_type, offsets), 0, 0);
-  if (attempt.terminal()) return 0;
+  if (attempt.terminal()) return null;
   probe.counts = new[cfg.n];
   foreach (probe.counts[i]) probe.counts[i] = 0;
   for (int r = 0; r < Soft2Reads; r++) begin
@@ -50,7 +89,14 @@ function automatic bit soft2_recovers(tvn_tb_request request);
   end
   attempt = sb.evaluate_soft(probe, DepthSoft2);
   sb.soft_decodes--;
-  return attempt.success();
+  return attempt;
+endfunction
+
+// the hard read fails and the 2-bit soft read decodes
+function automatic bit soft2_recovers(tvn_tb_request request);
+  tvn_tb_attempt attempt;
+  attempt = soft2_probe(request);
+  return attempt != null && attempt.success();
 endfunction
 
 function automatic tvn_tb_request soft2_request(int tag, real raw_ber, int retry_budget,
@@ -193,6 +239,36 @@ task automatic test_valley_flat();
                   sb.offsets_text(expected)));
   end
   expect_that(minima.done && minima.tier == TierFail, "the page with two minima goes on up the ladder");
+
+  // a bin exactly SWEEP_MARGIN below both neighbours does not qualify, one cell fewer does
+  for (int below = 0; below < 2; below++) begin
+    tvn_tb_request margin_page;
+    int edge_counts[8];
+    int margin;
+    margin = cfg.sweep_margin();
+    edge_counts = '{60, 60, 60, 60, 60, 60, 60, 60};
+    edge_counts[1] = 60 - margin - below;
+    margin_page = make_request(3 + below, CellsClean, 1.0e-3, 0.0, 63, 16'hFFFF, 0);
+    flash.strong_errors(margin_page.page, 140);
+    foreach (edge_counts[i]) begin
+      position = flash.level_position(levels[1]) + real'((i - steps / 2) * step) + real'(step) / 2.0;
+      flash.place_cells(margin_page.page, levels[1], position, edge_counts[i]);
+    end
+    send(margin_page);
+    wait_done(margin_page, 400000);
+    if (!EnableTracker) continue;
+    valley_read = read_at(margin_page, TierValley, sb.sweep_reads(margin_page));
+    expect_that(valley_read != null, "the margin-edge page gets a valley read");
+    if (valley_read == null) continue;
+    if (below == 1)
+      expect_that(sb.same_offsets(valley_read.offsets, expected), $sformatf(
+                  "a bin %0d cells narrower than its neighbours is read at %s", margin + 1,
+                  sb.offsets_text(expected)));
+    else
+      expect_that(valley_read.offsets[levels[1]-1] != expected[levels[1]-1], $sformatf(
+                  "a bin exactly %0d cells narrower than its neighbours is not taken as the valley",
+                  margin));
+  end
 endtask
 
 // a table-retry success is written to the die and read back by the next request to it
@@ -352,6 +428,39 @@ task automatic test_soft_cancel();
   end
   expect_that(ok > 0 && cancelled > 0, "the soft cancel sweep straddles the commit");
   expect_idle("the soft commit sweep");
+
+  // The reads of a cancelled soft tier are held until the next soft request merges into the
+  // buffer that the cancel released, and their bursts come back inverted in between its own.
+  begin
+    tvn_tb_request stale;
+    tvn_tb_request fresh;
+    tvn_tb_read first;
+    tvn_tb_read last;
+    stale = soft2_request(9, Soft2Ber, 3);
+    for (int i = 0; i < Soft2Reads; i++) add_rule(stale, TierSoft2, i, HeldReadDelay, 0, 1);
+    send(stale);
+    wait_soft_reads_waiting(stale);
+    send_beat(cancel_command(stale.tag));
+    wait_done(stale);
+    expect_that(stale.status == StatusCancelled, "cancel with every soft read held at the channel");
+    fresh = soft2_request(10, Soft2Ber, 3);
+    for (int i = 0; i < Soft2Reads; i++) add_rule(fresh, TierSoft2, i, HeldReadDelay);
+    send(fresh);
+    wait_soft_reads_waiting(fresh);
+    for (int i = 0; i < Soft2Reads; i++) begin
+      release_read(fresh, i, cycle + 120 * i);
+      release_read(stale, i, cycle + 120 * i + 60);
+    end
+    wait_done(fresh, 400000);
+    expect_that(fresh.status == StatusOk && fresh.tier == TierSoft2,
+                "stale bursts of a cancelled tier are not merged into the next owner of its buffer");
+    first = read_at(fresh, TierSoft2, 0);
+    last = read_at(stale, TierSoft2, 0);
+    expect_that(first != null && last != null && last.last_cycle > first.last_cycle,
+                "a stale burst returns during the merge");
+    clear_rules();
+    expect_idle("stale soft bursts after a cancel");
+  end
 
   // a watchdog that fires inside the soft tier, found by moving the fire time
   begin

@@ -395,12 +395,44 @@ task automatic test_clean();
   expect_that(sb.max_iterations == 0, "clean pages bypass decoding");
 endtask
 
+// an erased page whose first read level has been crossed by the given number of cells
+function automatic void program_zeros(tvn_tb_page page, int count);
+  int levels[$];
+  int placed;
+  int index;
+  levels = page_levels(page.page_type);
+  placed = 0;
+  while (placed < count) begin
+    index = int'(rng.below(page.threshold.size()));
+    if (page.threshold[index] != flash.state_mean(0, page)) continue;
+    page.threshold[index] = flash.level_position(levels[0]) + flash.spacing / 2.0;
+    placed++;
+  end
+endfunction
+
 task automatic test_erased();
+  int unsigned thresholds[3] = '{32'h100, 0, 32'h2A};
+  tvn_tb_request request;
   mix_erased  = 100;
   read_jitter = 100;
   run_traffic(24, 12);
   drain();
   expect_that(sb.completions[StatusErased] == 24, "every erased page completes as erased");
+
+  // zero counts at the threshold and one above it
+  foreach (thresholds[t]) begin
+    if (thresholds[t] != cfg.erased_threshold) configure(RegErasedThreshold, thresholds[t]);
+    for (int extra = 0; extra < 2; extra++) begin
+      request = make_request(free_tag(), CellsErased, 1.0e-3, 0.0, 0);
+      program_zeros(request.page, int'(thresholds[t]) + extra);
+      send(request);
+      wait_done(request);
+      expect_that(request.status == (extra == 0 ? StatusErased : StatusUncorrectable), $sformatf(
+                  "a page with %0d zero bits and ERASED_THRESHOLD %0d completes with status %0d (status %0d)",
+                  thresholds[t] + extra, thresholds[t], extra == 0 ? StatusErased :
+                  StatusUncorrectable, request.status));
+    end
+  end
 endtask
 
 task automatic test_hard();
