@@ -22,7 +22,7 @@ TB_VERILATOR := verilator --binary --timing --assert -j 0 -O1 --x-assign unique 
 TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
 	flash_errors bad_commands budget_edges reset registers interrupt random \
 	soft valley valley_flat history soft_cancel sweep_cancel soft_fault llr_saturate soft_preempt \
-	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write
+	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write soft_kill
 TB_Z512_TESTS := end_to_end throughput latency_short
 TB_BARE_TESTS := clean registers soft valley history soft_fault stats
 
@@ -67,6 +67,7 @@ TB_SEED_soft_reset := 41
 TB_SEED_stats := 42
 TB_SEED_random_soft := 43
 TB_SEED_idle_write := 44
+TB_SEED_soft_kill := 45
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

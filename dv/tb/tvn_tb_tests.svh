@@ -1212,8 +1212,9 @@ int started_index = -1;
 `TVN_TB_TEST(soft_reset, 31)
 `TVN_TB_TEST(stats, 32)
 `TVN_TB_TEST(random_soft, 33)
+`TVN_TB_TEST(soft_kill, 34)
 
-localparam string TestNames[34] = '{
+localparam string TestNames[35] = '{
     "clean",
     "erased",
     "hard",
@@ -1247,7 +1248,8 @@ localparam string TestNames[34] = '{
     "soft_backpressure",
     "soft_reset",
     "stats",
-    "random_soft"
+    "random_soft",
+    "soft_kill"
 };
 
 task automatic run_test();
