@@ -1,0 +1,101 @@
+# gate-level simulation of the Z = 64 netlist that the synthesis step of make pnr writes,
+# outside CI
+GLS_BUILD := $(BUILD)/gls
+GLS_RESULTS := $(BUILD)/flow_z64/results/asap7/tvn_top_z64/z64
+GLS_NETLIST ?= $(firstword $(wildcard $(GLS_RESULTS)/1_synth.v $(GLS_RESULTS)/1_2_yosys.v))
+GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS := $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(wildcard $(GLS_CELL_DIR)/empty.v)
+GLS_MACROS := $(wildcard rtl/macros/*.sv)
+GLS_RESET_CYCLES ?= 1 8
+GLS_IDLE_CYCLES ?= 500
+GLS_TB_TEST ?= clean
+
+# the top-level testbench files, listed here because tb.mk is read after this file
+GLS_TB_PACKAGES := rtl/common/tvn_pkg.sv dv/model/tvn_model_dpi_pkg.sv dv/tb/tvn_tb_pkg.sv
+GLS_TB_FILES := $(GLS_TB_PACKAGES) dv/tb/tvn_tb_top.sv $(wildcard dv/tb/*.svh)
+GLS_TB_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
+
+GLS_IVERILOG := iverilog -g2012 -Wno-timescale
+GLS_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
+	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(GLS_BUILD)/include)"
+
+.PHONY: gls gls-netlist gls-reset gls-tb
+
+gls: gls-reset gls-tb
+
+# a missing netlist or cell library stops the run, so it never passes by default
+gls-netlist:
+	@test -n "$(GLS_NETLIST)" && test -f "$(GLS_NETLIST)" || { \
+		echo "gls: FAIL, no netlist in $(GLS_RESULTS) (run make pnr to its synthesis step," \
+			"or set GLS_NETLIST)"; exit 1; }
+	@test -n "$(strip $(GLS_CELLS))" || { \
+		echo "gls: FAIL, no ASAP7 cell models in $(GLS_CELL_DIR) (is FLOW_HOME set?)"; exit 1; }
+
+# The netlist's top module takes another name, so that dv/gls/tvn_top.sv can stand in for the
+# RTL top level with its parameters. The copy is remade whenever the netlist is.
+$(GLS_BUILD)/tvn_top_netlist.v: $(GLS_NETLIST) | gls-netlist
+	@mkdir -p $(@D)
+	@sed -E 's/^module tvn_top[ ]*\(/module tvn_top_netlist(/' $< >$@.tmp
+	@grep -q '^module tvn_top_netlist(' $@.tmp || { \
+		echo "gls: FAIL, no module tvn_top in $<"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+GLS_NETLIST_FILES := dv/gls/tvn_top.sv $(GLS_BUILD)/tvn_top_netlist.v $(GLS_MACROS)
+
+# reset from unknown flops, nets and macro words in Icarus
+$(GLS_BUILD)/reset.vvp: dv/gls/tvn_gls_reset_tb.sv $(GLS_NETLIST_FILES) | gls-netlist
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	 nice $(GLS_IVERILOG) -o $@ -s tvn_gls_reset_tb dv/gls/tvn_gls_reset_tb.sv $(GLS_NETLIST_FILES) \
+		$(GLS_CELLS) >$(GLS_BUILD)/reset.build.log 2>&1 \
+		|| { tail -n 30 $(GLS_BUILD)/reset.build.log; rm -f $@; exit 1; }; \
+	 echo "gls reset: Icarus build took $$(( $$(date +%s) - start )) s"
+
+# The run without reset must see unknown control outputs. Otherwise the models started from
+# known values, and the runs with reset prove nothing.
+gls-reset: $(GLS_BUILD)/reset.vvp
+	@status=0; \
+	 for cycles in $(GLS_RESET_CYCLES) 0; do \
+		log=$(GLS_BUILD)/reset_$$cycles.log; start=$$(date +%s); \
+		nice vvp -n $< +reset_cycles=$$cycles +idle_cycles=$(GLS_IDLE_CYCLES) >$$log 2>&1; \
+		seconds=$$(( $$(date +%s) - start )); \
+		if [ $$cycles -eq 0 ]; then \
+			grep '^gls reset: 0 reset cycles' $$log; \
+			if grep -q '^gls reset: 0 reset cycles.*, [1-9][0-9]* with a control unknown' $$log; then \
+				echo "gls reset: without reset the control outputs are unknown, as they must be"; \
+			else \
+				echo "gls reset: FAIL, control outputs are known without reset, so nothing started unknown"; \
+				status=1; \
+			fi; \
+		else \
+			grep '^gls reset:' $$log; \
+			grep -q '^gls reset: PASS' $$log || status=1; \
+		fi; \
+		echo "gls reset: run with $$cycles reset cycles took $$seconds s"; \
+	 done; \
+	 exit $$status
+
+# the top-level testbench against the netlist at Z = 64 with every option
+$(GLS_BUILD)/include/tvn_code.h: rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/model/tvn_code.py $< $@
+
+$(GLS_BUILD)/tb/Vtvn_tb_top: $(GLS_NETLIST_FILES) $(GLS_BUILD)/include/tvn_code.h $(GLS_TB_FILES) \
+		$(GLS_TB_C) | gls-netlist
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	 nice $(GLS_VERILATOR) --Mdir $(@D) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 \
+		-GEnableTracker=1 -GEnableStats=1 $(GLS_TB_PACKAGES) $(GLS_NETLIST_FILES) $(GLS_CELLS) \
+		dv/tb/tvn_tb_top.sv $(GLS_TB_C) >$(GLS_BUILD)/tb.build.log 2>&1 \
+		|| { tail -n 40 $(GLS_BUILD)/tb.build.log; exit 1; }; \
+	 echo "gls tb: Verilator build took $$(( $$(date +%s) - start )) s"
+
+gls-tb: $(GLS_BUILD)/tb/Vtvn_tb_top
+	@start=$$(date +%s); \
+	 nice $< +test=$(GLS_TB_TEST) +seed=$(TB_SEED_$(GLS_TB_TEST)) +verilator+rand+reset+2 \
+		+verilator+seed+$(TB_SEED_$(GLS_TB_TEST)) >$(GLS_BUILD)/tb_$(GLS_TB_TEST).log 2>&1; \
+	 status=$$?; \
+	 grep '^tb ' $(GLS_BUILD)/tb_$(GLS_TB_TEST).log | tail -n 20; \
+	 echo "gls tb: run of $(GLS_TB_TEST) took $$(( $$(date +%s) - start )) s"; \
+	 test $$status -eq 0 && grep -q "tb $(GLS_TB_TEST): PASS" $(GLS_BUILD)/tb_$(GLS_TB_TEST).log
