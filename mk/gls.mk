@@ -6,6 +6,9 @@ GLS_NETLIST ?= $(firstword $(wildcard $(GLS_RESULTS)/1_synth.v $(GLS_RESULTS)/1_
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS := $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(wildcard $(GLS_CELL_DIR)/empty.v)
 GLS_MACROS := $(wildcard rtl/macros/*.sv)
+# the Verilator build takes its flops from dff.v and dv/gls instead of the sequential file
+GLS_VERILATOR_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_,$(file)),,$(file))) \
+	$(GLS_CELL_DIR)/dff.v dv/gls/tvn_gls_dff.v
 GLS_RESET_CYCLES ?= 1 8
 GLS_IDLE_CYCLES ?= 500
 GLS_TB_TEST ?= clean
@@ -17,7 +20,7 @@ GLS_TB_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 
 GLS_IVERILOG := iverilog -g2012 -Wno-timescale
 GLS_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
 	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(GLS_BUILD)/include)"
 
 .PHONY: gls gls-netlist gls-reset gls-tb
@@ -82,11 +85,11 @@ $(GLS_BUILD)/include/tvn_code.h: rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	$(PYTHON) dv/model/tvn_code.py $< $@
 
 $(GLS_BUILD)/tb/Vtvn_tb_top: $(GLS_NETLIST_FILES) $(GLS_BUILD)/include/tvn_code.h $(GLS_TB_FILES) \
-		$(GLS_TB_C) | gls-netlist
+		$(GLS_TB_C) dv/gls/tvn_gls_dff.v | gls-netlist
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
 	 nice $(GLS_VERILATOR) --Mdir $(@D) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 \
-		-GEnableTracker=1 -GEnableStats=1 $(GLS_TB_PACKAGES) $(GLS_NETLIST_FILES) $(GLS_CELLS) \
+		-GEnableTracker=1 -GEnableStats=1 $(GLS_TB_PACKAGES) $(GLS_NETLIST_FILES) $(GLS_VERILATOR_CELLS) \
 		dv/tb/tvn_tb_top.sv $(GLS_TB_C) >$(GLS_BUILD)/tb.build.log 2>&1 \
 		|| { tail -n 40 $(GLS_BUILD)/tb.build.log; exit 1; }; \
 	 echo "gls tb: Verilator build took $$(( $$(date +%s) - start )) s"
