@@ -6,9 +6,11 @@ GLS_NETLIST ?= $(firstword $(wildcard $(GLS_RESULTS)/1_synth.v $(GLS_RESULTS)/1_
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS := $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(wildcard $(GLS_CELL_DIR)/empty.v)
 GLS_MACROS := $(wildcard rtl/macros/*.sv)
-# the Verilator build takes its flops from dff.v and dv/gls instead of the sequential file
-GLS_VERILATOR_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_,$(file)),,$(file))) \
-	$(GLS_CELL_DIR)/dff.v dv/gls/tvn_gls_dff.v
+# Verilator stalls inlining the netlist's 393,000 cell instances, so its build reads a flat
+# copy that Yosys writes from the netlist and the combinational cell models, without their
+# timing blocks and primitive tables, and with the flop of dv/gls
+GLS_COMBINATIONAL_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_,$(file)),,$(file)))
+GLS_FLAT_CELLS := $(addprefix $(GLS_BUILD)/cells/,$(notdir $(GLS_COMBINATIONAL_CELLS)))
 GLS_RESET_CYCLES ?= 1 8
 GLS_IDLE_CYCLES ?= 500
 GLS_TB_TEST ?= clean
@@ -20,7 +22,7 @@ GLS_TB_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 
 GLS_IVERILOG := iverilog -g2012 -Wno-timescale
 GLS_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
+	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
 	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(GLS_BUILD)/include)"
 
 .PHONY: gls gls-netlist gls-reset gls-tb
@@ -84,12 +86,27 @@ $(GLS_BUILD)/include/tvn_code.h: rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/model/tvn_code.py $< $@
 
-$(GLS_BUILD)/tb/Vtvn_tb_top: $(GLS_NETLIST_FILES) $(GLS_BUILD)/include/tvn_code.h $(GLS_TB_FILES) \
-		$(GLS_TB_C) dv/gls/tvn_gls_dff.v | gls-netlist
+$(GLS_BUILD)/cells/%.v: $(GLS_CELL_DIR)/%.v
+	@mkdir -p $(@D)
+	@sed '/^\s*specify/,/^\s*endspecify/d; /^\s*primitive/,/^\s*endprimitive/d' $< >$@
+
+$(GLS_BUILD)/tvn_top_netlist_flat.v: $(GLS_BUILD)/tvn_top_netlist.v $(GLS_FLAT_CELLS) dv/gls/tvn_gls_dff.v \
+		$(GLS_MACROS) | gls-netlist
+	@start=$$(date +%s); \
+	 nice yosys -q -l $(GLS_BUILD)/flatten.log -p "read_verilog $(GLS_FLAT_CELLS) dv/gls/tvn_gls_dff.v; \
+		read_verilog -sv -lib $(GLS_MACROS); read_verilog $<; hierarchy -top tvn_top_netlist; \
+		setattr -mod -unset keep_hierarchy; flatten; proc; delete t:\$$scopeinfo; opt_clean -purge; \
+		write_verilog -noattr $@.tmp" >/dev/null || { tail -n 20 $(GLS_BUILD)/flatten.log; exit 1; }; \
+	 mv $@.tmp $@; \
+	 echo "gls tb: Yosys flattening took $$(( $$(date +%s) - start )) s"
+
+$(GLS_BUILD)/tb/Vtvn_tb_top: dv/gls/tvn_top.sv $(GLS_BUILD)/tvn_top_netlist_flat.v $(GLS_MACROS) \
+		$(GLS_BUILD)/include/tvn_code.h $(GLS_TB_FILES) $(GLS_TB_C) | gls-netlist
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
 	 nice $(GLS_VERILATOR) --Mdir $(@D) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 \
-		-GEnableTracker=1 -GEnableStats=1 $(GLS_TB_PACKAGES) $(GLS_NETLIST_FILES) $(GLS_VERILATOR_CELLS) \
+		-GEnableTracker=1 -GEnableStats=1 $(GLS_TB_PACKAGES) dv/gls/tvn_top.sv \
+		$(GLS_BUILD)/tvn_top_netlist_flat.v $(GLS_MACROS) \
 		dv/tb/tvn_tb_top.sv $(GLS_TB_C) >$(GLS_BUILD)/tb.build.log 2>&1 \
 		|| { tail -n 40 $(GLS_BUILD)/tb.build.log; exit 1; }; \
 	 echo "gls tb: Verilator build took $$(( $$(date +%s) - start )) s"
