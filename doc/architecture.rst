@@ -960,6 +960,101 @@ been measured at Z = 512. The layer-minimum stores keep many
 ``fakeregfile_32x46`` tiles at Z = 512 under any rule, because each is 8 words
 deep and 8,192 bits wide.
 
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the Z = 64 netlist written by the synthesis step of
+``make pnr`` (``1_synth.v``, or ``1_2_yosys.v`` where the flow writes no
+``1_synth.v``). ``GLS_NETLIST`` names another netlist. When there is no
+netlist the run fails. The netlist is read with the RVT cell models and the
+empty physical cells of the ASAP7 platform and with the macro models in
+``rtl/macros``. Its top module is renamed, and ``dv/gls/tvn_top.sv`` takes the
+place of the RTL top level with the same parameters and ports. It refuses any
+build other than Z = 64 with every option. The netlist keeps no bound
+checker, so the simulations observe the top-level ports only, as the
+top-level testbench does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Simulator
+     - What it checks
+   * - Reset (``tvn_gls_reset_tb``)
+     - Icarus
+     - Every flop, net and macro word starts unknown. ``rst_n`` is held low
+       for one cycle, which is all the *Interface specification* asks for,
+       and in a second run for eight cycles, as in the top-level testbench.
+       During reset the seven ready, valid and interrupt outputs named in the
+       specification must be low from the first edge on. After reset, with
+       idle inputs, they must be known in each of 508 cycles, with
+       ``cmd_tready`` high and every valid and ``irq`` low. An APB read of
+       ``ID`` starts in the first cycle after reset and is followed by reads
+       of ``BUILD``, ``STATUS`` and ``IRQ_STATUS``, each compared with the
+       reset value of the register table. ``out_tlast`` is checked while
+       ``out_tvalid`` is high, and ``pslverr`` in the access phase.
+   * - Reset without reset
+     - Icarus
+     - The same run with ``rst_n`` high from the start must see unknown
+       control outputs. Otherwise the models did not start unknown, and the
+       runs above would prove nothing.
+   * - Top-level test
+     - Verilator
+     - ``tb clean`` of the top-level testbench, built against the netlist
+       instead of the RTL, with the flops and macro words randomized at
+       start.
+
+Verilator 5.052 does not finish elaborating the 393,000 cell instances of
+the netlist. One build was stopped after 25 minutes, and another, with stage
+logging, after 20 minutes, still inlining modules. The top-level test is
+therefore built from a flat copy. Yosys writes it from the netlist and the
+combinational cell models of the platform, with their timing blocks and
+primitive tables removed and with the flop model ``dv/gls/tvn_gls_dff.v``,
+which behaves as the platform's ``DFFHQx4`` does with known inputs. The
+macros stay instances of their models. The copy leaves out the 5,297 cells
+whose outputs drive nothing.
+
+The table gives the runs on the netlist of this release, on the shared
+build machine. Loading the compiled netlist takes about 60 s of each Icarus
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Run time
+     - Result
+   * - Reset, one cycle
+     - 62 to 122 s (Icarus)
+     - 226 s
+     - Pass. No control output unknown in 508 cycles, and the four
+       registers read their reset values.
+   * - Reset, eight cycles
+     - (same build)
+     - 276 s
+     - Pass, as above.
+   * - Without reset
+     - (same build)
+     - 243 s
+     - Control outputs unknown in all 508 cycles, as required.
+   * - ``tb clean``
+     - Yosys 283 to 380 s (8.6 GB), Verilator 7.5 min, C++ 33 min
+     - 35 s
+     - Pass. 48 requests complete OK at tier 0 in 14,079 cycles, with output
+       data, completions and counters checked.
+
+Every page of ``tb clean`` takes the zero-syndrome bypass, so that run
+covers the syndrome unit, the descrambler, the CRC and the output path of the
+netlist, but neither decoder. The binary runs any test of the top-level
+testbench (``make gls-tb GLS_TB_TEST=hard``).
+
+After reset ``out_tlast`` stays unknown while ``out_tvalid`` is low, because
+it is read from the output skid buffer, whose payload is not reset. The
+stream rules allow this. ``pslverr`` is known in every cycle. Some payload
+bit of the data, completion, flash command or APB read outputs is unknown in
+every idle cycle, which is expected of payload flops without reset.
+
 Formal proofs
 -------------
 
