@@ -1043,11 +1043,18 @@ run.
      - 35 s
      - Pass. 48 requests complete OK at tier 0 in 14,079 cycles, with output
        data, completions and counters checked.
+   * - ``tb hard``
+     - (same build)
+     - 17 s
+     - Pass. 48 requests complete OK at tier 0 in 15,574 cycles. 45 are
+       decoded, 44 by the bit-flipping decoder and one by the min-sum core
+       in up to 5 iterations.
 
 Every page of ``tb clean`` takes the zero-syndrome bypass, so that run
 covers the syndrome unit, the descrambler, the CRC and the output path of the
-netlist, but neither decoder. The binary runs any test of the top-level
-testbench (``make gls-tb GLS_TB_TEST=hard``).
+netlist, but neither decoder. ``make gls`` runs it as the release criterion
+asks. ``tb hard`` was run by hand on the same build
+(``make gls-tb GLS_TB_TEST=hard``) to bring both decoders in.
 
 After reset ``out_tlast`` stays unknown while ``out_tvalid`` is low, because
 it is read from the output skid buffer, whose payload is not reset. The
