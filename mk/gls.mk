@@ -6,8 +6,8 @@ GLS_NETLIST ?= $(firstword $(wildcard $(GLS_RESULTS)/1_synth.v $(GLS_RESULTS)/1_
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS := $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(wildcard $(GLS_CELL_DIR)/empty.v)
 GLS_MACROS := $(wildcard rtl/macros/*.sv)
-# Verilator stalls inlining the netlist's 393,000 cell instances, so its build reads a flat
-# copy that Yosys writes from the netlist and the combinational cell models, without their
+# verilator stalls inlining the netlist's 393,000 cell instances, so its build reads a flat
+# copy that yosys writes from the netlist and the combinational cell models, without their
 # timing blocks and primitive tables, and with the flop of dv/gls
 GLS_COMBINATIONAL_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_,$(file)),,$(file)))
 GLS_FLAT_CELLS := $(addprefix $(GLS_BUILD)/cells/,$(notdir $(GLS_COMBINATIONAL_CELLS)))
@@ -37,8 +37,8 @@ gls-netlist:
 	@test -n "$(strip $(GLS_CELLS))" || { \
 		echo "gls: FAIL, no ASAP7 cell models in $(GLS_CELL_DIR) (is FLOW_HOME set?)"; exit 1; }
 
-# The netlist's top module takes another name, so that dv/gls/tvn_top.sv can stand in for the
-# RTL top level with its parameters. The copy is remade whenever the netlist is.
+# the netlist's top module is renamed, so that dv/gls/tvn_top.sv can stand in for the RTL top
+# level with its parameters
 $(GLS_BUILD)/tvn_top_netlist.v: $(GLS_NETLIST) | gls-netlist
 	@mkdir -p $(@D)
 	@sed -E 's/^module tvn_top[ ]*\(/module tvn_top_netlist(/' $< >$@.tmp
@@ -57,8 +57,8 @@ $(GLS_BUILD)/reset.vvp: dv/gls/tvn_gls_reset_tb.sv $(GLS_NETLIST_FILES) | gls-ne
 		|| { tail -n 30 $(GLS_BUILD)/reset.build.log; rm -f $@; exit 1; }; \
 	 echo "gls reset: Icarus build took $$(( $$(date +%s) - start )) s"
 
-# The run without reset must see unknown control outputs. Otherwise the models started from
-# known values, and the runs with reset prove nothing.
+# the run without reset must see unknown control outputs, or else the models started from
+# known values and the runs with reset prove nothing
 gls-reset: $(GLS_BUILD)/reset.vvp
 	@status=0; \
 	 for cycles in $(GLS_RESET_CYCLES) 0; do \

@@ -1,5 +1,3 @@
-// The synthesized netlist has no parameters, so this module takes the place of the RTL
-// top level under the same name and refuses any build other than the one synthesized.
 module tvn_top #(
     parameter int unsigned Z = 64,
     parameter bit EnableBitFlip = 1'b1,
@@ -68,6 +66,7 @@ module tvn_top #(
     );
   end
 
+  // the netlist's own top, renamed by make gls, has no parameters to take
   tvn_top_netlist u_netlist (
       .clk(clk),
       .rst_n(rst_n),
