@@ -95,9 +95,9 @@ tests use galois from PyPI, which `.ci/run` installs.
 | `make synth` | OpenROAD flow synthesis and floorplan timing at Z = 512 |
 | `make pnr` | OpenROAD flow to routing at Z = 64, from the same `syn/config.mk` and SDC |
 
-CI runs `bash .ci/run`, which installs galois and runs lint, elab, the
-formal proofs beside the tests, coverage and the mutants. It prints the wall
-time and the processor time (user and system) of each stage. Targets that run
+CI runs `bash .ci/run`, which installs galois and runs lint, elab, formal,
+test, coverage and the mutants, one after the other. It prints the wall time
+and the processor time (user and system) of each stage. Targets that run
 jobs side by side use `JOBS` cores, all of them by default
 (`make test JOBS=2`). `make test` makes every build first under one job
 server and then runs the tests, the longest first.
