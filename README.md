@@ -129,7 +129,7 @@ product's, and the conditions are those of the test.
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.1 % of branches after the listed exclusions (90.5 % and 96.0 % before), over the 31 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13 (FIFO, scheduler buffers, read tracker and bit-flipping popcount by k-induction; context manager bounded at depth 10) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09 and m12 proved equivalent by eqy, m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | 2,366 s (lint 27 s, elab 27 s, formal 193 s, test 1,140 s, coverage 1 s, mutants 978 s) in a clean clone with an empty HOME | `bash .ci/run` |
+| CI wall time on this machine (8 cores) | half an hour | not measured end to end for this release; the one clean-clone run with an empty HOME shared the machine with other jobs at a load average of 30 to 50, ran the proofs beside the tests and stopped when the context manager proof ran past its 600 s limit; lint took 152 s (167 s of processor time) and elab 98 s (120 s) | `bash .ci/run` |
 
 ## Known issues
 
@@ -152,8 +152,11 @@ Each line is a failing target, a missed target or a feature not yet built.
 - The hold check at Z = 64 before clock-tree synthesis shows -51 ps from the
   register block's table address flop into an LLR table macro. Hold repair
   after clock-tree synthesis is expected to fix it, but no run has shown it.
-- CI takes 39 minutes on this machine, over the half hour it aims at, and
-  has not been timed on two cores, where it may not fit the two-hour limit.
+- CI has not been timed end to end since its builds were put under one job
+  server and the unit testbenches made to stop at their first error. Its one
+  clean-clone run shared the machine with other jobs and failed its formal
+  stage, which then ran beside the tests, so neither the half hour on eight
+  cores nor the two-hour limit on two cores has been shown.
 - Mutant m39 is waived without a proof, and the eqy proof of m12 was made
   before its line moved into `tvn_seq_ladder.sv` and has not been rerun.
 - The context manager proof is bounded at depth 10 and does not close by
