@@ -129,7 +129,7 @@ product's, and the conditions are those of the test.
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.1 % of branches after the listed exclusions (90.5 % and 96.0 % before), over the 31 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13 (FIFO, scheduler buffers, read tracker and bit-flipping popcount by k-induction; context manager bounded at depth 10) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09 and m12 proved equivalent by eqy, m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | not measured end to end for this release; the one clean-clone run with an empty HOME shared the machine with other jobs at a load average of 30 to 50, ran the proofs beside the tests and stopped when the context manager proof ran past its 600 s limit; lint took 152 s (167 s of processor time) and elab 98 s (120 s) | `bash .ci/run` |
+| CI wall time on this machine (8 cores) | half an hour | not measured end to end for this release; the one clean-clone run with an empty HOME shared the machine with other jobs at a load average of 30 to 50, ran the proofs beside the tests and stopped when the context manager proof ran past its 600 s limit, before coverage and the mutants; lint took 152 s (167 s of processor time), elab 98 s (120 s) and test 3,241 s (5,094 s, 63 passed, 0 failed) | `bash .ci/run` |
 
 ## Known issues
 
