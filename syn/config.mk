@@ -38,3 +38,14 @@ export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# make pnr lays out one unit a run, behind the flat-port top that syn/unit_top.py
+# writes, because the block at Z = 64 is far past what one layout can take
+ifneq ($(UNIT),)
+export UNIT
+export DESIGN_NAME = $(UNIT)_flat
+export DESIGN_NICKNAME = $(UNIT)_z$(Z)
+export VERILOG_FILES += $(UNIT_TOP)
+export VERILOG_TOP_PARAMS =
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/pnr_report.tcl
+endif
