@@ -126,8 +126,8 @@ synth:
 	$(call FLOW_MAKE,512) synth
 	$(call FLOW_MAKE,512) floorplan
 
-pnr:
-	$(call FLOW_MAKE,64)
+# unit by unit, in mk/pnr.mk
+pnr: pnr-units
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,42 @@
+# unit-by-unit layout at Z = 64, outside CI
+PNR_Z := 64
+PNR_ALL_UNITS := tvn_llr tvn_regs tvn_stats tvn_asm tvn_trk tvn_ctx tvn_syn tvn_out tvn_seq tvn_sched tvn_ms
+UNITS ?= $(PNR_ALL_UNITS)
+PNR_CORES ?= 4
+PNR_BUILD := $(BUILD)/pnr
+PNR_PORTS := $(PNR_BUILD)/ports_z$(PNR_Z).txt
+PNR_RTL := $(shell grep -v '^-' rtl/tvn_top.f)
+
+.PHONY: pnr-units pnr-force
+.PRECIOUS: $(BUILD)/flow_z$(PNR_Z)_%/top.sv
+
+# the ports of every unit instance at the layout size, as Yosys flattens their interfaces
+$(PNR_PORTS): $(PNR_RTL) $(wildcard rtl/macros/*.sv)
+	@mkdir -p $(@D)
+	@yosys -q -l $(PNR_BUILD)/ports.log -p "read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions \
+		--top tvn_top -G Z=$(PNR_Z) $(PNR_RTL) $(wildcard rtl/macros/*.sv); \
+		tee -q -o $@.tmp portlist $(foreach unit,$(PNR_ALL_UNITS),$(unit)\$$*)" >/dev/null
+	@mv $@.tmp $@
+
+$(BUILD)/flow_z$(PNR_Z)_%/top.sv: $(PNR_PORTS) syn/unit_top.py rtl/top/tvn_top.sv
+	@mkdir -p $(@D)
+	@$(PYTHON) syn/unit_top.py --unit $* --top rtl/top/tvn_top.sv --ports $(PNR_PORTS) \
+		--param Z=$(PNR_Z) --output $@
+
+# the stock flow to the final report, then one line of figures
+# the flow is rerun every time and redoes only stale steps
+$(BUILD)/flow_z$(PNR_Z)_%/summary.txt: $(BUILD)/flow_z$(PNR_Z)_%/top.sv syn/config.mk syn/constraint.sdc syn/pnr_report.tcl pnr-force
+	@echo "layout $* at Z = $(PNR_Z), log in $(@D)/flow.log"
+	@start=$$(date +%s); \
+	 /usr/bin/time -f "%M" -o $(@D)/peak_kb.txt nice $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(@D) FLOW_VARIANT=z$(PNR_Z) \
+		Z=$(PNR_Z) UNIT=$* UNIT_TOP=$(CURDIR)/$< NUM_CORES=$(PNR_CORES) finish >$(@D)/flow.log 2>&1; \
+	 status=$$?; echo $$(( $$(date +%s) - start )) >$(@D)/seconds.txt; \
+	 $(PYTHON) syn/pnr_summary.py --unit $* --flow $(CURDIR)/$(@D) --status $$status >$@.tmp; \
+	 mv $@.tmp $@
+
+pnr-force:
+
+pnr-units: $(foreach unit,$(UNITS),$(BUILD)/flow_z$(PNR_Z)_$(unit)/summary.txt)
+	@cat $^
+	@! grep -q '^FAIL' $^
