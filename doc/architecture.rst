@@ -946,10 +946,7 @@ The floorplan timing of the Z = 512 hard-path run reports a worst slack of
 -5,975 ps, but that path is the unbuffered reset net from ``rst_n`` into a
 min-sum APP macro. Data-pin timing of that run was not extracted.
 
-The whole block at Z = 64 is ten times the 40,000 cells that one layout can
-take, and the min-sum core alone is twice that. ``make pnr`` therefore cannot
-lay out the block whole, and the flow has no unit-by-unit layout yet. The
-macros at Z = 64 are 41 ``fakeram7_128x64``, 8 ``fakeram7_64x256``, 6
+The macros at Z = 64 are 41 ``fakeram7_128x64``, 8 ``fakeram7_64x256``, 6
 ``fakeregfile_128x64``, 46 ``fakeregfile_32x46`` and 12
 ``fakeregfile_64x64``. The RAM wrappers take the tiling with the fewest
 macros among those within a quarter of the smallest footprint, which took
@@ -959,6 +956,65 @@ Z = 512 hard-path design, synthesized before that rule, has 1,335 macros
 been measured at Z = 512. The layer-minimum stores keep many
 ``fakeregfile_32x46`` tiles at Z = 512 under any rule, because each is 8 words
 deep and 8,192 bits wide.
+
+The whole block at Z = 64 is ten times the 40,000 cells that one layout can
+take, and the min-sum core alone is twice that, so ``make pnr`` lays out the
+units of ``tvn_top`` one at a time at Z = 64. Each unit runs the stock flow to
+the final report in its own folder (``build/flow_z64_<unit>``), from the same
+configuration and SDC as the block, and ``make pnr UNITS=tvn_llr`` lays out
+one unit. A top-level interface port would take the interface's default
+parameters (Z = 512), so each unit is placed under a generated top whose flat
+ports have the widths of the unit inside ``tvn_top`` at Z = 64. Every modport
+member is then a port of its own and carries the SDC's input and output
+delays. In a unit top these delays are counted from the clock at one of the
+unit's flops, because the units on the other side of its ports share its
+clock tree. Counted from the port, every input took the whole insertion delay
+as hold, and hold repair in the LLR mapper stopped at its buffer limit at -85
+ps.
+
+A unit passes when every net is routed, detailed routing leaves no DRC
+violation, and the setup and hold slack after extraction are zero or more at
+both corners. ``make pnr`` prints one line a unit with these figures and
+fails when any unit fails. The table gives the units that were run, each
+measured by ``make pnr UNITS=<unit>`` with four threads on a shared machine.
+Cells are standard cells after routing, fill and tap cells not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Setup slack, slow / fast corner
+     - Hold slack, slow / fast corner
+     - Unrouted nets
+     - DRC violations
+     - Run time, peak memory
+   * - Register block (``tvn_regs``)
+     - 3,142
+     - 0
+     - +493.5 / +844.4 ps
+     - +30.4 / -1.0 ps
+     - 0 of 3,279
+     - 0
+     - 69 min, 2.1 GB
+
+The register block fails the hold check at the fast corner by 1.0 ps, from
+``events_events[0]`` through the counter increment into bit 0 of event
+counter 7 (``counter[7][0]``). Hold repair ran after global routing on estimated
+parasitics, and the flow has no repair after detailed routing, so the
+extracted wires of the final layout leave this path short. The clock at the
+capture flop arrives 11 ps after the clock at the reference flop of the port
+delays.
+
+The LLR mapper (``tvn_llr``, 6,925 cells and 4 ``fakeregfile_128x64``
+macros) had +1,026 ps of setup slack and -1.1 ps of hold slack after global
+routing, on estimated parasitics. Its detailed routing had not
+converged after 80 minutes, with 688 violations left in its first repair
+pass. The statistics unit (``tvn_stats``, 16,634 cells, no macros) reached
+placement. The other units were not run, and those over 40,000 cells (the
+min-sum core, the scheduler and the recovery sequencer) cannot be laid out
+in reasonable time on this machine at that rate.
 
 Formal proofs
 -------------

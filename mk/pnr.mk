@@ -40,3 +40,9 @@ pnr-force:
 pnr-units: $(foreach unit,$(UNITS),$(BUILD)/flow_z$(PNR_Z)_$(unit)/summary.txt)
 	@cat $^
 	@! grep -q '^FAIL' $^
+
+# the whole block at Z = 64 to synthesis and floorplan timing, too large to lay out
+.PHONY: pnr-block-synth
+pnr-block-synth:
+	nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow_z$(PNR_Z) \
+		FLOW_VARIANT=z$(PNR_Z) Z=$(PNR_Z) NUM_CORES=$(PNR_CORES) synth floorplan
