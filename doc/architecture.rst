@@ -998,6 +998,14 @@ Cells are standard cells after routing, fill and tap cells not counted.
      - 0 of 3,279
      - 0
      - 69 min, 2.1 GB
+   * - LLR mapper (``tvn_llr``)
+     - 7,382
+     - 4
+     - +1,033.8 / +1,121.2 ps
+     - +24.8 / -11.4 ps
+     - 0 of 8,240
+     - 0
+     - 105 min, 4.3 GB
 
 The register block fails the hold check at the fast corner by 1.0 ps, from
 ``events_events[0]`` through the counter increment into bit 0 of event
@@ -1007,14 +1015,15 @@ extracted wires of the final layout leave this path short. The clock at the
 capture flop arrives 11 ps after the clock at the reference flop of the port
 delays.
 
-The LLR mapper (``tvn_llr``, 6,925 cells and 4 ``fakeregfile_128x64``
-macros) had +1,026 ps of setup slack and -1.1 ps of hold slack after global
-routing, on estimated parasitics. Its detailed routing had not
-converged after 80 minutes, with 688 violations left in its first repair
-pass. The statistics unit (``tvn_stats``, 16,634 cells, no macros) reached
-placement. The other units were not run, and those over 40,000 cells (the
-min-sum core, the scheduler and the recovery sequencer) cannot be laid out
-in reasonable time on this machine at that rate.
+The LLR mapper fails the hold check at the fast corner by 11.4 ps, from
+``llr_table_wdata[9]`` into the write data of a ``fakeregfile_128x64`` macro
+of the map copy, whose library hold time is 50 ps. Its detailed routing took
+four repair passes (2,093 violations after the first route, none after the
+fourth). The statistics unit (``tvn_stats``, 16,634 cells after synthesis,
+no macros) had +931 ps of setup and +1.3 ps of hold slack after clock-tree
+synthesis, and its run was not finished. The other units were not run. At
+the rate above, the units over 40,000 cells (the min-sum core, the scheduler
+and the recovery sequencer) would each take many hours on this machine.
 
 Formal proofs
 -------------
