@@ -8,7 +8,9 @@ module tvn_seq_retry_table
     tvn_table_if.unit retry_table,
 
     input  logic [RetryIndexWidth-1:0] lookup_index,
-    output logic [   ApbDataWidth-1:0] lookup_word
+    output logic [   ApbDataWidth-1:0] lookup_word,
+    input  logic [RetryIndexWidth-1:0] history_index,
+    output logic [   ApbDataWidth-1:0] history_word
 );
 
   logic [ApbDataWidth-1:0] words[RetryWords];
@@ -37,7 +39,8 @@ module tvn_seq_retry_table
     end
   end
 
-  // command lookup
-  assign lookup_word = words[lookup_index];
+  // ladder lookups
+  assign lookup_word  = words[lookup_index];
+  assign history_word = words[history_index];
 
 endmodule
