@@ -74,6 +74,7 @@ module tb_seq #(
     CaseStaleMerge,
     CaseDeadGrant,
     CaseSaturated,
+    CaseSoftJobKilled,
     CaseKinds
   } case_e;
 
@@ -629,6 +630,8 @@ module tb_seq #(
       PhWaitJob: begin
         if (job.valid && job.job.tag == tag_t'(tag)) kill_hits[KillJobOffered]++;
         else kill_hits[KillWaitJob]++;
+        if (job.valid && !job.ready && job.job.tag == tag_t'(tag) && job.job.op == JobSoft)
+          case_hits[CaseSoftJobKilled]++;
       end
       PhDecoding: begin
         if (requests[tag].tier >= 3) kill_hits[KillSoftDecode]++;
@@ -997,8 +1000,12 @@ module tb_seq #(
               tag, soft_reserve.gen
           ) && requests[tag].phase == PhReserve && requests[tag].tier >= 3) begin
         if (int'(soft_reserve.tier) != requests[tag].tier)
-          fail($sformatf("soft reservation of tag %0d names tier %0d in tier %0d", tag,
-                         soft_reserve.tier, requests[tag].tier));
+          fail($sformatf(
+               "soft reservation of tag %0d names tier %0d in tier %0d",
+               tag,
+               soft_reserve.tier,
+               requests[tag].tier
+               ));
         requests[tag].unit = b;
         requests[tag].phase = PhGather;
         requests[tag].issued = 0;
@@ -1148,7 +1155,15 @@ module tb_seq #(
             requests[tag].unit != b)
           fail($sformatf("tag %0d soft job on buffer %0d not expected", tag, b));
         requests[tag].phase = PhDecoding;
-      end else if (!(requests[tag].killed && requests[tag].gen == job.job.gen)) begin
+      end else if (requests[tag].killed && requests[tag].gen == job.job.gen) begin
+        // the scheduler drops a job taken in its kill cycle, and none may follow
+        if (cycle > requests[tag].kill_cycle)
+          fail($sformatf(
+               "tag %0d soft job sent %0d cycles after its kill",
+               tag,
+               cycle - requests[tag].kill_cycle
+               ));
+      end else begin
         fail($sformatf("tag %0d soft job for a finished request", tag));
       end
       if (job.job.depth != (depth_tier == 3 ? DepthSoft2 : DepthSoft3) ||
@@ -1192,7 +1207,7 @@ module tb_seq #(
         end else if (requests[tag].killed && requests[tag].gen == job.job.gen) begin
           // allowed only for a job already on offer when the kill came
           if (buffers[b].handover_cycle >= requests[tag].kill_cycle ||
-              job_first_offer > requests[tag].kill_cycle)
+              job_first_offer > requests[tag].kill_cycle || cycle > requests[tag].kill_cycle)
             fail($sformatf("tag %0d job op %0d sent after its kill", tag, job.job.op));
         end else begin
           fail($sformatf("tag %0d job for a finished request", tag));
@@ -1602,9 +1617,9 @@ module tb_seq #(
     end else if (traffic_on && job.valid && !job.ready && job.job.op != JobRelease && live(
             int'(job.job.tag), job.job.gen
         ) && chance(
-            20
+            job.job.op == JobSoft ? 60 : 20
         )) begin
-      // kill a request whose job is on offer
+      // kill a request whose job is on offer, most often a soft one
       kill.valid <= 1'b1;
       kill.tag   <= job.job.tag;
       kill.gen   <= job.job.gen;
@@ -1863,7 +1878,7 @@ module tb_seq #(
     flash_latency = 240;
     set_config(entries, 8, 15, 15, 3, 2);
     run_phase("long sweeps, slow flash", 120, 3, 40);
-    flash_latency   = 60;
+    flash_latency = 60;
 
     // no retry entries and budgets that pay for a sweep, so valley reads get decoded
     history_fill();

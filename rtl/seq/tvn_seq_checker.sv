@@ -126,6 +126,8 @@ module tvn_seq_checker
   soft_buf_t soft_unit[TagCount];
   logic [TagCount-1:0] sweep_held;
   sweep_slot_t sweep_unit[TagCount];
+  logic [TagCount-1:0] dead;
+  gen_t dead_gen[TagCount];
 
   logic [ReadIdCount-1:0] id_open;
   tag_t id_tag[ReadIdCount];
@@ -234,6 +236,21 @@ module tvn_seq_checker
     end
   end
 
+  // generation of each tag killed since its last start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dead <= '0;
+    end else begin
+      if (kill_valid) begin
+        dead[kill_tag] <= 1'b1;
+        dead_gen[kill_tag] <= kill_gen;
+      end
+      if (start_fire) begin
+        dead[start_tag] <= 1'b0;
+      end
+    end
+  end
+
   // reads outstanding per read ID, from allocation to the burst's end or its discard
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -303,9 +320,11 @@ module tvn_seq_checker
       {outcome_tag, outcome_gen, outcome_status, outcome_tier}
   ));
 
-  job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid && $stable(
+  // a job of a killed request is rewritten or dropped after its kill cycle
+  job_held_unless_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready && !killed(
+      job.tag, job.gen
+  ) |=> job_valid && $stable(
       job
   ));
 
@@ -414,6 +433,11 @@ module tvn_seq_checker
   one_reservation_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       soft_reserve_fire |-> !soft_held[soft_reserve_tag] && !sweep_held[soft_reserve_tag]);
+
+  // after its kill cycle a request only gets its hard buffers back
+  no_job_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && dead[job.tag] && dead_gen[job.tag] == job.gen |-> job.op == JobRelease);
 
   soft_job_from_held_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,50 +22,62 @@ module tvn_seq_job_queue
 );
 
   localparam int unsigned OccupancyWidth = $clog2(Depth + 1);
+  localparam int unsigned IndexWidth = $clog2(Depth);
 
   job_t slots[Depth];
   logic [Depth-1:0] filled;
+  job_t kept_slots[Depth];
+  logic [Depth-1:0] kept;
   job_t next_slots[Depth];
   logic [Depth-1:0] next_filled;
+  logic [OccupancyWidth-1:0] kept_count;
   logic pop;
-  logic placed;
 
   assign pop_valid = rst_n && filled[0];
   assign pop_job = slots[0];
   assign pop = pop_valid && pop_ready;
 
-  // kill, shift and push
-  // A kill turns every hard job behind the head into a release of its buffer. The head is
-  // already on offer and leaves unchanged, and its decode result is later dropped by
-  // generation. A soft job is left as it is, because the assembler frees its buffer on the
-  // same kill and a release would name a hard buffer the request never held.
+  // kill
+  // Every job of the killed request leaves the queue at the end of the kill cycle. A hard job
+  // turns into a release of its buffer, and a soft job is dropped, because the assembler frees
+  // its buffer on the same kill. The head stays on offer through the kill cycle, and the
+  // scheduler drops it if it is taken then.
   always_comb begin
-    next_slots  = slots;
-    next_filled = filled;
-
-    for (int unsigned index = 1; index < Depth; index++) begin
+    kept_slots = slots;
+    kept = filled;
+    for (int unsigned index = 0; index < Depth; index++) begin
       if (kill_valid && slots[index].tag == kill_tag && slots[index].gen == kill_gen &&
-          slots[index].op != JobSoft) begin
-        next_slots[index].op = JobRelease;
-      end
-    end
-
-    if (pop) begin
-      for (int unsigned index = 0; index + 1 < Depth; index++) begin
-        next_slots[index] = next_slots[index+1];
-      end
-      next_filled = filled >> 1;
-    end
-
-    placed = 1'b0;
-    if (push_valid) begin
-      for (int unsigned index = 0; index < Depth; index++) begin
-        if (!next_filled[index] && !placed) begin
-          next_slots[index] = push_job;
-          next_filled[index] = 1'b1;
-          placed = 1'b1;
+          slots[index].op != JobRelease) begin
+        if (slots[index].op == JobSoft) begin
+          kept[index] = 1'b0;
+        end else begin
+          kept_slots[index].op = JobRelease;
         end
       end
+    end
+    if (pop) begin
+      kept[0] = 1'b0;
+    end
+  end
+
+  // close the gaps, then push behind the jobs kept
+  always_comb begin
+    logic [OccupancyWidth-1:0] position;
+    next_slots  = kept_slots;
+    next_filled = '0;
+    position    = '0;
+    for (int unsigned index = 0; index < Depth; index++) begin
+      if (kept[index]) begin
+        next_slots[IndexWidth'(position)] = kept_slots[index];
+        next_filled[IndexWidth'(position)] = 1'b1;
+        position = position + 1'b1;
+      end
+    end
+    kept_count = position;
+
+    if (push_valid && kept_count < OccupancyWidth'(Depth)) begin
+      next_slots[IndexWidth'(kept_count)]  = push_job;
+      next_filled[IndexWidth'(kept_count)] = 1'b1;
     end
   end
 
