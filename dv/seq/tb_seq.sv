@@ -714,6 +714,13 @@ module tb_seq #(
     tag = int'(kill_tag_now);
     if (requests[tag].started && requests[tag].gen == kill_gen_now && !requests[tag].killed &&
         requests[tag].phase != PhDone) begin
+      // stage 2 decided the failed tier a cycle before its discard request, ahead of this kill
+      if (requests[tag].phase == PhFailing &&
+          cycle >= requests[tag].fault_cycle + DiscardLatency) begin
+        next_rung(tag);
+        if (requests[tag].phase == PhOutcomeWait)
+          requests[tag].decided_cycle = requests[tag].fault_cycle + DiscardLatency - 1;
+      end
       record_kill_coverage(tag);
       requests[tag].killed = 1'b1;
       requests[tag].kill_cycle = cycle;
@@ -1334,7 +1341,13 @@ module tb_seq #(
       end else if (requests[tag].killed && requests[tag].gen == outcome.gen) begin
         if (requests[tag].phase != PhOutcomeWait ||
             requests[tag].decided_cycle >= requests[tag].kill_cycle)
-          fail($sformatf("tag %0d outcome after its kill", tag));
+          fail($sformatf(
+               "tag %0d outcome after its kill (phase %0d, decided %0d, killed %0d)",
+               tag,
+               requests[tag].phase,
+               requests[tag].decided_cycle,
+               requests[tag].kill_cycle
+               ));
         requests[tag].phase = PhDone;
       end else begin
         fail($sformatf("tag %0d outcome for no request", tag));
