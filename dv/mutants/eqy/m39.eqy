@@ -3,6 +3,10 @@ read_slang --allow-toplevel-iface-ports --top tvn_stats \
   gold/rtl/common/tvn_pkg.sv \
   gold/rtl/common/tvn_stats_if.sv \
   gold/rtl/common/tvn_table_if.sv \
+  gold/rtl/common/tvn_macro_pkg.sv \
+  gold/rtl/common/tvn_ram_1r1w.sv \
+  gold/rtl/common/tvn_regfile_macro.sv \
+  gold/rtl/macros/fakeregfile_128x64.sv \
   gold/rtl/stats/tvn_stats_group.sv \
   gold/rtl/stats/tvn_stats.sv
 prep -flatten -top tvn_stats
@@ -14,6 +18,10 @@ read_slang --allow-toplevel-iface-ports --top tvn_stats \
   gate/rtl/common/tvn_pkg.sv \
   gate/rtl/common/tvn_stats_if.sv \
   gate/rtl/common/tvn_table_if.sv \
+  gate/rtl/common/tvn_macro_pkg.sv \
+  gate/rtl/common/tvn_ram_1r1w.sv \
+  gate/rtl/common/tvn_regfile_macro.sv \
+  gate/rtl/macros/fakeregfile_128x64.sv \
   gate/rtl/stats/tvn_stats_group.sv \
   gate/rtl/stats/tvn_stats.sv
 prep -flatten -top tvn_stats
