@@ -264,8 +264,7 @@ event is admitted, so the pipeline never stalls.
      - The retry table, with one lookup for the flash command and one for the
        history write.
    * - ``tvn_seq_job_queue``
-     - Four jobs toward the scheduler, with the kill rewrite of queued hard
-       jobs.
+     - Four jobs toward the scheduler, with the kill rewrite of queued jobs.
 
 A context holds the request fields, the state, the tier and retry entry, the
 count of reads of the tier that have arrived, the granted buffer or slot, and
@@ -380,9 +379,10 @@ tracker.
 A kill sets the context idle and drops the tag's plan, its reservation bit
 and a request on offer. The assembler and the tracker free what the request
 holds on their own kill ports, so the sequencer sends no release for a kill.
-Queued hard jobs of the killed request become releases of their hard buffer.
-A queued soft job is left as it is, because its buffer is freed by the
-assembler on the same kill, and the scheduler drops its result by generation.
+Queued hard jobs of the killed request become releases of their hard buffer,
+and its queued soft jobs leave the queue at the end of the kill cycle, because
+the assembler frees their buffer on the same kill. Only releases are offered
+for a killed generation after its kill cycle.
 ``kill.busy`` covers the context, events in the pipeline, plans, read-ID
 requests, commands being formed, reservation bits and requests, held grants,
 queued jobs and soft releases still in their delay.
@@ -925,7 +925,10 @@ Memories
        asked for a macro, 1 ``fakeregfile_128x64``
    * - Context request fields
      - 32 x 38 bits
-     - one-read one-write wrapper asked for a macro, 1 ``fakeregfile_32x46``
+     - one-read one-write wrapper asked for a macro, 1 ``fakeregfile_32x46``,
+       written from a register the cycle after acceptance so that no command
+       input reaches the macro, with the write register forwarded to a start
+       in that cycle
    * - Context states, read tracker, retry table
      - under 4,096 bits each
      - flops

@@ -71,6 +71,12 @@ module tvn_ctx
   logic [DieWidth-1:0] request_die[TagCount];
   request_fields_t command_fields;
   request_fields_t start_fields;
+  request_fields_t stored_fields;
+  logic request_write_q;
+  tag_t request_write_tag_q;
+  request_fields_t request_write_fields_q;
+  logic start_forward_q;
+  request_fields_t start_forward_fields_q;
 
   logic [TagCount-1:0] tag_busy;
   logic [TagCount-1:0] tag_active;
@@ -325,8 +331,37 @@ module tvn_ctx
           retry_budget: command.retry_budget
       };
 
-  // A start reads the fields of a request accepted at least one cycle before,
-  // because start_pending is set only after the acceptance.
+  // The fields are written a cycle after the acceptance, so no command input reaches a macro
+  // pin. A start reads the fields of a request accepted at least one cycle before, because
+  // start_pending is set only after the acceptance, and a start in the cycle of the late write
+  // takes them from the write register.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_write_q <= 1'b0;
+    end else begin
+      request_write_q <= accept_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    request_write_tag_q <= command.tag;
+    request_write_fields_q <= command_fields;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_forward_q <= 1'b0;
+    end else if (start_load) begin
+      start_forward_q <= request_write_q && request_write_tag_q == start_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_load) begin
+      start_forward_fields_q <= request_write_fields_q;
+    end
+  end
+
   tvn_ram_1r1w #(
       .Width($bits(request_fields_t)),
       .Depth(TagCount),
@@ -335,11 +370,13 @@ module tvn_ctx
       .clk(clk),
       .read_en(start_load),
       .read_addr(start_index),
-      .read_data(start_fields),
-      .write_en(accept_read),
-      .write_addr(command.tag),
-      .write_data(command_fields)
+      .read_data(stored_fields),
+      .write_en(request_write_q),
+      .write_addr(request_write_tag_q),
+      .write_data(request_write_fields_q)
   );
+
+  assign start_fields = start_forward_q ? start_forward_fields_q : stored_fields;
 
   // commit response
   always_ff @(posedge clk) begin
