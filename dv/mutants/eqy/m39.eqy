@@ -1,5 +1,5 @@
 [gold]
-read_slang --allow-toplevel-iface-ports --top tvn_stats \
+read_slang --allow-toplevel-iface-ports --blackboxed-module fakeregfile_128x64 --top tvn_stats \
   gold/rtl/common/tvn_pkg.sv \
   gold/rtl/common/tvn_stats_if.sv \
   gold/rtl/common/tvn_table_if.sv \
@@ -14,7 +14,7 @@ memory
 opt_clean
 
 [gate]
-read_slang --allow-toplevel-iface-ports --top tvn_stats \
+read_slang --allow-toplevel-iface-ports --blackboxed-module fakeregfile_128x64 --top tvn_stats \
   gate/rtl/common/tvn_pkg.sv \
   gate/rtl/common/tvn_stats_if.sv \
   gate/rtl/common/tvn_table_if.sv \
