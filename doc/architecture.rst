@@ -937,96 +937,98 @@ Synthesis
 ---------
 
 Synthesis keeps every unit above 20,000 NAND2 equivalents as its own module,
-so the report gives cells by unit. The table gives standard cells (macros
-not counted) from the synthesis step of the OpenROAD flow at the slow corner.
-At Z = 64 the whole design of this release was synthesized. At Z = 512 the
-run is of the hard-path design before the soft-read assembler, the read-level
-tracker and the statistics counters were added, with 7-bit APP values and
-3-bit messages, because the Z = 512 run takes over two hours on this machine
-and the present design has not been through it.
+so the report gives cells by unit. Smaller modules are counted in their
+parent, and the output unit, the syndrome unit, the assembler, the tracker
+and the register block fall into the top level. The table gives standard
+cells (macros not counted) from the synthesis step of the OpenROAD flow at
+the slow corner. The Z = 64 run (``make pnr-block-synth``) is of this release
+except for the recovery sequencer, whose context offsets had been moved into
+a register file in a version that failed the reset test and was taken out,
+so the sequencer row gives the previous run, whose sequencer RTL differs from
+this release only in the job queue. The Z = 512 run (``make synth``, three
+hours) is of the design before the output buffers, the tracker's figures and
+history, the statistics counters, the context request fields and the
+scheduler's syndrome stores were moved into register files.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells at Z = 64
-     - Cells at Z = 512 (hard-path design)
+     - Cells at Z = 512 (before the moves)
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 81,600
-     - 643,800
+     - 81,200
+     - 745,400
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Scheduler with the bit-flipping decoder
-     - 56,300
-     - 401,600
+     - 39,300
+     - 435,400
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
-       with Z. The shared syndrome array of the hard buffers (2,048 bits at
-       Z = 64) and the skid buffers of the column readers are flops.
+       with Z. The shared syndrome array of the hard buffers is a register
+       file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 67,500
-     - in the top level
+     - 67,500 (previous run)
+     - 67,400
      - 30,000
      - 32 contexts of request fields, offsets and counters are read by the
        ladder and the issue path in every cycle. Centre and valley offsets
-       are the growth of this release and can move to a register file.
-   * - Output unit (``tvn_out``)
-     - 46,500
-     - 15,400
-     - 15,000
-     - Both output buffers share one register file that is a macro at every
-       Z, which leaves the descrambler, the CRC and the commit logic.
+       can move to a register file.
    * - Context manager (``tvn_ctx``)
+     - 24,300
      - 30,500
-     - 27,800
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
-     - 6,900
-     - 42,800
+     - 7,100
+     - 42,400
      - 7,000
      - Z table lookups a column.
-   * - Syndrome unit, assembler, tracker, statistics, registers
-     - 103,600
-     - 110,100 (syndrome unit, sequencer, registers)
-     - 60,000
-     - The syndrome unit's Z-wide rotator and popcounts stay in logic, while
-       the tracker's figures and history and the high 22 bits of every
-       statistics counter are in register files.
+   * - Statistics (``tvn_stats``)
+     - 8,500
+     - in the top level
+     - within the row below
+     - The low 10 bits of each counter, its flags and the carry engine are
+       flops, the high 22 bits a register file.
+   * - Output unit, syndrome unit, assembler, tracker, registers and the
+       top level
+     - 48,600
+     - 178,100
+     - 75,000 with the statistics
+     - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
+       output buffers share one register file that is a macro at every Z,
+       and the tracker's figures and history are register files.
    * - Total
-     - 393,100
-     - 1,241,500
+     - 247,100 as run, about 276,600 with the sequencer of this release
+     - 1,499,700
      - 262,000
      -
 
-After synthesis at Z = 64 the worst setup slack at the slow corner is +373
-ps with an ideal clock (a minimum period of 2,752 ps). The worst path runs
-from ``fdata_tid`` through the read-ID lookup and the buffer check to
-``fdata_tready``, an input-to-output path that the port delays of the SDC
-bound. The worst hold slack before clock-tree synthesis is -51 ps, from the
-register block's table address flop straight into an LLR table macro, which
-hold repair after clock-tree synthesis is expected to fix. No path starts at
-an APB input and ends at a macro pin.
-
-The floorplan timing of the Z = 512 hard-path run reports a worst slack of
--5,975 ps, but that path is the unbuffered reset net from ``rst_n`` into a
-min-sum APP macro. Data-pin timing of that run was not extracted.
-
-The macros at Z = 64 are 41 ``fakeram7_128x64``, 8 ``fakeram7_64x256``, 6
-``fakeregfile_128x64``, 46 ``fakeregfile_32x46`` and 12
-``fakeregfile_64x64``. The RAM wrappers take the tiling with the fewest
-macros among those within a quarter of the smallest footprint, which took
-the macros at Z = 64 from 217 (139 of them ``fakeram7_64x28``) to 113. The
-Z = 512 hard-path design, synthesized before that rule, has 1,335 macros
-(991 ``fakeram7_64x28`` and 268 ``fakeregfile_32x46``). The rule has not yet
-been measured at Z = 512. The layer-minimum stores keep many
+At Z = 64 the run has 130 macros. At Z = 512 it has 604: 48
+``fakeram7_128x64``, 8 ``fakeram7_256x256``, 122 ``fakeram7_64x256``, 68
+``fakeregfile_128x64`` and 358 ``fakeregfile_32x46``, against 1,335 before
+the RAM wrappers chose their tilings with the fewest macros within a quarter
+of the smallest footprint. The layer-minimum stores keep many
 ``fakeregfile_32x46`` tiles at Z = 512 under any rule, because each is 8 words
 deep and 8,192 bits wide.
+
+After synthesis at Z = 64 the worst setup slack at the slow corner is +319
+ps with an ideal clock (a minimum period of 2,806 ps). The worst path runs
+from ``fdata_tid`` through the read-ID lookup and the buffer check to
+``fdata_tready``, an input-to-output path that the port delays of the SDC
+bound. The worst hold slack before clock-tree synthesis was -80 ps, from
+``cmd_tdata`` straight into the write address of the context request-field
+macro. The write now comes from a register a cycle after acceptance, which
+has not been synthesized again. No path starts at an APB input and ends at
+a macro pin. The floorplan of the whole block at Z = 64 stops at the power
+grid (PDN-0179, a channel between macros that it cannot repair), after the
+timing above was reported.
 
 The whole block at Z = 64 is ten times the 40,000 cells that one layout can
 take, and the min-sum core alone is twice that, so ``make pnr`` lays out the
@@ -1155,8 +1157,9 @@ which behaves as the platform's ``DFFHQx4`` does with known inputs. The
 macros stay instances of their models. The copy leaves out the 5,297 cells
 whose outputs drive nothing.
 
-The table gives the runs on the netlist of this release, on the shared
-build machine. Loading the compiled netlist takes about 60 s of each Icarus
+The table gives the runs on a Z = 64 netlist of the design before the
+storage moves of the Synthesis section (393,069 cells), on the shared build
+machine. The netlist of this release has not been simulated. Loading the compiled netlist takes about 60 s of each Icarus
 run.
 
 .. list-table::
