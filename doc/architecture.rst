@@ -1030,6 +1030,18 @@ a macro pin. The floorplan of the whole block at Z = 64 stops at the power
 grid (PDN-0179, a channel between macros that it cannot repair), after the
 timing above was reported.
 
+At Z = 512 the data-path timing after synthesis (``syn/timing.tcl``, run on
+the synthesized netlist with an ideal clock and no buffering) has a worst
+setup slack of -2,845 ps. Every listed endpoint is a write enable of the
+layer-minimum store of slot 1 in the min-sum core, where one AND4 gate
+decodes the enable and drives 179 ``fakeregfile_32x46`` macros, 5.8 ns on
+that net alone. Placement buffers such a net, but the enable should be
+registered per group of tiles in the RTL, which has not been done. The
+report lists no endpoint beyond that net, so the next paths are not known.
+The reset paths, reported apart because ``rst_n`` reaches every flop through
+one net that placement buffers, have +404 ps. The worst hold slack is -51 ps,
+from flops into macro pins before clock-tree synthesis.
+
 The whole block at Z = 64 is ten times the 40,000 cells that one layout can
 take, and the min-sum core alone is twice that, so ``make pnr`` lays out the
 units of ``tvn_top`` one at a time at Z = 64. Each unit runs the stock flow to

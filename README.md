@@ -131,7 +131,7 @@ product's, and the conditions are those of the test.
 | Synthesis at Z = 64 | | 247,104 cells and 130 macros, by unit in the *Microarchitecture*, Synthesis; the run had a sequencer variant that was taken out, and with the sequencer figure of the previous run the release comes to about 276,600 cells | `make pnr-block-synth` |
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +319 ps (period 2,806 ps, ideal clock, before placement); worst path from `fdata_tid` through the read-ID lookup to `fdata_tready` | `make pnr-block-synth` |
 | Synthesis at Z = 512 | | 1,499,708 cells and 604 macros, for the design before the output buffers, tracker stores, statistics counters, context fields and scheduler syndrome stores moved into register files | `make synth` |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | @Z512@ | `make synth` |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | -2,845 ps with an ideal clock and no buffering, before placement; the worst endpoints are the write enables of a min-sum layer-minimum store, where one AND4 drives 179 register-file macros (5.8 ns on that net); the reset paths, reported apart, have +404 ps; worst hold before clock-tree synthesis -51 ps, from flops into macro pins | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block: all nets routed, no DRC violation, setup +493.5 / +844.4 ps, hold +30.4 / -1.0 ps (slow / fast); LLR mapper: all routed, no DRC violation, setup +1,033.8 / +1,121.2 ps, hold +24.8 / -11.4 ps; other units not laid out | `make pnr UNITS=tvn_regs`, `make pnr UNITS=tvn_llr` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` and `tb hard` pass on the netlist; run on the netlist of the design before the storage moves | `make gls` |
 | Line and branch coverage of `rtl/` over the Z = 64 top-level tests, with cover points; it reuses the runs of `make test` when they are there |
@@ -182,8 +182,8 @@ product's, and the conditions are those of the test.
 | Synthesis at Z = 512 | | 1,241,525 cells and 1,335 macros for the hard-path design before the soft units; the present design not synthesized at Z = 512 | `make synth` |
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.2 % of branches after the listed exclusions (90.5 % and 96.1 % before), over the 32 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
-| Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09 and m12 proved equivalent by eqy, m39 waived (`dv/mutants/known_survivors.tsv`); m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | not measured end to end for this release; the one clean-clone run with an empty HOME shared the machine with other jobs at a load average of 30 to 50, ran the proofs beside the tests and stopped when the context manager proof ran past its 600 s limit, before coverage and the mutants; lint took 152 s (167 s of processor time), elab 98 s (120 s) and test 3,241 s (5,094 s, 63 passed, 0 failed) | `bash .ci/run` |
+| Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
+| CI wall time on this machine (8 cores) | half an hour | @CI@ | `bash .ci/run` |
 
 ## Known issues
 
@@ -206,7 +206,12 @@ Each line is a failing target, a missed target or a feature not yet built.
   buffer taken for a burst whose read entry was already free) and was taken
   out.
 - The present design has not been synthesized at Z = 512. The Z = 512 run is
-  of the design before the storage moves into register files. @Z512ISSUE@
+  of the design before the storage moves into register files.Its worst data-path setup slack is -2,845
+  ps before placement, on the write enable of a min-sum layer-minimum store
+  that one gate drives into 179 register-file macros. Placement would buffer
+  that net, but the enable should be registered per group of tiles in the
+  RTL; this has not been done, and the run listed no other endpoint beyond
+  that net.
 - The hold check at Z = 64 before clock-tree synthesis showed -80 ps from
   `cmd_tdata` into the context request-field macro. The RTL now writes that
   macro from a register, but has not been synthesized again. Hold after
@@ -214,7 +219,9 @@ Each line is a failing target, a missed target or a feature not yet built.
   laid out.
 - The gate-level runs of `make gls` used the netlist of the design before the
   storage moves; the netlist of this release has not been simulated.
-@CIISSUE@
+- CI has not been timed on two cores. Its last clean-clone run on eight
+  cores used 9,929 s of processor time, so on two cores it needs at least 83
+  minutes, inside the two-hour limit but not far.
 - `tvn_seq.sv` (614 lines) is over the 600-line guide.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
