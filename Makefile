@@ -141,15 +141,12 @@ $(BUILD)/model-check/%.ok: model/%.m
 FLOW_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(BUILD)/flow_z$(1) FLOW_VARIANT=z$(1) Z=$(1) NUM_CORES=$(shell nproc)
 
-# Synthesis and the first floorplan step, whose timing repair runs before the macros and the
-# power grid are placed; then the data-path timing at both corners from syn/timing.tcl.
-SYNTH_RESULTS = $(CURDIR)/$(BUILD)/flow_z512/results/asap7/tvn_top_z512/z512
-
+# Synthesis, then the data-path timing of the synthesized netlist at both corners from
+# syn/timing.tcl. The floorplan's timing repair had not finished after 40 minutes at this size.
 synth:
 	$(call FLOW_MAKE,512) synth
-	$(call FLOW_MAKE,512) $(SYNTH_RESULTS)/2_1_floorplan.odb
 	$(call FLOW_MAKE,512) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing \
-		TIMING_STAGE=2_1_floorplan >$(BUILD)/synth_timing_z512.log
+		TIMING_STAGE=1_synth >$(BUILD)/synth_timing_z512.log
 	@sed -n '/^== /,$$p' $(BUILD)/synth_timing_z512.log
 
 # unit by unit, in mk/pnr.mk

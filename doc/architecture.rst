@@ -1032,15 +1032,18 @@ timing above was reported.
 
 At Z = 512 the data-path timing after synthesis (``syn/timing.tcl``, run on
 the synthesized netlist with an ideal clock and no buffering) has a worst
-setup slack of -2,845 ps. Every listed endpoint is a write enable of the
-layer-minimum store of slot 1 in the min-sum core, where one AND4 gate
-decodes the enable and drives 179 ``fakeregfile_32x46`` macros, 5.8 ns on
-that net alone. Placement buffers such a net, but the enable should be
-registered per group of tiles in the RTL, which has not been done. The
-report lists no endpoint beyond that net, so the next paths are not known.
-The reset paths, reported apart because ``rst_n`` reaches every flop through
-one net that placement buffers, have +404 ps. The worst hold slack is -51 ps,
-from flops into macro pins before clock-tree synthesis.
+setup slack of -2,845 ps. A list of the worst 3,000 endpoints has 722 that
+fail. Of these, 716 are the read and write enables of the layer-minimum
+stores of the two slots in the min-sum core, where one gate decodes each
+enable and drives 179 ``fakeregfile_32x46`` macros, 5.8 ns on that net
+alone. Placement buffers such nets, but the enables should be registered per
+group of tiles in the RTL, which has not been done. The other six are bits of
+the min-sum core's phase-two delay line (``delay_line``), flop to flop at
+-626 ps, whose path has not been examined. The next endpoint, the read
+address of a layer-minimum store (again one net to 179 macros), has +47.6
+ps. The reset paths, reported apart because ``rst_n`` reaches every flop
+through one net that placement buffers, have +404 ps. The worst hold slack
+is -51 ps, from flops into macro pins before clock-tree synthesis.
 
 The whole block at Z = 64 is ten times the 40,000 cells that one layout can
 take, and the min-sum core alone is twice that, so ``make pnr`` lays out the

@@ -92,7 +92,7 @@ tests use galois from PyPI, which `.ci/run` installs.
 | `make ber` | C fixed-point model against the floating-point model at the five soft points of the *Decoding specification*; `BER_FLAGS="--hard --unquantized"` runs the five hard-input points (outside CI) |
 | `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
 | `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
-| `make synth` | OpenROAD flow synthesis at Z = 512, the first floorplan step and data-path timing at both corners (`syn/timing.tcl`) |
+| `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about three hours |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
 | `make pnr` | OpenROAD flow to the final report at Z = 64, unit by unit (`UNITS=tvn_llr` lays out one), from the same `syn/config.mk` and SDC |
 | `make gls` | Reset check in Icarus from unknown state and `tb clean` in Verilator on the Z = 64 netlist of `make pnr-block-synth` (outside CI, about 50 minutes) |
@@ -131,59 +131,13 @@ product's, and the conditions are those of the test.
 | Synthesis at Z = 64 | | 247,104 cells and 130 macros, by unit in the *Microarchitecture*, Synthesis; the run had a sequencer variant that was taken out, and with the sequencer figure of the previous run the release comes to about 276,600 cells | `make pnr-block-synth` |
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +319 ps (period 2,806 ps, ideal clock, before placement); worst path from `fdata_tid` through the read-ID lookup to `fdata_tready` | `make pnr-block-synth` |
 | Synthesis at Z = 512 | | 1,499,708 cells and 604 macros, for the design before the output buffers, tracker stores, statistics counters, context fields and scheduler syndrome stores moved into register files | `make synth` |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | -2,845 ps with an ideal clock and no buffering, before placement; the worst endpoints are the write enables of a min-sum layer-minimum store, where one AND4 drives 179 register-file macros (5.8 ns on that net); the reset paths, reported apart, have +404 ps; worst hold before clock-tree synthesis -51 ps, from flops into macro pins | `make synth` |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +404 ps; worst hold before clock-tree synthesis -51 ps, from flops into macro pins | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block: all nets routed, no DRC violation, setup +493.5 / +844.4 ps, hold +30.4 / -1.0 ps (slow / fast); LLR mapper: all routed, no DRC violation, setup +1,033.8 / +1,121.2 ps, hold +24.8 / -11.4 ps; other units not laid out | `make pnr UNITS=tvn_regs`, `make pnr UNITS=tvn_llr` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` and `tb hard` pass on the netlist; run on the netlist of the design before the storage moves | `make gls` |
-| Line and branch coverage of `rtl/` over the Z = 64 top-level tests, with cover points; it reuses the runs of `make test` when they are there |
-| `python3 scripts/mutants.py run` | The mutant table `dv/mutants/table.tsv`, each fault on a copy against its test, side by side |
-| `make mutant-proofs` | eqy proofs of the mutants listed as equivalent (outside CI) |
-| `make model` | Murphi models of the request protocol with the soft tiers and of the sequencer pipeline (outside CI) |
-| `make ber` | C fixed-point model against the floating-point model at the five soft points of the *Decoding specification*; `BER_FLAGS="--hard --unquantized"` runs the five hard-input points (outside CI) |
-| `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
-| `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
-| `make synth` | OpenROAD flow synthesis at Z = 512, the first floorplan step and data-path timing at both corners (`syn/timing.tcl`) |
-| `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
-| `make pnr` | OpenROAD flow to the final report at Z = 64, unit by unit (`UNITS=tvn_llr` lays out one), from the same `syn/config.mk` and SDC |
-| `make gls` | Reset check in Icarus from unknown state and `tb clean` in Verilator on the Z = 64 netlist of `make pnr-block-synth` (outside CI, about 50 minutes) |
-
-CI runs `bash .ci/run`, which installs galois and runs lint, elab, formal,
-test, coverage and the mutants, one after the other. It prints the wall time
-and the processor time (user and system) of each stage. Targets that run
-jobs side by side use `JOBS` cores, all of them by default
-(`make test JOBS=2`). `make test` makes every build first under one job
-server and then runs the tests, the longest first.
-
-`make pnr` lays out the units of `tvn_top` one at a time at Z = 64, because
-the whole block at Z = 64 is far over the 40,000 cells that one layout can
-take. `make synth` runs at Z = 512. Both use `syn/config.mk` and
-`syn/constraint.sdc`. Where this README names a package that the
-requirements name, it is the package used (galois from PyPI, rumur from
-Debian).
-
-## Results
-
-Each figure names the target that measured it. Targets at Z = 512 are the
-product's, and the conditions are those of the test.
-
-| Figure | Target | Measured | Measured by |
-|---|---|---|---|
-| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | `make test-tb_latency_z512` |
-| Hard-path latency, short run in CI | 1,000 cycles | 598 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512` |
-| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512` |
-| Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber` |
-| Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 at five raw BER points from 7.5e-3 to 9.0e-3, 2,000 codewords each, Z = 512, reset hard LLR table (table in the *Decoding specification*) | `make ber BER_FLAGS="--hard --unquantized"` |
-| Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode; bit-flipping results likewise | `make test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512` |
-| Bounded completion | every request within its budget | held in every top-level test | `make test` |
-| Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures` |
-| Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule` |
-| Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit` |
-| Synthesis at Z = 64 | | 393,069 cells and 113 macros, by unit in the *Microarchitecture*, Synthesis | the synthesis step of `make pnr` |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +373 ps (period 2,752 ps, ideal clock, before placement); worst path from `fdata_tid` through the read-ID lookup to `fdata_tready` | the synthesis and floorplan steps of `make pnr` |
-| Synthesis at Z = 512 | | 1,241,525 cells and 1,335 macros for the hard-path design before the soft units; the present design not synthesized at Z = 512 | `make synth` |
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.2 % of branches after the listed exclusions (90.5 % and 96.1 % before), over the 32 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | @CI@ | `bash .ci/run` |
+| CI wall time on this machine (8 cores) | half an hour | 1,328 s (lint 30 s, elab 25 s, formal 47 s, test 704 s, coverage 2 s, mutants 520 s) and 9,312 s of processor time, in a clean clone with an empty HOME; a timing run of the Z = 512 netlist shared the machine for part of the test stage | `bash .ci/run` |
 
 ## Known issues
 
@@ -206,12 +160,13 @@ Each line is a failing target, a missed target or a feature not yet built.
   buffer taken for a burst whose read entry was already free) and was taken
   out.
 - The present design has not been synthesized at Z = 512. The Z = 512 run is
-  of the design before the storage moves into register files.Its worst data-path setup slack is -2,845
-  ps before placement, on the write enable of a min-sum layer-minimum store
-  that one gate drives into 179 register-file macros. Placement would buffer
-  that net, but the enable should be registered per group of tiles in the
-  RTL; this has not been done, and the run listed no other endpoint beyond
-  that net.
+  of the design before the storage moves into register files. Its worst
+  data-path setup slack is -2,845 ps before placement, on the write enable
+  of a min-sum layer-minimum store that one gate drives into 179
+  register-file macros. Placement would buffer that net, but the enables
+  should be registered per group of tiles in the RTL, which has not been
+  done. Six bits of the min-sum core's delay line fail by 626 ps, flop to
+  flop, on a path not yet examined.
 - The hold check at Z = 64 before clock-tree synthesis showed -80 ps from
   `cmd_tdata` into the context request-field macro. The RTL now writes that
   macro from a register, but has not been synthesized again. Hold after
@@ -220,8 +175,8 @@ Each line is a failing target, a missed target or a feature not yet built.
 - The gate-level runs of `make gls` used the netlist of the design before the
   storage moves; the netlist of this release has not been simulated.
 - CI has not been timed on two cores. Its last clean-clone run on eight
-  cores used 9,929 s of processor time, so on two cores it needs at least 83
+  cores used 9,312 s of processor time, so on two cores it needs at least 78
   minutes, inside the two-hour limit but not far.
-- `tvn_seq.sv` (614 lines) is over the 600-line guide.
+- `tvn_seq.sv` (639 lines) is over the 600-line guide.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
