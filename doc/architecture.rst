@@ -240,7 +240,8 @@ buffer grant, sweep slot grant and sweep result. Stage 1 reads the context,
 and stage 2 decides in ``tvn_seq_ladder`` and writes the context back. An event waits while an
 event of the same tag is in stage 1, because that one writes the table only at
 the end of stage 2. Room in the job and outcome queues is reserved before an
-event is admitted, so the pipeline never stalls.
+event is admitted, so the pipeline never stalls, and one event can be taken
+every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -248,9 +249,12 @@ event is admitted, so the pipeline never stalls.
    * - Module
      - Contents
    * - ``tvn_seq``
-     - Event sources and arbitration, the two stages, the context table and
-       the centres, the job and outcome queues, releases, history lookup and
-       write, busy bits.
+     - The two stages, the context table, the job and outcome queues,
+       history lookup and write, busy bits.
+   * - ``tvn_seq_arbiter``
+     - Event sources and the round-robin grant.
+   * - ``tvn_seq_records``
+     - The record file, one copy for each reader, and its write port.
    * - ``tvn_seq_ladder``
      - The stage 2 decision for every event kind, the skip rule and the job
        fields.
@@ -259,21 +263,53 @@ event is admitted, so the pipeline never stalls.
        command forming stage and the flash command queue.
    * - ``tvn_seq_reserve``
      - One instance for soft buffers and one for sweep slots (only with
-       ``EnableTracker``).
+       ``EnableTracker``), each with its release line.
    * - ``tvn_seq_retry_table``
-     - The retry table, with one lookup for the flash command and one for the
-       history write.
+     - The retry table, with one lookup for the flash command.
    * - ``tvn_seq_job_queue``
      - Four jobs toward the scheduler, with the kill rewrite of queued jobs.
 
-A context holds the request fields, the state, the tier and retry entry, the
-count of reads of the tier that have arrived, the granted buffer or slot, and
-the valley offsets with their valid bit. The history is looked up with the die
-of the read-ID request on offer, so the registered answer reaches the command
-forming stage of the granted read, and every history write before the grant
-is seen. The tier 0 command is formed with that answer, and its page-level
-offsets are stored as the request's centre in a separate per-tag array,
-written only by the forming stage. Without the tracker the centre is zero.
+Each tag has a context in flops and a record in a register file. The context
+holds the state, the generation, the die and page type, the tier and retry
+entry, the count of reads of the tier that have arrived, the granted buffer
+or slot and the valley valid bit, which are read and written by nearly every
+event. The record holds the fields that a request writes at its start, at
+its tier 0 and tier 1 reads and at its sweep result: page address, codeword
+index and wordline group, the centre, the offsets of the last table retry
+and the valley offsets. Records are 125 bits, padded to three 46-bit words so
+that each copy fills three ``fakeregfile_32x46`` macros behind
+``tvn_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record copy
+     - Read
+     - Data used in
+   * - Stage 2
+     - In stage 1, with the event's tag
+     - Stage 2, for job fields, history offsets and the valley write
+   * - Issue
+     - At the read-ID grant, with the granted tag
+     - The command forming stage
+   * - Sweep (only with ``EnableTracker``)
+     - Every cycle, with the pick, then with the request on offer
+     - The sweep reservation request, for its centre
+
+Every copy is written through one port. Stage 2 writes the whole record for
+a start, and again with the new valley for a sweep result, from the copy it
+read in stage 1. The history is looked up with the die of the read-ID request
+on offer, so the registered answer reaches the command forming stage of the
+granted read, and every history write before the grant is seen. The tier 0
+command is formed with that answer, and its page-level offsets are written as
+the request's centre one cycle after the forming stage, two cycles after the
+grant. The retry word of a tier 1 command is written in the same way, and the
+history write of a tier 1 success takes it from the record, so the retry
+table has one lookup port besides the register access. Start and sweep result
+events are held at the arbiter while a tier 0 or tier 1 read is on offer,
+because an event granted in the cycle of that read's grant would write the
+record in the same cycle as its offsets. The valley is still zero when these
+offsets are written. Without the tracker the centre is zero.
 
 Read issue
 ^^^^^^^^^^
@@ -372,7 +408,7 @@ History and kill
 ^^^^^^^^^^^^^^^^
 
 A CRC pass above tier 0 writes the offsets of the delivering read one cycle
-after stage 2: the retry word of the entry for tier 1, the valley offsets for
+after stage 2: the retry word of the last tier 1 read, the valley offsets for
 tier 2 and the soft centre for tiers 3 and 4. Nothing is written without the
 tracker.
 

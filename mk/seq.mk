@@ -5,12 +5,15 @@ LINT_FILES_SEQ := \
 	rtl/seq/tvn_seq_reserve.sv \
 	rtl/seq/tvn_seq_issue.sv \
 	rtl/seq/tvn_seq_ladder.sv \
+	rtl/seq/tvn_seq_arbiter.sv \
+	rtl/seq/tvn_seq_records.sv \
 	rtl/seq/tvn_seq.sv
 
 CHECK_FILES_SEQ := rtl/seq/tvn_seq_checker.sv
 
 SEQ_SIM_FILES := \
 	rtl/common/tvn_pkg.sv \
+	rtl/common/tvn_macro_pkg.sv \
 	rtl/common/tvn_start_if.sv \
 	rtl/common/tvn_outcome_if.sv \
 	rtl/common/tvn_read_alloc_if.sv \
@@ -25,6 +28,9 @@ SEQ_SIM_FILES := \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_table_if.sv \
 	rtl/common/tvn_fifo.sv \
+	rtl/common/tvn_regfile_macro.sv \
+	rtl/common/tvn_ram_1r1w.sv \
+	$(wildcard rtl/macros/fakeregfile_*.sv) \
 	$(LINT_FILES_SEQ) \
 	$(CHECK_FILES_SEQ) \
 	rtl/seq/tvn_seq_bind.sv \

@@ -1,6 +1,8 @@
 -- recovery sequencer event pipeline, cycle by cycle, over its context table
 -- two tags; each clock rule is one cycle: grant, stage 1, stage 2 with the
--- context write-back, the kill, and the read-issue path that reads the table
+-- context write-back, the kill, and the read-issue path that reads the table;
+-- the record file has one write port, taken by stage 2 for a start or sweep
+-- result and two cycles after its grant by the offsets of a tier 0 or 1 read
 
 const
   TAGS: 2;
@@ -29,6 +31,7 @@ type
     kind: kind_t;
     seen: version_t;            -- context version read at the end of stage 1
     seen_waiting: boolean;      -- a step writes only if the context it read still waited
+    writes_record: boolean;     -- a start or sweep result, which also writes the record
   end;
 
 var
@@ -44,6 +47,9 @@ var
   alloc_tag: tag_t;
   alloc_gen: gen_t;
   alloc_version: version_t;
+  alloc_first: boolean;                  -- the read on offer is a tier 0 or 1 read
+  form_centre: boolean;                  -- its forming stage, which has its offsets
+  centre_write: boolean;                 -- the offsets write, a cycle after forming
 
 function kill_hits(k: choice_t; t: tag_t; g: gen_t): boolean;
 begin
@@ -70,26 +76,38 @@ begin
   undefine alloc_tag;
   undefine alloc_gen;
   undefine alloc_version;
+  undefine alloc_first;
+  form_centre := false;
+  centre_write := false;
 end;
 
 -- one cycle: offer is the tag of the event at the arbiter, kill the tag killed
-ruleset offer: choice_t; kind: kind_t; next_read: boolean; kill: choice_t; restart: choice_t do
+ruleset offer: choice_t; kind: kind_t; writes_record: boolean; next_read: boolean; first: boolean;
+        kill: choice_t; restart: choice_t do
   rule "clock"
     -- a restart only on a killed context, the way a new request arrives
     restart = TAGS | !contexts[restart].active
   ==>
   var
     grant: boolean;
+    claimed: boolean;
     write: boolean;
+    record_write: boolean;
     next1: stage_t;
     next2: stage_t;
     pick: choice_t;
   begin
     -- arbitration: an event waits while one of its tag sits in stage 1; a context
-    -- that wants a read gets no event of its generation until the read is issued
+    -- that wants a read gets no event of its generation until the read is issued;
+    -- an event that writes the record waits while a tier 0 or 1 read is on offer
+    claimed := false;
+    if alloc_valid then
+      claimed := alloc_first;
+    endif;
     grant := offer != TAGS &
              (kind = Extra | (contexts[offer].active & contexts[offer].waiting & step_inflight[offer] < 2)) &
-             !(stage1.valid & stage1.tag = offer);
+             !(stage1.valid & stage1.tag = offer) &
+             !(writes_record & claimed);
 
     -- stage 2 decision and write-back, suppressed when killed now or earlier
     write := stage2.valid & stage2.kind = Step & stage2.seen_waiting & !stage2.killed & !kill_hits(kill, stage2.tag, stage2.gen) &
@@ -97,6 +115,12 @@ ruleset offer: choice_t; kind: kind_t; next_read: boolean; kill: choice_t; resta
     if write then
       assert stage2.seen = written[stage2.tag] "event read a context older than the last write";
     endif;
+
+    -- record file write port
+    record_write := write & stage2.writes_record;
+    assert !(record_write & centre_write) "two record writes in one cycle";
+    centre_write := form_centre;
+    form_centre := claimed;
 
     -- stage 1 to stage 2: the table is read at this edge, before this edge's write
     next2.valid := stage1.valid;
@@ -115,6 +139,11 @@ ruleset offer: choice_t; kind: kind_t; next_read: boolean; kill: choice_t; resta
       undefine next2.seen;
       undefine next2.seen_waiting;
     endif;
+    if stage1.valid then
+      next2.writes_record := stage1.writes_record;
+    else
+      undefine next2.writes_record;
+    endif;
 
     next1.valid := grant;
     if grant then
@@ -122,9 +151,11 @@ ruleset offer: choice_t; kind: kind_t; next_read: boolean; kill: choice_t; resta
       next1.gen := contexts[offer].gen;
       next1.killed := kill_hits(kill, offer, contexts[offer].gen);
       next1.kind := kind;
+      next1.writes_record := writes_record;
       undefine next1.seen;
       undefine next1.seen_waiting;
     else
+      undefine next1.writes_record;
       undefine next1.tag;
       undefine next1.gen;
       undefine next1.killed;
@@ -159,6 +190,7 @@ ruleset offer: choice_t; kind: kind_t; next_read: boolean; kill: choice_t; resta
       alloc_tag := pick;
       alloc_gen := contexts[pick].gen;
       alloc_version := contexts[pick].version;
+      alloc_first := first;
       issue_wanted[pick] := false;
     endif;
 
@@ -186,7 +218,7 @@ ruleset offer: choice_t; kind: kind_t; next_read: boolean; kill: choice_t; resta
     stage2 := next2;
     if !stage1.valid then undefine stage1; stage1.valid := false; endif;
     if !stage2.valid then undefine stage2; stage2.valid := false; endif;
-    if !alloc_valid then undefine alloc_tag; undefine alloc_gen; undefine alloc_version; endif;
+    if !alloc_valid then undefine alloc_tag; undefine alloc_gen; undefine alloc_version; undefine alloc_first; endif;
   end;
 endruleset;
 

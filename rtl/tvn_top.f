@@ -42,6 +42,8 @@ rtl/seq/tvn_seq_retry_table.sv
 rtl/seq/tvn_seq_reserve.sv
 rtl/seq/tvn_seq_issue.sv
 rtl/seq/tvn_seq_ladder.sv
+rtl/seq/tvn_seq_arbiter.sv
+rtl/seq/tvn_seq_records.sv
 rtl/seq/tvn_seq.sv
 rtl/syn/tvn_syn_engine.sv
 rtl/syn/tvn_syn_scan.sv

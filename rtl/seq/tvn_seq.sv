@@ -30,45 +30,35 @@ module tvn_seq
     output flash_cmd_t fcmd
 );
 
-  localparam int unsigned SourceCount = 7;
-  localparam int unsigned SourceWidth = $clog2(SourceCount);
   localparam int unsigned JobDepth = 4;
   localparam int unsigned OutcomeDepth = 4;
   localparam int unsigned FcmdDepth = 4;
   localparam int unsigned QueueCountWidth = 3;
   localparam int unsigned SoftReleaseDelay = 8;
-  localparam int unsigned SoftReleaseStages = SoftReleaseDelay + 1;
-
-  localparam logic [SourceWidth-1:0] SourceStart = 3'd0;
-  localparam logic [SourceWidth-1:0] SourceReadDone = 3'd1;
-  localparam logic [SourceWidth-1:0] SourceDecode = 3'd2;
-  localparam logic [SourceWidth-1:0] SourceCrc = 3'd3;
-  localparam logic [SourceWidth-1:0] SourceSoftGrant = 3'd4;
-  localparam logic [SourceWidth-1:0] SourceSweepGrant = 3'd5;
-  localparam logic [SourceWidth-1:0] SourceSweepResult = 3'd6;
-
-  typedef struct packed {
-    soft_buf_t buffer;
-    tag_t tag;
-    gen_t gen;
-  } soft_release_t;
 
   context_t contexts[TagCount];
-  page_offsets_t centres[TagCount];
   tag_t lookup_tag;
   page_offsets_t lookup_page;
-  logic centre_valid;
-  page_offsets_t centre_page;
+  logic offsets_valid;
+  logic offsets_retry;
+  page_offsets_t offsets_page;
+
+  logic record_write;
+  record_t next_record;
+  logic offsets_write_valid;
+  tag_t offsets_write_tag;
+  page_offsets_t sweep_centre;
+  logic record_claimed;
+  logic issue_record_read;
+  tag_t issue_record_tag;
+  record_t stage2_record;
+  record_t issue_record;
 
   logic kill_valid;
   logic [TagCount-1:0] kill_mask;
 
-  event_t source_event[SourceCount];
-  logic [SourceCount-1:0] source_valid;
-  logic [SourceCount-1:0] source_grant;
-  logic [SourceWidth-1:0] source_pointer;
-  logic [SourceWidth-1:0] granted_source;
   logic queue_room;
+  logic grant_valid;
   event_t granted_event;
 
   logic stage1_valid;
@@ -101,6 +91,7 @@ module tvn_seq
   logic sweep_release;
   logic history_write;
   page_offsets_t history_offsets;
+  soft_buf_t release_unit;
 
   logic plan_valid;
   tag_t plan_tag;
@@ -113,16 +104,12 @@ module tvn_seq
   logic sweep_want_valid;
   tag_t want_tag;
   logic discard_request_valid;
-  logic [SoftReleaseStages-1:0] soft_release_pending;
-  soft_release_t soft_release_line[SoftReleaseStages];
-  logic sweep_release_valid;
   logic history_write_valid;
   tag_t discard_request_tag;
   gen_t discard_request_gen;
 
   tag_t form_tag;
   logic [ApbDataWidth-1:0] form_word;
-  logic [ApbDataWidth-1:0] history_word;
   logic [TagCount-1:0] issue_busy;
   logic [TagCount-1:0] soft_busy;
   logic [TagCount-1:0] sweep_busy;
@@ -167,120 +154,61 @@ module tvn_seq
     end
   end
 
-  // event sources
-  always_comb begin
-    for (int unsigned index = 0; index < SourceCount; index++) begin
-      source_event[index] = '0;
-    end
-
-    source_event[SourceStart].kind = EventStart;
-    source_event[SourceStart].tag = start.req.tag;
-    source_event[SourceStart].gen = start.req.gen;
-    source_event[SourceStart].req = start.req;
-
-    source_event[SourceReadDone].kind = EventReadDone;
-    source_event[SourceReadDone].tag = read_done.tag;
-    source_event[SourceReadDone].gen = read_done.gen;
-    source_event[SourceReadDone].read_kind = read_done.kind;
-    source_event[SourceReadDone].aux = read_done.aux;
-    source_event[SourceReadDone].result = read_done.result;
-    source_event[SourceReadDone].hard_buf = read_done.hard_buf;
-
-    source_event[SourceDecode].kind = EventDecode;
-    source_event[SourceDecode].tag = decode_result.tag;
-    source_event[SourceDecode].gen = decode_result.gen;
-    source_event[SourceDecode].pass = decode_result.success;
-    source_event[SourceDecode].soft_job = decode_result.soft_job;
-
-    source_event[SourceCrc].kind = EventCrc;
-    source_event[SourceCrc].tag = crc_result.tag;
-    source_event[SourceCrc].gen = crc_result.gen;
-    source_event[SourceCrc].pass = crc_result.pass;
-
-    source_event[SourceSoftGrant].kind = EventSoftGrant;
-    source_event[SourceSoftGrant].tag = soft_grant_tag;
-    source_event[SourceSoftGrant].gen = soft_grant_gen;
-    source_event[SourceSoftGrant].unit = soft_grant_unit;
-
-    source_event[SourceSweepGrant].kind = EventSweepGrant;
-    source_event[SourceSweepGrant].tag = sweep_grant_tag;
-    source_event[SourceSweepGrant].gen = sweep_grant_gen;
-    source_event[SourceSweepGrant].unit = SoftBufWidth'(sweep_grant_unit);
-
-    source_event[SourceSweepResult].kind = EventSweepResult;
-    source_event[SourceSweepResult].tag = sweep.result_tag;
-    source_event[SourceSweepResult].gen = sweep.result_gen;
-    source_event[SourceSweepResult].unit = SoftBufWidth'(sweep.result_slot);
-    source_event[SourceSweepResult].offsets = sweep.result_offsets;
-  end
-
-  assign source_valid = {
-    EnableTracker && sweep.result_valid,
-    sweep_grant_valid,
-    soft_grant_valid,
-    crc_result.valid,
-    decode_result.valid,
-    read_done.valid,
-    start.valid
-  };
-
   // arbitration
-  // An event is held back while an event of the same tag sits in stage 1, because that
-  // one writes its context only at the end of stage 2, after the newcomer would read it.
   // Room is reserved in the job and outcome queues for every event in flight, so the
   // pipeline itself never stalls.
   assign events_in_flight = QueueCountWidth'(stage1_valid) + QueueCountWidth'(stage2_valid);
   assign queue_room = job_count + events_in_flight < QueueCountWidth'(JobDepth) &&
       outcome_count + events_in_flight < QueueCountWidth'(OutcomeDepth);
 
-  always_comb begin
-    logic [  SourceWidth:0] wide_index;
-    logic [SourceWidth-1:0] index;
-    source_grant   = '0;
-    granted_source = '0;
-    for (int unsigned offset = 0; offset < SourceCount; offset++) begin
-      wide_index = {1'b0, source_pointer} + (SourceWidth + 1)'(offset);
-      if (wide_index >= (SourceWidth + 1)'(SourceCount)) begin
-        wide_index = wide_index - (SourceWidth + 1)'(SourceCount);
-      end
-      index = SourceWidth'(wide_index);
-      if (rst_n && queue_room && source_grant == '0 && source_valid[index] &&
-          !(stage1_valid && stage1_event.tag == source_event[index].tag)) begin
-        source_grant[index] = 1'b1;
-        granted_source = index;
-      end
-    end
-  end
+  // a tier 0 or tier 1 read on offer claims the record write port for its offsets
+  assign record_claimed = read_alloc.valid && read_alloc.kind == ReadKindHard &&
+      (read_alloc.tier == TierHard || read_alloc.tier == TierRetry);
 
-  assign granted_event = source_event[granted_source];
-  assign start.ready = source_grant[SourceStart];
-  assign read_done.ready = source_grant[SourceReadDone];
-  assign decode_result.ready = source_grant[SourceDecode];
-  assign crc_result.ready = source_grant[SourceCrc];
-  assign soft_grant_ready = source_grant[SourceSoftGrant];
-  assign sweep_grant_ready = source_grant[SourceSweepGrant];
-  assign sweep.result_ready = source_grant[SourceSweepResult];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      source_pointer <= '0;
-    end else if (source_grant != '0) begin
-      source_pointer <= granted_source == SourceWidth'(SourceCount - 1) ? '0 :
-          granted_source + 1'b1;
-    end
-  end
+  tvn_seq_arbiter #(
+      .EnableTracker(EnableTracker)
+  ) u_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .read_done(read_done),
+      .decode_result(decode_result),
+      .crc_result(crc_result),
+      .soft_grant_valid(soft_grant_valid),
+      .soft_grant_ready(soft_grant_ready),
+      .soft_grant_tag(soft_grant_tag),
+      .soft_grant_gen(soft_grant_gen),
+      .soft_grant_unit(soft_grant_unit),
+      .sweep_grant_valid(sweep_grant_valid),
+      .sweep_grant_ready(sweep_grant_ready),
+      .sweep_grant_tag(sweep_grant_tag),
+      .sweep_grant_gen(sweep_grant_gen),
+      .sweep_grant_unit(sweep_grant_unit),
+      .sweep_result_valid(sweep.result_valid),
+      .sweep_result_ready(sweep.result_ready),
+      .sweep_result_tag(sweep.result_tag),
+      .sweep_result_gen(sweep.result_gen),
+      .sweep_result_slot(sweep.result_slot),
+      .sweep_result_offsets(sweep.result_offsets),
+      .queue_room(queue_room),
+      .stage1_valid(stage1_valid),
+      .stage1_tag(stage1_event.tag),
+      .record_claimed(record_claimed),
+      .grant_valid(grant_valid),
+      .grant_event(granted_event)
+  );
 
   // stage 1, context read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
     end else begin
-      stage1_valid <= source_grant != '0;
+      stage1_valid <= grant_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (source_grant != '0) begin
+    if (grant_valid) begin
       stage1_event  <= granted_event;
       stage1_killed <= kill_hits(granted_event.tag, granted_event.gen);
     end
@@ -313,15 +241,16 @@ module tvn_seq
       .stage2_valid(stage2_valid),
       .stage2_event(stage2_event),
       .stage2_context(stage2_context),
+      .stage2_record(stage2_record),
       .stage2_dead(stage2_dead),
       .stage2_current(stage2_current),
       .cfg(config_bus.cfg),
       .budget_left(budget_left),
-      .centre(centres[stage2_event.tag]),
-      .history_word(history_word),
       .sweep_steps(sweep_steps),
       .context_write(context_write),
       .next_context(next_context),
+      .record_write(record_write),
+      .next_record(next_record),
       .job_push(job_push),
       .job_entry(job_entry),
       .outcome_push(outcome_push),
@@ -361,7 +290,6 @@ module tvn_seq
       soft_want_valid <= 1'b0;
       sweep_want_valid <= 1'b0;
       discard_request_valid <= 1'b0;
-      sweep_release_valid <= 1'b0;
       history_write_valid <= 1'b0;
     end else begin
       plan_valid <= plan_load;
@@ -369,7 +297,6 @@ module tvn_seq
       soft_want_valid <= soft_want && !stage2_dead;
       sweep_want_valid <= sweep_want && !stage2_dead;
       discard_request_valid <= tier_failed;
-      sweep_release_valid <= sweep_release;
       history_write_valid <= history_write;
     end
   end
@@ -384,71 +311,61 @@ module tvn_seq
       want_tag <= stage2_event.tag;
       discard_request_tag <= stage2_event.tag;
       discard_request_gen <= stage2_event.gen;
-      sweep.release_slot <= SweepSlotWidth'(stage2_event.kind == EventSweepGrant ?
-          stage2_event.unit : stage2_context.unit);
-      sweep.release_tag <= stage2_event.tag;
-      sweep.release_gen <= stage2_event.gen;
       history.write_die <= stage2_context.die;
       history.write_page_type <= stage2_context.page_type;
       history.write_offsets <= history_offsets;
     end
   end
 
-  // soft buffer release
-  // The release trails the discard request of its tier by SoftReleaseDelay cycles. A burst
-  // whose first beat was routed before the discard mark landed has by then written a beat
-  // into the buffer, so the assembler holds the release until that burst's last beat.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      soft_release_pending <= '0;
-    end else begin
-      soft_release_pending <= {soft_release_pending[SoftReleaseStages-2:0], soft_release};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    soft_release_line[0].buffer <= stage2_event.kind == EventSoftGrant ? stage2_event.unit :
-        stage2_context.unit;
-    soft_release_line[0].tag <= stage2_event.tag;
-    soft_release_line[0].gen <= stage2_event.gen;
-    for (int unsigned index = 1; index < SoftReleaseStages; index++) begin
-      soft_release_line[index] <= soft_release_line[index-1];
-    end
-  end
+  // buffer or slot of a failed tier or of a grant that met its kill
+  assign release_unit = stage2_event.kind == EventSoftGrant ||
+      stage2_event.kind == EventSweepGrant ? stage2_event.unit : stage2_context.unit;
 
   // the tier names the reservation, so that a late burst of a failed tier is
   // never merged into the buffer of the next one
   assign soft_reserve.tier = contexts[soft_reserve.tag].tier;
 
-  assign soft_reserve.release_valid = rst_n && soft_release_pending[SoftReleaseStages-1];
-  assign soft_reserve.release_buf = soft_release_line[SoftReleaseStages-1].buffer;
-  assign soft_reserve.release_tag = soft_release_line[SoftReleaseStages-1].tag;
-  assign soft_reserve.release_gen = soft_release_line[SoftReleaseStages-1].gen;
-  assign sweep.release_valid = rst_n && sweep_release_valid;
   assign history.write_valid = rst_n && history_write_valid;
 
-  // retry table with a port for the flash command and one for the history
+  // retry table
   tvn_seq_retry_table u_retry_table (
       .clk(clk),
       .rst_n(rst_n),
       .retry_table(retry_table),
       .lookup_index(RetryIndexWidth'({contexts[form_tag].page_type, contexts[form_tag].entry})),
-      .lookup_word(form_word),
-      .history_index(RetryIndexWidth'({stage2_context.page_type, stage2_context.entry})),
-      .history_word(history_word)
+      .lookup_word(form_word)
   );
 
-  // history lookup for tier 0 reads, and the centre they leave for later tiers
+  // history lookup for tier 0 reads
   assign history.lookup_die = contexts[lookup_tag].die;
   assign lookup_page = EnableTracker ? gather_offsets(
       contexts[form_tag].page_type, history.lookup_offsets
   ) : '0;
 
-  always_ff @(posedge clk) begin
-    if (centre_valid) begin
-      centres[form_tag] <= centre_page;
-    end
-  end
+  // record file
+  tvn_seq_records #(
+      .EnableTracker(EnableTracker)
+  ) u_records (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stage2_write(record_write),
+      .stage2_tag(stage2_event.tag),
+      .stage2_next(next_record),
+      .offsets_valid(offsets_valid),
+      .offsets_retry(offsets_retry),
+      .offsets_tag(form_tag),
+      .offsets_page(offsets_page),
+      .offsets_write_valid(offsets_write_valid),
+      .offsets_write_tag(offsets_write_tag),
+      .stage1_valid(stage1_valid),
+      .stage1_tag(stage1_event.tag),
+      .stage2_record(stage2_record),
+      .issue_read(issue_record_read),
+      .issue_tag(issue_record_tag),
+      .issue_record(issue_record),
+      .sweep_tag(sweep.reserve_valid ? sweep.reserve_tag : sweep_pick_tag),
+      .sweep_centre(sweep_centre)
+  );
 
   // read issue
   tvn_seq_issue #(
@@ -481,12 +398,15 @@ module tvn_seq
       .read_alloc(read_alloc),
       .lookup_tag(lookup_tag),
       .lookup_page(lookup_page),
+      .record_read(issue_record_read),
+      .record_tag(issue_record_tag),
       .form_tag(form_tag),
       .form_context(contexts[form_tag]),
+      .form_record(issue_record),
       .form_word(form_word),
-      .form_centre(centres[form_tag]),
-      .centre_valid(centre_valid),
-      .centre_page(centre_page),
+      .offsets_valid(offsets_valid),
+      .offsets_retry(offsets_retry),
+      .offsets_page(offsets_page),
       .fcmd_push_valid(fcmd_push_valid),
       .fcmd_push_ready(fcmd_push_ready),
       .fcmd_valid(fcmd_valid),
@@ -496,8 +416,12 @@ module tvn_seq
   );
 
   // soft buffer reservation
+  // The release trails the discard request of its tier by SoftReleaseDelay cycles. A burst
+  // whose first beat was routed before the discard mark landed has by then written a beat
+  // into the buffer, so the assembler holds the release until that burst's last beat.
   tvn_seq_reserve #(
-      .UnitWidth(SoftBufWidth)
+      .UnitWidth(SoftBufWidth),
+      .ReleaseStages(SoftReleaseDelay + 1)
   ) u_soft_reserve (
       .clk(clk),
       .rst_n(rst_n),
@@ -519,6 +443,14 @@ module tvn_seq
       .grant_tag(soft_grant_tag),
       .grant_gen(soft_grant_gen),
       .grant_unit(soft_grant_unit),
+      .release_request(soft_release),
+      .release_request_unit(release_unit),
+      .release_request_tag(stage2_event.tag),
+      .release_request_gen(stage2_event.gen),
+      .release_valid(soft_reserve.release_valid),
+      .release_unit(soft_reserve.release_buf),
+      .release_tag(soft_reserve.release_tag),
+      .release_gen(soft_reserve.release_gen),
       .busy(soft_busy)
   );
 
@@ -547,15 +479,23 @@ module tvn_seq
         .grant_tag(sweep_grant_tag),
         .grant_gen(sweep_grant_gen),
         .grant_unit(sweep_grant_unit),
+        .release_request(sweep_release),
+        .release_request_unit(SweepSlotWidth'(release_unit)),
+        .release_request_tag(stage2_event.tag),
+        .release_request_gen(stage2_event.gen),
+        .release_valid(sweep.release_valid),
+        .release_unit(sweep.release_slot),
+        .release_tag(sweep.release_tag),
+        .release_gen(sweep.release_gen),
         .busy(sweep_busy)
     );
 
     assign sweep.reserve_page_type = contexts[sweep.reserve_tag].page_type;
-    assign sweep.reserve_centre = centres[sweep.reserve_tag];
+    assign sweep.reserve_centre = sweep_centre;
   end else begin : g_no_sweep
     // verilator lint_off UNUSEDSIGNAL
     logic unused_sweep;
-    assign unused_sweep = ^{sweep_pick_tag, sweep_grant_ready};
+    assign unused_sweep = ^{sweep_pick_tag, sweep_grant_ready, sweep_centre, sweep_release};
     // verilator lint_on UNUSEDSIGNAL
     assign sweep_pick_tag = '0;
     assign sweep.reserve_valid = 1'b0;
@@ -567,6 +507,10 @@ module tvn_seq
     assign sweep_grant_tag = '0;
     assign sweep_grant_gen = '0;
     assign sweep_grant_unit = '0;
+    assign sweep.release_valid = 1'b0;
+    assign sweep.release_slot = '0;
+    assign sweep.release_tag = '0;
+    assign sweep.release_gen = '0;
     assign sweep_busy = '0;
   end
 
@@ -626,13 +570,11 @@ module tvn_seq
     if (plan_valid) begin
       kill.busy[plan_tag] = 1'b1;
     end
+    if (offsets_write_valid) begin
+      kill.busy[offsets_write_tag] = 1'b1;
+    end
     if (soft_want_valid || sweep_want_valid) begin
       kill.busy[want_tag] = 1'b1;
-    end
-    for (int unsigned index = 0; index < SoftReleaseStages; index++) begin
-      if (soft_release_pending[index]) begin
-        kill.busy[soft_release_line[index].tag] = 1'b1;
-      end
     end
   end
 

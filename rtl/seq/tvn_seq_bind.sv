@@ -84,5 +84,7 @@ bind tvn_seq tvn_seq_checker #(
     .outcome_push_valid(outcome_push),
     .outcome_push_ready(outcome_push_ready),
     .job_push_valid(job_push),
-    .job_count(job_count)
+    .job_count(job_count),
+    .record_write(record_write),
+    .offsets_write_valid(offsets_write_valid)
 );

@@ -100,7 +100,10 @@ module tvn_seq_checker
     input logic outcome_push_valid,
     input logic outcome_push_ready,
     input logic job_push_valid,
-    input logic [$clog2(JobDepth+1)-1:0] job_count
+    input logic [$clog2(JobDepth+1)-1:0] job_count,
+
+    input logic record_write,
+    input logic offsets_write_valid
 );
 
   localparam int unsigned ReadCountWidth = RetryBudgetWidth + 1;
@@ -372,6 +375,10 @@ module tvn_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) job_push_valid |-> job_count < ($clog2(
       JobDepth + 1
   ))'(JobDepth));
+
+  // the arbiter keeps stage 2 off the record write port in the cycle of an offsets write
+  one_record_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(record_write && offsets_write_valid));
 
   // ladder bounds
   reads_within_budget :

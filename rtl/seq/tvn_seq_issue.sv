@@ -41,15 +41,19 @@ module tvn_seq_issue
     output tag_t lookup_tag,
     input page_offsets_t lookup_page,
 
+    output logic record_read,
+    output tag_t record_tag,
+
     output tag_t form_tag,
     // verilator lint_off UNUSEDSIGNAL
-    // the command takes the request fields and offsets of the context only
+    // the command takes the die, page type and valley bit of the context, and no wordline group
     input context_t form_context,
+    input record_t form_record,
     // verilator lint_on UNUSEDSIGNAL
     input logic [ApbDataWidth-1:0] form_word,
-    input page_offsets_t form_centre,
-    output logic centre_valid,
-    output page_offsets_t centre_page,
+    output logic offsets_valid,
+    output logic offsets_retry,
+    output page_offsets_t offsets_page,
 
     output logic fcmd_push_valid,
     output logic fcmd_push_ready,
@@ -64,6 +68,16 @@ module tvn_seq_issue
   localparam int unsigned IndexWidth = SweepStepWidth + 1;
 
   typedef logic signed [DeltaWidth-1:0] delta_t;
+
+  // a command as queued, with its offsets still on the page levels
+  typedef struct packed {
+    page_offsets_t page;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [CwIndexWidth-1:0] cw_index;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [DieWidth-1:0] die;
+    read_id_t read_id;
+  } queued_command_t;
 
   issue_plan_t plans[TagCount];
   logic [TierReadsWidth-1:0] remaining[TagCount];
@@ -110,7 +124,8 @@ module tvn_seq_issue
   logic [PageLevelWidth-1:0] form_level;
   delta_t form_delta;
   page_offsets_t form_page;
-  flash_cmd_t form_command;
+  queued_command_t form_command;
+  queued_command_t head_command;
 
   logic [QueueCountWidth-1:0] fcmd_count;
   logic [QueueCountWidth-1:0] fcmd_reserved;
@@ -278,18 +293,22 @@ module tvn_seq_issue
 
   // The history is looked up for the read on offer, so its answer reaches the command
   // forming stage of a granted read, and every write before the grant is seen.
-  assign lookup_tag = alloc_tag;
+  assign lookup_tag  = alloc_tag;
+
+  // record of the granted read, for its forming stage
+  assign record_read = alloc_grant;
+  assign record_tag  = alloc_tag;
 
   // command forming
   // The context fields stay put after a kill, and the tag reads busy until the command is
   // queued, so a new request cannot overwrite them meanwhile.
   always_comb begin
     page_offsets_t centre;
-    centre = form_context.valley_valid ? form_context.valley : form_centre;
-    form_page = form_centre;
+    centre = form_context.valley_valid ? form_record.valley : form_record.centre;
+    form_page = form_record.centre;
     unique case (form_kind)
       ReadKindSweep: begin
-        form_page[form_level] = offset_add(form_centre[form_level], form_delta);
+        form_page[form_level] = offset_add(form_record.centre[form_level], form_delta);
       end
       ReadKindSoft: begin
         for (int unsigned level = 0; level < PageLevelsMax; level++) begin
@@ -302,23 +321,25 @@ module tvn_seq_issue
         end else if (form_tier == TierRetry) begin
           form_page = form_word;
         end else if (form_tier == TierValley) begin
-          form_page = form_context.valley;
+          form_page = form_record.valley;
         end
       end
     endcase
 
-    form_command = '0;
-    form_command.read_id = form_read_id;
-    form_command.die = form_context.die;
-    form_command.page_addr = form_context.page_addr;
-    form_command.cw_index = form_context.cw_index;
+    form_command.page = form_page;
     form_command.page_type = form_context.page_type;
-    form_command.offsets = spread_offsets(form_context.page_type, form_page);
+    form_command.cw_index = form_record.cw_index;
+    form_command.page_addr = form_record.page_addr;
+    form_command.die = form_context.die;
+    form_command.read_id = form_read_id;
   end
 
-  // the tier 0 offsets become the centre of the later tiers
-  assign centre_valid = form_valid && form_kind == ReadKindHard && form_tier == TierHard;
-  assign centre_page = lookup_page;
+  // The tier 0 offsets become the centre of the later tiers, and those of a table retry are
+  // kept for the history write.
+  assign offsets_valid = form_valid && form_kind == ReadKindHard &&
+      (form_tier == TierHard || form_tier == TierRetry);
+  assign offsets_retry = form_tier == TierRetry;
+  assign offsets_page = form_page;
 
   assign read_alloc.discard_valid = rst_n && form_valid && form_discard;
   assign read_alloc.discard_id = form_read_id;
@@ -329,7 +350,7 @@ module tvn_seq_issue
   assign fcmd_push_valid = form_valid;
 
   tvn_fifo #(
-      .Width($bits(flash_cmd_t)),
+      .Width($bits(queued_command_t)),
       .Depth(FcmdDepth)
   ) u_fcmd_queue (
       .clk(clk),
@@ -339,9 +360,21 @@ module tvn_seq_issue
       .push_data(form_command),
       .pop_valid(fcmd_valid),
       .pop_ready(fcmd_ready),
-      .pop_data(fcmd),
+      .pop_data(head_command),
       .count(fcmd_count)
   );
+
+  // The queue holds the four page-level offsets, and they are placed on the read levels of the
+  // page type as the command leaves, which keeps 88 bits an entry out of the queue.
+  always_comb begin
+    fcmd = '0;
+    fcmd.offsets = spread_offsets(head_command.page_type, head_command.page);
+    fcmd.page_type = head_command.page_type;
+    fcmd.cw_index = head_command.cw_index;
+    fcmd.page_addr = head_command.page_addr;
+    fcmd.die = head_command.die;
+    fcmd.read_id = head_command.read_id;
+  end
 
   // tags with reads held here
   always_comb begin

@@ -7,6 +7,7 @@ module tvn_seq_ladder
     input logic stage2_valid,
     input event_t stage2_event,
     input context_t stage2_context,
+    input record_t stage2_record,
     input logic stage2_dead,
     input logic stage2_current,
 
@@ -15,12 +16,12 @@ module tvn_seq_ladder
     input config_t cfg,
     // verilator lint_on UNUSEDSIGNAL
     input logic [BudgetWidth-1:0] budget_left,
-    input page_offsets_t centre,
-    input logic [ApbDataWidth-1:0] history_word,
     output logic [SweepStepWidth-1:0] sweep_steps,
 
     output logic context_write,
     output context_t next_context,
+    output logic record_write,
+    output record_t next_record,
     output logic job_push,
     output job_t job_entry,
     output logic outcome_push,
@@ -100,6 +101,8 @@ module tvn_seq_ladder
   always_comb begin
     context_write = 1'b0;
     next_context = stage2_context;
+    record_write = 1'b0;
+    next_record = stage2_record;
     failed_attempt = 1'b0;
     tier_failed = 1'b0;
     answer = 1'b0;
@@ -132,15 +135,19 @@ module tvn_seq_ladder
             next_context.state = CtxRead;
             next_context.gen = stage2_event.req.gen;
             next_context.die = stage2_event.req.die;
-            next_context.page_addr = stage2_event.req.page_addr;
-            next_context.cw_index = stage2_event.req.cw_index;
             next_context.page_type = stage2_event.req.page_type;
-            next_context.wl_group = stage2_event.req.wl_group;
             next_context.tier = TierHard;
             next_context.entry = '0;
             next_context.answered = '0;
             next_context.unit = '0;
             next_context.valley_valid = 1'b0;
+            record_write = 1'b1;
+            next_record.page_addr = stage2_event.req.page_addr;
+            next_record.cw_index = stage2_event.req.cw_index;
+            next_record.wl_group = stage2_event.req.wl_group;
+            next_record.centre = '0;
+            next_record.retry = '0;
+            next_record.valley = '0;
             plan_load = 1'b1;
             plan_entry.tier = TierHard;
             plan_entry.unit = '0;
@@ -274,8 +281,9 @@ module tvn_seq_ladder
               stage2_event.unit == stage2_context.unit &&
               (stage2_context.state == CtxValley || stage2_context.state == CtxGather)) begin
             context_write = 1'b1;
-            next_context.valley = stage2_event.offsets;
             next_context.valley_valid = 1'b1;
+            record_write = 1'b1;
+            next_record.valley = stage2_event.offsets;
             if (stage2_context.state == CtxValley) begin
               next_context.state = CtxRead;
               plan_load = 1'b1;
@@ -291,9 +299,9 @@ module tvn_seq_ladder
     // jobs carry the request fields
     if (job_entry.op != JobRelease) begin
       job_entry.page_type = stage2_context.page_type;
-      job_entry.wl_group = stage2_context.wl_group;
+      job_entry.wl_group = stage2_record.wl_group;
       job_entry.seed =
-          scrambler_seed(stage2_context.die, stage2_context.page_addr, stage2_context.cw_index);
+          scrambler_seed(stage2_context.die, stage2_record.page_addr, stage2_record.cw_index);
       job_entry.iter_limit = hard_iter_limit;
       job_entry.depth = DepthHard;
       if (job_entry.op == JobSoft) begin
@@ -354,9 +362,10 @@ module tvn_seq_ladder
   // offsets of the read that delivered the data
   always_comb begin
     unique case (stage2_context.tier)
-      TierRetry: history_offsets = history_word;
-      TierValley: history_offsets = stage2_context.valley;
-      default: history_offsets = stage2_context.valley_valid ? stage2_context.valley : centre;
+      TierRetry: history_offsets = stage2_record.retry;
+      TierValley: history_offsets = stage2_record.valley;
+      default:
+      history_offsets = stage2_context.valley_valid ? stage2_record.valley : stage2_record.centre;
     endcase
   end
 

@@ -47,22 +47,32 @@ package tvn_seq_pkg;
     CtxValley = 3'd6
   } context_state_e;
 
-  // ladder state of one tag
+  // ladder state of one tag, in flops
   typedef struct packed {
     context_state_e state;
     gen_t gen;
     logic [DieWidth-1:0] die;
-    logic [PageAddrWidth-1:0] page_addr;
-    logic [CwIndexWidth-1:0] cw_index;
     logic [PageTypeWidth-1:0] page_type;
-    logic [WlGroupWidth-1:0] wl_group;
     tier_e tier;
     logic [EntryIndexWidth-1:0] entry;
     logic [TierReadsWidth-1:0] answered;
     logic [SoftBufWidth-1:0] unit;
-    page_offsets_t valley;
     logic valley_valid;
   } context_t;
+
+  // request fields and offsets of one tag, in the record file
+  typedef struct packed {
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [CwIndexWidth-1:0] cw_index;
+    logic [WlGroupWidth-1:0] wl_group;
+    page_offsets_t centre;
+    page_offsets_t retry;
+    page_offsets_t valley;
+  } record_t;
+
+  // Three 46-bit register-file words a tag. The wrapper keeps arrays of up to 4,096 bits in
+  // flops, and 32 records of their own 125 bits would stay there.
+  localparam int unsigned RecordWordWidth = 138;
 
   typedef enum logic [2:0] {
     EventStart = 3'd0,

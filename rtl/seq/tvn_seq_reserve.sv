@@ -2,7 +2,8 @@ module tvn_seq_reserve
   import tvn_pkg::*;
   import tvn_seq_pkg::*;
 #(
-    parameter int unsigned UnitWidth = 1
+    parameter int unsigned UnitWidth = 1,
+    parameter int unsigned ReleaseStages = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,8 +31,23 @@ module tvn_seq_reserve
     output gen_t grant_gen,
     output logic [UnitWidth-1:0] grant_unit,
 
+    input logic release_request,
+    input logic [UnitWidth-1:0] release_request_unit,
+    input tag_t release_request_tag,
+    input gen_t release_request_gen,
+    output logic release_valid,
+    output logic [UnitWidth-1:0] release_unit,
+    output tag_t release_tag,
+    output gen_t release_gen,
+
     output logic [TagCount-1:0] busy
 );
+
+  typedef struct packed {
+    logic [UnitWidth-1:0] unit;
+    tag_t tag;
+    gen_t gen;
+  } release_t;
 
   logic [TagCount-1:0] wanted;
   logic request_valid;
@@ -39,6 +55,8 @@ module tvn_seq_reserve
   logic select;
   logic request_fire;
   logic request_killed;
+  logic [ReleaseStages-1:0] release_pending;
+  release_t release_line[ReleaseStages];
 
   assign pick_tag = round_robin_pick(wanted, pointer);
   assign request_offered = rst_n && request_valid;
@@ -97,6 +115,32 @@ module tvn_seq_reserve
     end
   end
 
+  // release line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_pending <= '0;
+    end else begin
+      release_pending[0] <= release_request;
+      for (int unsigned index = 1; index < ReleaseStages; index++) begin
+        release_pending[index] <= release_pending[index-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_line[0].unit <= release_request_unit;
+    release_line[0].tag  <= release_request_tag;
+    release_line[0].gen  <= release_request_gen;
+    for (int unsigned index = 1; index < ReleaseStages; index++) begin
+      release_line[index] <= release_line[index-1];
+    end
+  end
+
+  assign release_valid = rst_n && release_pending[ReleaseStages-1];
+  assign release_unit  = release_line[ReleaseStages-1].unit;
+  assign release_tag   = release_line[ReleaseStages-1].tag;
+  assign release_gen   = release_line[ReleaseStages-1].gen;
+
   always_comb begin
     busy = wanted;
     if (request_valid) begin
@@ -104,6 +148,11 @@ module tvn_seq_reserve
     end
     if (grant_valid) begin
       busy[grant_tag] = 1'b1;
+    end
+    for (int unsigned index = 0; index < ReleaseStages; index++) begin
+      if (release_pending[index]) begin
+        busy[release_line[index].tag] = 1'b1;
+      end
     end
   end
 

@@ -8,9 +8,7 @@ module tvn_seq_retry_table
     tvn_table_if.unit retry_table,
 
     input  logic [RetryIndexWidth-1:0] lookup_index,
-    output logic [   ApbDataWidth-1:0] lookup_word,
-    input  logic [RetryIndexWidth-1:0] history_index,
-    output logic [   ApbDataWidth-1:0] history_word
+    output logic [   ApbDataWidth-1:0] lookup_word
 );
 
   logic [ApbDataWidth-1:0] words[RetryWords];
@@ -39,8 +37,7 @@ module tvn_seq_retry_table
     end
   end
 
-  // ladder lookups
-  assign lookup_word  = words[lookup_index];
-  assign history_word = words[history_index];
+  // command lookup
+  assign lookup_word = words[lookup_index];
 
 endmodule

@@ -1,0 +1,161 @@
+module tvn_seq_arbiter
+  import tvn_pkg::*;
+  import tvn_seq_pkg::*;
+#(
+    parameter bit EnableTracker = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    tvn_start_if.seq start,
+    tvn_read_done_if.seq read_done,
+    tvn_decode_result_if.seq decode_result,
+    tvn_crc_result_if.seq crc_result,
+
+    input logic soft_grant_valid,
+    output logic soft_grant_ready,
+    input tag_t soft_grant_tag,
+    input gen_t soft_grant_gen,
+    input soft_buf_t soft_grant_unit,
+
+    input logic sweep_grant_valid,
+    output logic sweep_grant_ready,
+    input tag_t sweep_grant_tag,
+    input gen_t sweep_grant_gen,
+    input sweep_slot_t sweep_grant_unit,
+
+    input logic sweep_result_valid,
+    output logic sweep_result_ready,
+    input tag_t sweep_result_tag,
+    input gen_t sweep_result_gen,
+    input sweep_slot_t sweep_result_slot,
+    input page_offsets_t sweep_result_offsets,
+
+    input logic queue_room,
+    input logic stage1_valid,
+    input tag_t stage1_tag,
+    input logic record_claimed,
+
+    output logic   grant_valid,
+    output event_t grant_event
+);
+
+  localparam int unsigned SourceCount = 7;
+  localparam int unsigned SourceWidth = $clog2(SourceCount);
+
+  localparam logic [SourceWidth-1:0] SourceStart = 3'd0;
+  localparam logic [SourceWidth-1:0] SourceReadDone = 3'd1;
+  localparam logic [SourceWidth-1:0] SourceDecode = 3'd2;
+  localparam logic [SourceWidth-1:0] SourceCrc = 3'd3;
+  localparam logic [SourceWidth-1:0] SourceSoftGrant = 3'd4;
+  localparam logic [SourceWidth-1:0] SourceSweepGrant = 3'd5;
+  localparam logic [SourceWidth-1:0] SourceSweepResult = 3'd6;
+
+  event_t source_event[SourceCount];
+  logic [SourceCount-1:0] source_valid;
+  logic [SourceCount-1:0] source_grant;
+  logic [SourceWidth-1:0] source_pointer;
+  logic [SourceWidth-1:0] granted_source;
+
+  // event sources
+  always_comb begin
+    for (int unsigned index = 0; index < SourceCount; index++) begin
+      source_event[index] = '0;
+    end
+
+    source_event[SourceStart].kind = EventStart;
+    source_event[SourceStart].tag = start.req.tag;
+    source_event[SourceStart].gen = start.req.gen;
+    source_event[SourceStart].req = start.req;
+
+    source_event[SourceReadDone].kind = EventReadDone;
+    source_event[SourceReadDone].tag = read_done.tag;
+    source_event[SourceReadDone].gen = read_done.gen;
+    source_event[SourceReadDone].read_kind = read_done.kind;
+    source_event[SourceReadDone].aux = read_done.aux;
+    source_event[SourceReadDone].result = read_done.result;
+    source_event[SourceReadDone].hard_buf = read_done.hard_buf;
+
+    source_event[SourceDecode].kind = EventDecode;
+    source_event[SourceDecode].tag = decode_result.tag;
+    source_event[SourceDecode].gen = decode_result.gen;
+    source_event[SourceDecode].pass = decode_result.success;
+    source_event[SourceDecode].soft_job = decode_result.soft_job;
+
+    source_event[SourceCrc].kind = EventCrc;
+    source_event[SourceCrc].tag = crc_result.tag;
+    source_event[SourceCrc].gen = crc_result.gen;
+    source_event[SourceCrc].pass = crc_result.pass;
+
+    source_event[SourceSoftGrant].kind = EventSoftGrant;
+    source_event[SourceSoftGrant].tag = soft_grant_tag;
+    source_event[SourceSoftGrant].gen = soft_grant_gen;
+    source_event[SourceSoftGrant].unit = soft_grant_unit;
+
+    source_event[SourceSweepGrant].kind = EventSweepGrant;
+    source_event[SourceSweepGrant].tag = sweep_grant_tag;
+    source_event[SourceSweepGrant].gen = sweep_grant_gen;
+    source_event[SourceSweepGrant].unit = SoftBufWidth'(sweep_grant_unit);
+
+    source_event[SourceSweepResult].kind = EventSweepResult;
+    source_event[SourceSweepResult].tag = sweep_result_tag;
+    source_event[SourceSweepResult].gen = sweep_result_gen;
+    source_event[SourceSweepResult].unit = SoftBufWidth'(sweep_result_slot);
+    source_event[SourceSweepResult].offsets = sweep_result_offsets;
+  end
+
+  // Start and sweep result are the events that write the record file in stage 2. They wait
+  // while a tier 0 or tier 1 read on offer may be granted, because its offsets take the write
+  // port two cycles after the grant, when an event granted now would be in stage 2.
+  assign source_valid = {
+    EnableTracker && sweep_result_valid && !record_claimed,
+    sweep_grant_valid,
+    soft_grant_valid,
+    crc_result.valid,
+    decode_result.valid,
+    read_done.valid,
+    start.valid && !record_claimed
+  };
+
+  // round-robin grant
+  // An event is held back while an event of the same tag sits in stage 1, because that
+  // one writes its context only at the end of stage 2, after the newcomer would read it.
+  always_comb begin
+    logic [  SourceWidth:0] wide_index;
+    logic [SourceWidth-1:0] index;
+    source_grant   = '0;
+    granted_source = '0;
+    for (int unsigned offset = 0; offset < SourceCount; offset++) begin
+      wide_index = {1'b0, source_pointer} + (SourceWidth + 1)'(offset);
+      if (wide_index >= (SourceWidth + 1)'(SourceCount)) begin
+        wide_index = wide_index - (SourceWidth + 1)'(SourceCount);
+      end
+      index = SourceWidth'(wide_index);
+      if (rst_n && queue_room && source_grant == '0 && source_valid[index] &&
+          !(stage1_valid && stage1_tag == source_event[index].tag)) begin
+        source_grant[index] = 1'b1;
+        granted_source = index;
+      end
+    end
+  end
+
+  assign grant_valid = source_grant != '0;
+  assign grant_event = source_event[granted_source];
+  assign start.ready = source_grant[SourceStart];
+  assign read_done.ready = source_grant[SourceReadDone];
+  assign decode_result.ready = source_grant[SourceDecode];
+  assign crc_result.ready = source_grant[SourceCrc];
+  assign soft_grant_ready = source_grant[SourceSoftGrant];
+  assign sweep_grant_ready = source_grant[SourceSweepGrant];
+  assign sweep_result_ready = source_grant[SourceSweepResult];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      source_pointer <= '0;
+    end else if (grant_valid) begin
+      source_pointer <= granted_source == SourceWidth'(SourceCount - 1) ? '0 :
+          granted_source + 1'b1;
+    end
+  end
+
+endmodule
