@@ -62,11 +62,13 @@ module tb_syn;
     bit wrong_gen_kill;
     int late_kill_delay = -1;
     int discard_beat = -1;
+    int forced_id = -1;
     int ones_count;
 
     // observed
     bit started;
     int start_cycle;
+    int end_cycle;
     bit ended;
     bit dropped_at_start;
     bit has_buffer;
@@ -388,7 +390,7 @@ module tb_syn;
 
   // flash data driver, one burst at a time, each beat held until taken
   task automatic send_burst(burst_c b);
-    b.read_id = read_id_t'(pick_read_id());
+    b.read_id = read_id_t'(b.forced_id >= 0 ? b.forced_id : pick_read_id());
     id_taken[b.read_id] = 1'b1;
     if (b.known) begin
       entries[b.read_id] = '{
@@ -626,7 +628,10 @@ module tb_syn;
         stall_cycles++;
       end
       if (kill.valid) note_kill();
-      if (fdata_tvalid && fdata_tready && fdata_tlast) active.ended = 1'b1;
+      if (fdata_tvalid && fdata_tready && fdata_tlast) begin
+        active.ended = 1'b1;
+        active.end_cycle = cycle;
+      end
       check_busy();
       if (events.events.unknown_id) event_unknown++;
       if (events.events.bad_length) event_bad_length++;
@@ -1034,6 +1039,26 @@ module tb_syn;
     wait_idle(20000);
   endtask
 
+  // a stale burst on the read ID of the burst before it, in the cycle that ID is freed
+  task automatic stale_after_free();
+    burst_c b;
+    burst_c stale;
+    gaps = 1'b0;
+    alloc_random = 1'b0;
+    for (int kind = 0; kind < 3; kind++) begin
+      b = make_burst(PayloadClean, LengthRight, 1'b0, 1'b1, 1'b0, read_kind_e'(kind));
+      stale = make_burst(PayloadRandom, LengthRight, 1'b0, 1'b0, 1'b0, read_kind_e'(kind));
+      send_burst(b);
+      stale.forced_id = int'(b.read_id);
+      send_burst(stale);
+      if (stale.start_cycle != b.end_cycle + 1)
+        fail($sformatf("stale burst %0d did not follow at once", stale.serial));
+    end
+    gaps = 1'b1;
+    alloc_random = 1'b1;
+    wait_idle(20000);
+  endtask
+
   // back to back with no backpressure, hard, sweep and soft in turn, one beat a cycle expected at 512
   task automatic line_rate();
     int cycles;
@@ -1140,6 +1165,11 @@ module tb_syn;
     directed_streamed();
     final_checks();
     $display("syn_unit: soft and sweep cases checked, %0d errors so far", errors);
+
+    stale_after_free();
+    final_checks();
+    $display("syn_unit: bursts on a read ID freed a cycle before checked, %0d errors so far",
+             errors);
 
     reset_mid_burst();
     final_checks();

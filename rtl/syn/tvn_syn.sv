@@ -53,6 +53,7 @@ module tvn_syn
   // input stage, the entry's tier is not needed here
   // verilator lint_off UNUSEDSIGNAL
   read_entry_t lookup_entry;
+  read_entry_t tracker_entry;
   // verilator lint_on UNUSEDSIGNAL
   read_entry_t head_entry;
   logic head_valid;
@@ -171,8 +172,18 @@ module tvn_syn
   logic event_read_fault;
 
   // read ID lookup, held while a hard first beat waits for a buffer
+  // The tracker clears an entry a cycle after the last beat of its burst, so a burst that
+  // follows at once with the same read ID is taken as one of a free ID here.
   assign read_lookup.id = fdata_tid;
-  assign lookup_entry = head_valid ? head_entry : read_lookup.entry;
+
+  always_comb begin
+    tracker_entry = read_lookup.entry;
+    if (id_free_valid && id_free_id == fdata_tid) begin
+      tracker_entry.valid = 1'b0;
+    end
+  end
+
+  assign lookup_entry = head_valid ? head_entry : tracker_entry;
 
   // kill matches
   assign entry_kill_hit = kill.valid && kill.tag == lookup_entry.tag
@@ -267,7 +278,7 @@ module tvn_syn
       head_valid  <= fdata_tvalid && first_beat && mode_now == BurstHard && !beat_accept;
       head_killed <= fdata_tvalid && first_beat && !beat_accept && killed_now;
       if (!head_valid) begin
-        head_entry <= read_lookup.entry;
+        head_entry <= tracker_entry;
       end
     end
   end

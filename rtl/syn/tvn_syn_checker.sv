@@ -59,6 +59,7 @@ module tvn_syn_checker
   localparam int unsigned IndexWidth = $clog2(BeatCount + 1);
   localparam int unsigned SoftBeatWidth = $clog2(BeatCount);
 
+  read_entry_t entry_seen;
   logic beat;
   logic first_beat;
   logic in_burst;
@@ -86,18 +87,26 @@ module tvn_syn_checker
   logic [SoftBeatWidth-1:0] expect_beat;
   logic [StreamWidth-1:0] expect_data;
 
+  // an entry whose read ID is freed in this cycle is free to a burst that starts now
+  always_comb begin
+    entry_seen = lookup_entry;
+    if (lookup_free_valid && lookup_free_id == fdata_tid) begin
+      entry_seen.valid = 1'b0;
+    end
+  end
+
   assign beat = fdata_tvalid && fdata_tready;
   assign first_beat = beat && !in_burst;
   assign alloc_fire = alloc_valid && alloc_ready;
   assign done_fire = done_valid && done_ready;
   assign done_handover = done_result == ReadClean || done_result == ReadErrors;
-  assign first_hard = lookup_entry.valid && !lookup_entry.discard
-      && lookup_entry.kind == ReadKindHard;
-  assign first_soft = lookup_entry.valid && !lookup_entry.discard
-      && lookup_entry.kind == ReadKindSoft
-      && !(kill_valid && kill_tag == lookup_entry.tag && kill_gen == lookup_entry.gen);
+  assign first_hard = entry_seen.valid && !entry_seen.discard
+      && entry_seen.kind == ReadKindHard;
+  assign first_soft = entry_seen.valid && !entry_seen.discard
+      && entry_seen.kind == ReadKindSoft
+      && !(kill_valid && kill_tag == entry_seen.tag && kill_gen == entry_seen.gen);
   assign soft_now = in_burst ? burst_soft : first_soft;
-  assign unit_now = in_burst ? burst_unit : lookup_entry.aux.unit;
+  assign unit_now = in_burst ? burst_unit : entry_seen.aux.unit;
   assign index_now = in_burst ? burst_index : '0;
 
   // soft beats expected on the assembler port one cycle after they are taken
@@ -137,12 +146,12 @@ module tvn_syn_checker
         in_burst <= !fdata_tlast;
       end
       if (first_beat) begin
-        burst_entry_valid <= lookup_entry.valid;
+        burst_entry_valid <= entry_seen.valid;
         burst_id <= fdata_tid;
         burst_has_buf <= alloc_fire;
         burst_buf <= alloc_buf;
       end
-      expect_id_free <= beat && fdata_tlast && (first_beat ? lookup_entry.valid : burst_entry_valid);
+      expect_id_free <= beat && fdata_tlast && (first_beat ? entry_seen.valid : burst_entry_valid);
       expect_id <= fdata_tid;
     end
   end
@@ -202,7 +211,7 @@ module tvn_syn_checker
   // soft beats go to the assembler without a hard buffer and never stall
   alloc_only_hard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> lookup_entry.valid && lookup_entry.kind == ReadKindHard);
+      alloc_valid |-> entry_seen.valid && entry_seen.kind == ReadKindHard);
 
   soft_never_stalls :
   assert property (@(posedge clk) disable iff (!rst_n)
