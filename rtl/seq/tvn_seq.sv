@@ -328,11 +328,13 @@ module tvn_seq
   assign history.write_valid = rst_n && history_write_valid;
 
   // retry table
+  // read at the grant, so that the word reaches the forming stage
   tvn_seq_retry_table u_retry_table (
       .clk(clk),
       .rst_n(rst_n),
       .retry_table(retry_table),
-      .lookup_index(RetryIndexWidth'({contexts[form_tag].page_type, contexts[form_tag].entry})),
+      .lookup_read(issue_record_read),
+      .lookup_index(RetryIndexWidth'({contexts[lookup_tag].page_type, contexts[lookup_tag].entry})),
       .lookup_word(form_word)
   );
 
