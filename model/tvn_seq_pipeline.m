@@ -87,6 +87,11 @@ ruleset offer: choice_t; kind: kind_t; writes_record: boolean; next_read: boolea
   rule "clock"
     -- a restart only on a killed context, the way a new request arrives
     restart = TAGS | !contexts[restart].active
+    -- choices that cannot change the next state take one value only, which
+    -- leaves the states explored as they are and fires fewer rules
+    & (offer != TAGS | (kind = Step & !writes_record))
+    & (!next_read | (stage2.valid & stage2.kind = Step))
+    & (!first | (!alloc_valid & exists t: tag_t do issue_wanted[t] endexists))
   ==>
   var
     grant: boolean;
@@ -116,8 +121,10 @@ ruleset offer: choice_t; kind: kind_t; writes_record: boolean; next_read: boolea
       assert stage2.seen = written[stage2.tag] "event read a context older than the last write";
     endif;
 
-    -- record file write port
-    record_write := write & stage2.writes_record;
+    -- record file write port: stage 2 writes the record of a start or sweep
+    -- result that is not killed, whatever the context it read
+    record_write := stage2.valid & stage2.writes_record & !stage2.killed &
+                    !kill_hits(kill, stage2.tag, stage2.gen);
     assert !(record_write & centre_write) "two record writes in one cycle";
     centre_write := form_centre;
     form_centre := claimed;
