@@ -265,7 +265,8 @@ every cycle.
      - One instance for soft buffers and one for sweep slots (only with
        ``EnableTracker``), each with its release line.
    * - ``tvn_seq_retry_table``
-     - The retry table, with one lookup for the flash command.
+     - The retry table in two register-file copies, one for register access
+       and one for the flash command, and a written bit for each word.
    * - ``tvn_seq_job_queue``
      - Four jobs toward the scheduler, with the kill rewrite of queued jobs.
 
@@ -310,6 +311,54 @@ events are held at the arbiter while a tier 0 or tier 1 read is on offer,
 because an event granted in the cycle of that read's grant would write the
 record in the same cycle as its offsets. The valley is still zero when these
 offsets are written. Without the tracker the centre is zero.
+
+The retry table is held twice, each copy a ``fakeregfile_64x64`` behind
+``tvn_ram_1r1w``, and every register write goes to both. One copy answers the
+register access a cycle after the address, as the flops did before. The other
+is read at the read-ID grant with the page type and entry of the granted tag,
+so its word reaches the command forming stage. A word that has not been
+written since reset reads as its reset value, taken from a written bit for
+each of the 56 words, so the table needs no reset sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Held in
+     - Reason
+   * - Records
+     - 32 x 125 bits
+     - Register files, eight ``fakeregfile_32x46`` after synthesis (the sweep
+       copy keeps only the two words that hold the centre)
+     - Each reader takes one tag a cycle and can read it a cycle ahead.
+   * - Retry table
+     - 56 x 32 bits
+     - Two ``fakeregfile_64x64``
+     - Both readers take one word a cycle and can read it a cycle ahead.
+   * - Contexts
+     - 32 x 29 bits
+     - Flops
+     - Up to eight tags are read in one cycle (stage 1, the read on offer,
+       the kill, the pick and request of each reservation), stage 2 and the
+       kill write in the same cycle, and ``kill.busy`` looks at every state.
+   * - Issue state of each tag
+     - 32 x 42 bits
+     - Flops
+     - The plan, the reads left and in flight, the sweep step and level and
+       the budget of every tag change in one cycle for the pick, a read
+       done, a new plan and a stop, and every tag's wish to read feeds the
+       round-robin pick.
+   * - Written bits of the retry table
+     - 56 bits
+     - Flops
+     - They are cleared by reset.
+   * - Queues, stage and request registers
+     - 1,113 of the 3,441 flops after synthesis
+     - Flops
+     - Four flash commands, four jobs, four outcomes, the events in stage 1
+       and 2, the offsets write, the reservation requests and the nine-stage
+       soft release line are small and change every cycle.
 
 Read issue
 ^^^^^^^^^^
@@ -978,13 +1027,14 @@ parent, and the output unit, the syndrome unit, the assembler, the tracker
 and the register block fall into the top level. The table gives standard
 cells (macros not counted) from the synthesis step of the OpenROAD flow at
 the slow corner. The Z = 64 run (``make pnr-block-synth``) is of this release
-except for the recovery sequencer, whose context offsets had been moved into
-a register file in a version that failed the reset test and was taken out,
-so the sequencer row gives the previous run, whose sequencer RTL differs from
-this release only in the job queue. The Z = 512 run (``make synth``, three
-hours) is of the design before the output buffers, the tracker's figures and
-history, the statistics counters, the context request fields and the
-scheduler's syndrome stores were moved into register files.
+except for the recovery sequencer, whose row gives a synthesis of the unit
+alone under its generated top (the flow of ``make pnr UNITS=tvn_seq``, run to
+its synthesis step). The block run had an earlier version of the sequencer
+with its records in register files and the retry table in flops. The Z = 512
+run (``make synth``, three hours) is of the design before the output buffers,
+the tracker's figures and history, the statistics counters, the context
+request fields, the scheduler's syndrome stores and the sequencer's records
+and retry table were moved into register files.
 
 .. list-table::
    :header-rows: 1
@@ -1008,12 +1058,12 @@ scheduler's syndrome stores were moved into register files.
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 67,500 (previous run)
+     - 26,116 and 10 macros (unit alone)
      - 67,400
      - 30,000
-     - 32 contexts of request fields, offsets and counters are read by the
-       ladder and the issue path in every cycle. Centre and valley offsets
-       can move to a register file.
+     - 32 contexts of state and counters and the issue state of every tag
+       are read by the ladder and the issue path in every cycle. Records and
+       the retry table are in register files.
    * - Context manager (``tvn_ctx``)
      - 24,300
      - 30,500
@@ -1041,7 +1091,7 @@ scheduler's syndrome stores were moved into register files.
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history are register files.
    * - Total
-     - 247,100 as run, about 276,600 with the sequencer of this release
+     - 247,100 as run, about 235,200 with the sequencer of this release
      - 1,499,700
      - 262,000
      -
