@@ -52,10 +52,10 @@ module tvn_seq_retry_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      access_valid <= 1'b0;
+      access_valid   <= 1'b0;
       access_written <= 1'b0;
     end else begin
-      access_valid <= access_mapped;
+      access_valid   <= access_mapped;
       access_written <= written[access_index];
     end
   end

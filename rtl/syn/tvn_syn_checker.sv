@@ -100,8 +100,7 @@ module tvn_syn_checker
   assign alloc_fire = alloc_valid && alloc_ready;
   assign done_fire = done_valid && done_ready;
   assign done_handover = done_result == ReadClean || done_result == ReadErrors;
-  assign first_hard = entry_seen.valid && !entry_seen.discard
-      && entry_seen.kind == ReadKindHard;
+  assign first_hard = entry_seen.valid && !entry_seen.discard && entry_seen.kind == ReadKindHard;
   assign first_soft = entry_seen.valid && !entry_seen.discard
       && entry_seen.kind == ReadKindSoft
       && !(kill_valid && kill_tag == entry_seen.tag && kill_gen == entry_seen.gen);
