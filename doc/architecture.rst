@@ -469,8 +469,9 @@ and its queued soft jobs leave the queue at the end of the kill cycle, because
 the assembler frees their buffer on the same kill. Only releases are offered
 for a killed generation after its kill cycle.
 ``kill.busy`` covers the context, events in the pipeline, plans, read-ID
-requests, commands being formed, reservation bits and requests, held grants,
-queued jobs and soft releases still in their delay.
+requests, commands being formed, offsets being written to the record,
+reservation bits and requests, held grants, queued jobs and releases still in
+their delay.
 
 Protocol model of the soft tiers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
