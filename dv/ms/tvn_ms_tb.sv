@@ -516,7 +516,8 @@ module tvn_ms_tb;
     if (rst_n && watch_saturation && dut.write_stage[4].valid) begin
       for (int i = 0; i < Z; i++) begin
         logic signed [AppWidth-1:0] value;
-        value = dut.app_wdata[i*AppWidth+:AppWidth];
+        value = dut.write_stage[4].slot ? dut.g_slot[1].u_memory.app_wdata_q[i*AppWidth+:AppWidth] :
+            dut.g_slot[0].u_memory.app_wdata_q[i*AppWidth+:AppWidth];
         if (value == AppWidth'(tvn_ms_pkg::AppMaxValue) ||
             value == -AppWidth'(tvn_ms_pkg::AppMaxValue)) begin
           saturated_writes++;

@@ -15,8 +15,6 @@ module tvn_ms
     tvn_config_if.unit config_bus
 );
 
-  localparam int unsigned LaneShiftWidth = $clog2(Z);
-
   // the schedule ROM was checked against this pipeline
   if (WriteLag != ReadToWriteLag) begin : g_lag_mismatch
     $error(
@@ -30,12 +28,19 @@ module tvn_ms
     $error("tvn_ms: Z must be a power of two from 8 to 512");
   end
 
+  localparam int unsigned Copies = Z / LanesPerCopy;
+
   block_t issue;
-  block_t read_stage[1:4];
-  block_t delay_line[PhaseTwoDelay];
+  // the stores and the datapath each take only some fields of a block
+  /* verilator lint_off UNUSEDSIGNAL */
+  block_t issue_next;
+  block_t q_read_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  block_t read_stage[1:3];
   block_t q_read_block;
   block_t write_stage[1:4];
   logic [1:0] halt_write;
+  logic [1:0] halt_write_next;
 
   // load handshake
   logic [1:0] load_open;
@@ -76,10 +81,12 @@ module tvn_ms
       .load_open(load_open),
       .ctrl(ctrl),
       .kill(kill),
+      .issue_next(issue_next),
       .issue(issue),
       .decide(write_stage[3]),
       .block_stable(block_stable),
       .layer_satisfied(layer_satisfied),
+      .halt_write_next(halt_write_next),
       .halt_write(halt_write),
       .readout_start(readout_start),
       .readout_header(readout_header),
@@ -87,133 +94,198 @@ module tvn_ms
       .readout_busy(readout_busy)
   );
 
-  // block pipeline
+  // block pipeline, only the valid bits reset
   always_ff @(posedge clk) begin
+    read_stage[1] <= issue;
+    for (int s = 2; s <= 3; s++) begin
+      read_stage[s] <= read_stage[s-1];
+    end
+    q_read_block   <= q_read_ahead;
+    write_stage[1] <= q_read_block;
+    for (int s = 2; s <= 4; s++) begin
+      write_stage[s] <= write_stage[s-1];
+    end
     if (!rst_n) begin
-      read_stage  <= '{default: '0};
-      delay_line  <= '{default: '0};
-      write_stage <= '{default: '0};
-    end else begin
-      read_stage[1] <= issue;
-      for (int s = 2; s <= 4; s++) begin
-        read_stage[s] <= read_stage[s-1];
+      for (int s = 1; s <= 3; s++) begin
+        read_stage[s].valid <= 1'b0;
       end
-      delay_line[0] <= issue;
-      for (int s = 1; s < PhaseTwoDelay; s++) begin
-        delay_line[s] <= delay_line[s-1];
-      end
-      write_stage[1] <= q_read_block;
-      for (int s = 2; s <= 4; s++) begin
-        write_stage[s] <= write_stage[s-1];
+      q_read_block.valid <= 1'b0;
+      for (int s = 1; s <= 4; s++) begin
+        write_stage[s].valid <= 1'b0;
       end
     end
   end
 
-  assign q_read_block = delay_line[PhaseTwoDelay-1];
+  // The phase-two delay keeps its valid bits in flops and the rest of each block in a
+  // register file written every cycle. The read address trails the write by the delay
+  // less the two cycles of the registered read.
+  localparam int unsigned DelayDepth = 64;
+  localparam int unsigned DelayAddrWidth = $clog2(DelayDepth);
+  localparam logic [DelayAddrWidth-1:0] DelayReadOffset = DelayAddrWidth'(PhaseTwoDelay - 3);
 
-  // slot memories
+  logic [PhaseTwoDelay-2:0] delay_valid;
+  logic [DelayAddrWidth-1:0] delay_pointer;
+  block_t delay_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_valid   <= '0;
+      delay_pointer <= '0;
+    end else begin
+      delay_valid   <= {delay_valid[PhaseTwoDelay-3:0], issue.valid};
+      delay_pointer <= delay_pointer + 1'b1;
+    end
+  end
+
+  tvn_ms_ram_1r1w #(
+      .Width($bits(block_t)),
+      .Depth(DelayDepth),
+      .TilesPerCopy(TilesPerCopy),
+      .ForceMacro(1'b1)
+  ) u_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_en_next(1'b1),
+      .read_addr_next(delay_pointer - DelayReadOffset),
+      .write_en_next(1'b1),
+      .write_addr_next(delay_pointer + 1'b1),
+      .write_data(issue),
+      .read_data(delay_rdata)
+  );
+
+  always_comb begin
+    q_read_ahead = delay_rdata;
+    q_read_ahead.valid = delay_valid[PhaseTwoDelay-2];
+  end
+
+  // Every store is given its accesses a cycle ahead and registers them at its macros,
+  // so each enable and address below is taken from the block one stage earlier.
   logic [Z*AppWidth-1:0] app_rdata[2];
   logic [Z-1:0] edge_rdata[2];
-  logic [Z*MinWordWidth-1:0] min_rdata[2];
   logic [Z-1:0] channel_sign[2];
-  logic [Z*MinWordWidth-1:0] min_wdata;
-  logic [Z*AppWidth-1:0] app_wdata;
+  logic [Z*AppWidth-1:0] app_wdata_next;
   logic [Z-1:0] edge_wdata;
   logic [1:0] out_en;
-  logic [ColumnWidth-1:0] out_col[2];
+  logic [1:0] out_en_next;
+  logic [ColumnWidth-1:0] out_col_next[2];
 
   for (genvar s = 0; s < 2; s++) begin : g_slot
     tvn_ms_slot_memory #(
         .Z(Z)
     ) u_memory (
         .clk(clk),
-        .read_en(issue.valid && issue.slot == s),
-        .read_col(issue.col),
-        .read_edge_addr(issue.edge_addr),
-        .min_read_en(issue.valid && issue.first && issue.slot == s),
-        .min_read_row(issue.row),
+        .rst_n(rst_n),
+        .read_en(issue_next.valid && issue_next.slot == s),
+        .read_col(issue_next.col),
+        .read_edge_addr(issue_next.edge_addr),
         .app_rdata(app_rdata[s]),
         .edge_rdata(edge_rdata[s]),
-        .min_rdata(min_rdata[s]),
-        .write_en(write_stage[4].valid && write_stage[4].slot == s && !halt_write[s]),
-        .write_col(write_stage[4].col),
-        .write_edge_addr(write_stage[4].edge_addr),
-        .app_wdata(app_wdata),
+        .write_en(write_stage[3].valid && write_stage[3].slot == s && !halt_write_next[s]),
+        .write_col(write_stage[3].col),
+        .write_edge_addr(write_stage[3].edge_addr),
+        .write_soon(write_stage[2].valid && write_stage[2].slot == s),
+        .app_wdata(app_wdata_next),
         .edge_wdata(edge_wdata),
-        .min_write_en(read_stage[4].valid && read_stage[4].last && read_stage[4].slot == s &&
-                      !halt_write[s]),
-        .min_write_row(read_stage[4].row),
-        .min_wdata(min_wdata),
         .load_en(load_fire && load.slot == s),
         .load_col(load.col),
         .load_app(load_app),
         .load_sign(load_sign),
-        .out_en(out_en[s]),
-        .out_col(out_col[s]),
+        .out_en(out_en_next[s]),
+        .out_col(out_col_next[s]),
         .channel_sign(channel_sign[s])
     );
   end
 
-  // q buffer, one bank per layer count modulo three
+  // Both slots share one layer-minimum store of 2 x Rows words, addressed by slot and
+  // row. Reads come only from the issued block and writes only from the block in R4,
+  // and the pipeline carries one block a cycle whatever its slot, so the store never
+  // sees two reads or two writes in a cycle.
+  logic [Z*MinWordWidth-1:0] min_rdata;
+  logic [Z*MinWordWidth-1:0] min_wdata;
+
+  tvn_ms_ram_1r1w #(
+      .Width(Z * MinWordWidth),
+      .Depth(2 * Rows),
+      .TilesPerCopy(TilesPerCopy)
+  ) u_min (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_en_next(issue_next.valid && issue_next.first),
+      .read_addr_next({issue_next.slot, issue_next.row}),
+      .write_en_next(read_stage[3].valid && read_stage[3].last &&
+                     !halt_write_next[read_stage[3].slot]),
+      .write_addr_next({read_stage[3].slot, read_stage[3].row}),
+      .write_data(min_wdata),
+      .read_data(min_rdata)
+  );
+
+  // slot select of the reads in R1, a copy per group of lanes
+  logic [Z*AppWidth-1:0] app_read;
+  logic [Z-1:0] edge_read;
+
+  for (genvar g = 0; g < Copies; g++) begin : g_read_slot
+    localparam int unsigned First = g * LanesPerCopy;
+
+    logic slot;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      slot <= issue.slot;
+    end
+
+    assign app_read[First*AppWidth+:LanesPerCopy*AppWidth] =
+        app_rdata[slot][First*AppWidth+:LanesPerCopy*AppWidth];
+    assign edge_read[First+:LanesPerCopy] = edge_rdata[slot][First+:LanesPerCopy];
+  end
+
+  // The q buffer holds one region per layer count modulo three in a single one-read
+  // one-write store, so the read needs no bank select.
+  localparam int unsigned QDepth = QBanks * MaxDegree;
+  localparam int unsigned QAddrWidth = $clog2(QDepth);
+
   logic [Z*QWidth-1:0] q_wdata;
-  logic [Z*QWidth-1:0] q_rdata_bank[QBanks];
   logic [Z*QWidth-1:0] q_rdata;
-  logic [1:0] q_read_bank;
 
-  for (genvar b = 0; b < QBanks; b++) begin : g_q_bank
-    logic write;
-    logic read;
+  function automatic logic [QAddrWidth-1:0] q_address(input logic [1:0] bank,
+                                                      input logic [PositionWidth-1:0] position);
+    return QAddrWidth'(bank) * QAddrWidth'(MaxDegree) + QAddrWidth'(position);
+  endfunction
 
-    assign write = read_stage[3].valid && read_stage[3].q_bank == b;
-    assign read  = q_read_block.valid && q_read_block.q_bank == b;
-
-    tvn_ram_sp #(
-        .Width(Z * QWidth),
-        .Depth(MaxDegree)
-    ) u_q (
-        .clk(clk),
-        .en(write || read),
-        .we(write),
-        .addr(write ? read_stage[3].position : q_read_block.position),
-        .wdata(q_wdata),
-        .rdata(q_rdata_bank[b])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    q_read_bank <= q_read_block.q_bank;
-  end
-
-  assign q_rdata = q_rdata_bank[q_read_bank];
+  tvn_ms_ram_1r1w #(
+      .Width(Z * QWidth),
+      .Depth(QDepth),
+      .TilesPerCopy(TilesPerCopy)
+  ) u_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_en_next(q_read_ahead.valid),
+      .read_addr_next(q_address(q_read_ahead.q_bank, q_read_ahead.position)),
+      .write_en_next(read_stage[2].valid),
+      .write_addr_next(q_address(read_stage[2].q_bank, read_stage[2].position)),
+      .write_data(q_wdata),
+      .read_data(q_rdata)
+  );
 
   // arithmetic
   tvn_ms_datapath #(
       .Z(Z)
   ) u_datapath (
       .clk(clk),
+      .rst_n(rst_n),
       .beta(config_bus.cfg.ms_offset),
-      .read_valid(read_stage[1].valid),
-      .read_first(read_stage[1].first),
-      .read_fresh(read_stage[1].fresh),
-      .read_position(read_stage[1].position),
-      .read_shift(read_stage[1].shift[LaneShiftWidth-1:0]),
-      .app_rdata(app_rdata[read_stage[1].slot]),
-      .edge_rdata(edge_rdata[read_stage[1].slot]),
-      .min_rdata(min_rdata[read_stage[1].slot]),
-      .update_valid(read_stage[3].valid),
-      .update_first(read_stage[3].first),
-      .update_last(read_stage[3].last),
-      .update_parity(read_stage[3].parity),
+      .read_ahead(issue),
+      .update_ahead(read_stage[2]),
+      .message_ahead(q_read_block),
+      .app_rdata(app_read),
+      .edge_rdata(edge_read),
+      .min_rdata(min_rdata),
       .q_wdata(q_wdata),
-      .store_parity(read_stage[4].parity),
       .min_wdata(min_wdata),
       .layer_satisfied(layer_satisfied),
-      .message_position(write_stage[1].position),
-      .message_parity(write_stage[1].parity),
-      .message_shift(write_stage[1].shift[LaneShiftWidth-1:0]),
+      .message_shift(write_stage[1].shift[$clog2(Z)-1:0]),
       .q_rdata(q_rdata),
       .block_stable(block_stable),
-      .app_wdata(app_wdata),
+      .app_wdata_next(app_wdata_next),
       .edge_wdata(edge_wdata)
   );
 
@@ -228,7 +300,8 @@ module tvn_ms
       .withdraw(readout_withdraw[0]),
       .busy(readout_busy[0]),
       .out_en(out_en[0]),
-      .out_col(out_col[0]),
+      .out_en_next(out_en_next[0]),
+      .out_col_next(out_col_next[0]),
       .app_rdata(app_rdata[0]),
       .channel_sign(channel_sign[0]),
       .source(hard_out)
@@ -244,7 +317,8 @@ module tvn_ms
       .withdraw(readout_withdraw[1]),
       .busy(readout_busy[1]),
       .out_en(out_en[1]),
-      .out_col(out_col[1]),
+      .out_en_next(out_en_next[1]),
+      .out_col_next(out_col_next[1]),
       .app_rdata(app_rdata[1]),
       .channel_sign(channel_sign[1]),
       .source(soft_out)

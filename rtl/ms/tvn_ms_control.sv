@@ -15,7 +15,8 @@ module tvn_ms_control
     tvn_ms_ctrl_if.core ctrl,
     tvn_kill_if.unit kill,
 
-    // block entering R0
+    // block entering R0, and the same block a cycle ahead
+    output block_t issue_next,
     output block_t issue,
 
     // block leaving phase two, only its layer fields matter here
@@ -24,6 +25,7 @@ module tvn_ms_control
     /* verilator lint_on UNUSEDSIGNAL */
     input logic block_stable,
     input logic [1:0] layer_satisfied,
+    output logic [1:0] halt_write_next,
     output logic [1:0] halt_write,
 
     // readout per slot
@@ -142,22 +144,26 @@ module tvn_ms_control
     end
   end
 
-  always_ff @(posedge clk) begin
-    issue <= '0;
+  always_comb begin
+    issue_next = '0;
     if (issuing) begin
-      issue.valid <= entry.valid;
-      issue.slot <= current;
-      issue.fresh <= entry_iteration == IterWidth'(1);
-      issue.first <= entry.first;
-      issue.last <= entry.last;
-      issue.q_bank <= entry.first ? (q_bank == 2'd2 ? 2'd0 : q_bank + 1'b1) : q_bank;
-      issue.parity <= entry.first ? !layer_parity : layer_parity;
-      issue.row <= entry.row;
-      issue.col <= entry.col;
-      issue.position <= entry.position;
-      issue.shift <= entry.shift;
-      issue.edge_addr <= entry.edge_addr;
+      issue_next.valid = entry.valid;
+      issue_next.slot = current;
+      issue_next.fresh = entry_iteration == IterWidth'(1);
+      issue_next.first = entry.first;
+      issue_next.last = entry.last;
+      issue_next.q_bank = entry.first ? (q_bank == 2'd2 ? 2'd0 : q_bank + 1'b1) : q_bank;
+      issue_next.parity = entry.first ? !layer_parity : layer_parity;
+      issue_next.row = entry.row;
+      issue_next.col = entry.col;
+      issue_next.position = entry.position;
+      issue_next.shift = entry.shift;
+      issue_next.edge_addr = entry.edge_addr;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    issue <= issue_next;
   end
 
   // stop rule
@@ -173,6 +179,17 @@ module tvn_ms_control
     for (int s = 0; s < 2; s++) begin
       decided[s] = decide.valid && decide.last && decide.slot == s[0] && !halt[s] &&
           state[s] == SlotDecoding;
+    end
+  end
+
+  // a load that ends clears the halt of its slot in the same cycle
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      halt_write_next[s] = halt[s];
+      if (load_fire && load_slot == s[0] && load_last && state[s] != SlotDiscarding &&
+          !kill_load[s]) begin
+        halt_write_next[s] = 1'b0;
+      end
     end
   end
 
@@ -193,7 +210,7 @@ module tvn_ms_control
       result_pending <= '0;
       offer_pending <= '0;
     end else begin
-      halt_write <= halt;
+      halt_write <= halt_write_next;
       for (int s = 0; s < 2; s++) begin
         // start, the load follows
         if (start_fire && ctrl.start_slot == s[0]) begin
@@ -224,7 +241,6 @@ module tvn_ms_control
           end else begin
             state[s] <= SlotDecoding;
             halt[s] <= 1'b0;
-            halt_write[s] <= 1'b0;
             reads_done[s] <= 1'b0;
           end
         end

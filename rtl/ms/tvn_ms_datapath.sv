@@ -1,51 +1,110 @@
 module tvn_ms_datapath
   import tvn_pkg::*;
   import tvn_ms_schedule_pkg::*;
+  import tvn_ms_pkg::*;
 #(
     parameter int unsigned Z = 512
 ) (
     input logic clk,
+    input logic rst_n,
     input logic [OffsetBetaWidth-1:0] beta,
 
+    // blocks a cycle before they reach R1, R3 and W1, of which some fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input block_t read_ahead,
+    input block_t update_ahead,
+    input block_t message_ahead,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // phase one, block in R1
-    input logic read_valid,
-    input logic read_first,
-    input logic read_fresh,
-    input logic [PositionWidth-1:0] read_position,
-    input logic [$clog2(Z)-1:0] read_shift,
     input logic [Z*AppWidth-1:0] app_rdata,
     input logic [Z-1:0] edge_rdata,
-    input logic [Z*tvn_ms_pkg::MinWordWidth-1:0] min_rdata,
+    input logic [Z*MinWordWidth-1:0] min_rdata,
 
-    // phase one, block in R3
-    input logic update_valid,
-    input logic update_first,
-    input logic update_last,
-    input logic update_parity,
-    output logic [Z*tvn_ms_pkg::QWidth-1:0] q_wdata,
-
-    // layer results, selected for the min store write
-    input logic store_parity,
-    output logic [Z*tvn_ms_pkg::MinWordWidth-1:0] min_wdata,
+    // phase one results, Q in R3 and the layer minima in R4
+    output logic [Z*QWidth-1:0] q_wdata,
+    output logic [Z*MinWordWidth-1:0] min_wdata,
     output logic [1:0] layer_satisfied,
 
     // phase two, block in W1
-    input logic [PositionWidth-1:0] message_position,
-    input logic message_parity,
     input logic [$clog2(Z)-1:0] message_shift,
-    input logic [Z*tvn_ms_pkg::QWidth-1:0] q_rdata,
+    input logic [ Z*QWidth-1:0] q_rdata,
 
-    // phase two results
+    // phase two results, APP in W3 ahead of its register and edge signs in W4
     output logic block_stable,
-    output logic [Z*AppWidth-1:0] app_wdata,
+    output logic [Z*AppWidth-1:0] app_wdata_next,
     output logic [Z-1:0] edge_wdata
 );
-  import tvn_ms_pkg::*;
 
   localparam int unsigned LaneShiftWidth = $clog2(Z);
+  localparam int unsigned Copies = Z / LanesPerCopy;
+  localparam int unsigned PositionCopies = Z / LanesPerPositionCopy;
 
   typedef logic signed [AppWidth-1:0] app_t;
   typedef logic signed [AppWidth:0] wide_t;
+
+  typedef struct packed {
+    logic read_first;
+    logic read_fresh;
+    logic update_valid;
+    logic update_first;
+    logic [1:0] layer_write;
+    logic message_parity;
+  } lane_control_t;
+
+  typedef struct packed {
+    logic [PositionWidth-1:0] read;
+    logic [PositionWidth-1:0] update;
+    logic [PositionWidth-1:0] message;
+  } lane_position_t;
+
+  // lane control copies
+  lane_control_t control_next;
+  lane_position_t position_next;
+  lane_control_t control[Copies];
+  lane_position_t position[PositionCopies];
+
+  always_comb begin
+    control_next.read_first   = read_ahead.first;
+    control_next.read_fresh   = read_ahead.fresh;
+    control_next.update_valid = update_ahead.valid;
+    control_next.update_first = update_ahead.first;
+    for (int p = 0; p < 2; p++) begin
+      control_next.layer_write[p] = update_ahead.valid && update_ahead.last &&
+          update_ahead.parity == p[0];
+    end
+    control_next.message_parity = message_ahead.parity;
+    position_next.read = read_ahead.position;
+    position_next.update = update_ahead.position;
+    position_next.message = message_ahead.position;
+  end
+
+  // each copy kept apart, or synthesis merges them into one register of full fanout
+  for (genvar g = 0; g < Copies; g++) begin : g_control
+    lane_control_t copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        copy <= '0;
+      end else begin
+        copy <= control_next;
+      end
+    end
+
+    assign control[g] = copy;
+  end
+
+  for (genvar g = 0; g < PositionCopies; g++) begin : g_position
+    lane_position_t copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      copy <= position_next;
+    end
+
+    assign position[g] = copy;
+  end
 
   // old message rebuild in R1
   min_word_t old_min_q[Z];
@@ -54,10 +113,14 @@ module tvn_ms_datapath
   logic signed [MsgMagWidth:0] old_message_q[Z];
   logic [Z*AppWidth-1:0] rotated;
 
+  // An idle block has first low, so old_min_q holds without an enable.
   always_comb begin
     for (int i = 0; i < Z; i++) begin
-      old_min[i] = read_first ? min_rdata[i*MinWordWidth+:MinWordWidth] : old_min_q[i];
-      if (read_fresh) begin
+      logic [PositionWidth-1:0] read_position;
+      read_position = position[i/LanesPerPositionCopy].read;
+      old_min[i] = control[i/LanesPerCopy].read_first ?
+          min_rdata[i*MinWordWidth+:MinWordWidth] : old_min_q[i];
+      if (control[i/LanesPerCopy].read_fresh) begin
         old_message_d[i] = '0;
       end else begin
         old_message_d[i] = signed_message(edge_rdata[i], read_position == old_min[i].position ?
@@ -67,9 +130,7 @@ module tvn_ms_datapath
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      old_min_q <= old_min;
-    end
+    old_min_q <= old_min;
     old_message_q <= old_message_d;
   end
 
@@ -79,7 +140,7 @@ module tvn_ms_datapath
   ) u_forward (
       .clk(clk),
       .data_in(app_rdata),
-      .shift(read_shift),
+      .shift_next(read_ahead.shift[LaneShiftWidth-1:0]),
       .data_out(rotated)
   );
 
@@ -115,33 +176,30 @@ module tvn_ms_datapath
   logic [PositionWidth-1:0] next_position[Z];
   logic [Z-1:0] next_sign;
   logic [Z-1:0] next_parity;
-  logic [PositionWidth-1:0] position_r2;
-  logic [PositionWidth-1:0] position_r3;
-
-  always_ff @(posedge clk) begin
-    position_r2 <= read_position;
-    position_r3 <= position_r2;
-  end
+  logic [Z-1:0] update_valid;
 
   always_comb begin
     for (int i = 0; i < Z; i++) begin
       logic [AppWidth-2:0] magnitude;
       logic negative;
+      logic [PositionWidth-1:0] update_position;
       magnitude = magnitude_of(q_q[i].value);
-      negative  = q_q[i].value[AppWidth-1];
-      if (update_first) begin
+      negative = q_q[i].value[AppWidth-1];
+      update_position = position[i/LanesPerPositionCopy].update;
+      update_valid[i] = control[i/LanesPerCopy].update_valid;
+      if (control[i/LanesPerCopy].update_first) begin
         next_mag1[i] = magnitude;
         next_mag2[i] = '1;
-        next_position[i] = position_r3;
+        next_position[i] = update_position;
         next_sign[i] = negative;
         next_parity[i] = q_q[i].old_sign;
       end else begin
         // ties keep the lower block position, whatever the read order
         if (magnitude < run_mag1[i] ||
-            (magnitude == run_mag1[i] && position_r3 < run_position[i])) begin
+            (magnitude == run_mag1[i] && update_position < run_position[i])) begin
           next_mag1[i] = magnitude;
           next_mag2[i] = run_mag1[i];
-          next_position[i] = position_r3;
+          next_position[i] = update_position;
         end else begin
           next_mag1[i] = run_mag1[i];
           next_mag2[i] = magnitude < run_mag2[i] ? magnitude : run_mag2[i];
@@ -154,33 +212,55 @@ module tvn_ms_datapath
   end
 
   always_ff @(posedge clk) begin
-    if (update_valid) begin
-      run_mag1 <= next_mag1;
-      run_mag2 <= next_mag2;
-      run_position <= next_position;
-      run_sign <= next_sign;
-      run_parity <= next_parity;
+    for (int i = 0; i < Z; i++) begin
+      if (update_valid[i]) begin
+        run_mag1[i] <= next_mag1[i];
+        run_mag2[i] <= next_mag2[i];
+        run_position[i] <= next_position[i];
+        run_sign[i] <= next_sign[i];
+        run_parity[i] <= next_parity[i];
+      end
     end
   end
 
   // layer result, offset applied, two buffers by layer parity
+  min_word_t layer_result[Z];
   min_word_t layer_min[2][Z];
   logic [Z-1:0] layer_sign[2];
+  logic [Z*MinWordWidth-1:0] min_wdata_d;
 
-  always_ff @(posedge clk) begin
-    if (update_valid && update_last) begin
-      for (int i = 0; i < Z; i++) begin
-        layer_min[update_parity][i].mag1 <= offset_magnitude(next_mag1[i], beta);
-        layer_min[update_parity][i].mag2 <= offset_magnitude(next_mag2[i], beta);
-        layer_min[update_parity][i].position <= next_position[i];
-      end
-      layer_sign[update_parity] <= next_sign;
-      layer_satisfied[update_parity] <= ~|next_parity;
+  always_comb begin
+    for (int i = 0; i < Z; i++) begin
+      layer_result[i].mag1 = offset_magnitude(next_mag1[i], beta);
+      layer_result[i].mag2 = offset_magnitude(next_mag2[i], beta);
+      layer_result[i].position = next_position[i];
+      min_wdata_d[i*MinWordWidth+:MinWordWidth] = layer_result[i];
     end
   end
 
-  for (genvar i = 0; i < Z; i++) begin : g_min_pack
-    assign min_wdata[i*MinWordWidth+:MinWordWidth] = layer_min[store_parity][i];
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Z; i++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (control[i/LanesPerCopy].layer_write[p]) begin
+          layer_min[p][i]  <= layer_result[i];
+          layer_sign[p][i] <= next_sign[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      if (control[0].layer_write[p]) begin
+        layer_satisfied[p] <= ~|next_parity;
+      end
+    end
+  end
+
+  // The store write in R4 takes its own register of the layer result, so that the
+  // macros see no parity select.
+  always_ff @(posedge clk) begin
+    min_wdata <= min_wdata_d;
   end
 
   // new message and APP in W1
@@ -195,13 +275,16 @@ module tvn_ms_datapath
     for (int i = 0; i < Z; i++) begin
       q_word_t q;
       min_word_t layer;
+      logic parity;
       logic [MsgMagWidth-1:0] magnitude;
       logic negative;
       logic signed [MsgMagWidth:0] message;
       q = q_rdata[i*QWidth+:QWidth];
-      layer = layer_min[message_parity][i];
-      magnitude = message_position == layer.position ? layer.mag2 : layer.mag1;
-      negative = layer_sign[message_parity][i] ^ q.value[AppWidth-1];
+      parity = control[i/LanesPerCopy].message_parity;
+      layer = layer_min[parity][i];
+      magnitude = position[i/LanesPerPositionCopy].message == layer.position ?
+          layer.mag2 : layer.mag1;
+      negative = layer_sign[parity][i] ^ q.value[AppWidth-1];
       message = signed_message(negative, magnitude);
       app_new_d[i] = saturate(wide_t'(q.value) + wide_t'(message));
       message_sign_d[i] = negative;
@@ -218,15 +301,11 @@ module tvn_ms_datapath
   end
 
   // back to column order in W2 and W3
-  logic [Z*AppWidth-1:0] restored;
-  logic [LaneShiftWidth-1:0] inverse_shift;
   logic [Z-1:0] message_sign_w3;
 
   always_ff @(posedge clk) begin
-    inverse_shift <= LaneShiftWidth'(Z) - message_shift;
     block_stable <= ~|changed_q;
     message_sign_w3 <= message_sign_q;
-    app_wdata <= restored;
     edge_wdata <= message_sign_w3;
   end
 
@@ -236,8 +315,8 @@ module tvn_ms_datapath
   ) u_inverse (
       .clk(clk),
       .data_in(app_new_q),
-      .shift(inverse_shift),
-      .data_out(restored)
+      .shift_next(LaneShiftWidth'(Z) - message_shift),
+      .data_out(app_wdata_next)
   );
 
 endmodule

@@ -7,8 +7,6 @@ package tvn_ms_pkg;
   localparam int unsigned Rows = tvn_code_pkg::BaseRows;
   localparam int unsigned ColumnWidth = $clog2(Columns);
   localparam int unsigned RowWidth = $clog2(Rows);
-  localparam int unsigned AppBankDepth = Columns / 2;
-  localparam int unsigned AppBankAddrWidth = $clog2(AppBankDepth);
   localparam int unsigned MagWidth = AppWidth - 1;
   localparam int unsigned AppMaxValue = (1 << (AppWidth - 1)) - 1;
 
@@ -17,6 +15,14 @@ package tvn_ms_pkg;
   localparam int unsigned QWidth = AppWidth + 1;
   localparam int unsigned QBanks = 3;
   localparam int unsigned RunWidth = $clog2(Rows + 1);
+
+  // Control registers that fan out across the lanes are kept in copies, one per group of
+  // lanes, so that no copy drives much more than 64 loads at Z = 512. Macro inputs have a
+  // copy per group of tiles.
+  localparam int unsigned LanesPerCopy = 4;
+  localparam int unsigned LanesPerPositionCopy = 16;
+  localparam int unsigned LanesPerShiftCopy = 8;
+  localparam int unsigned TilesPerCopy = 8;
 
   // cycles from the APP read of a block to its APP and edge-sign write
   localparam int unsigned QReadToAppWrite = 4;

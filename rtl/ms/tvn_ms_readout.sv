@@ -12,8 +12,10 @@ module tvn_ms_readout
     input logic withdraw,
     output logic busy,
 
+    // the column read of the next cycle, and the read of this one
+    output logic out_en_next,
+    output logic [ColumnWidth-1:0] out_col_next,
     output logic out_en,
-    output logic [ColumnWidth-1:0] out_col,
     input logic [Z*AppWidth-1:0] app_rdata,
     input logic [Z-1:0] channel_sign,
 
@@ -43,9 +45,18 @@ module tvn_ms_readout
   } beat_t;
 
   readout_state_e state;
+  readout_state_e state_next;
   source_header_t header_q;
   logic [IndexWidth-1:0] issue_index;
+  logic [IndexWidth-1:0] index_next;
   logic issuing;
+  logic issuing_next;
+  logic [ColumnWidth-1:0] out_col;
+  logic [2:0] stage_valid_next;
+  logic [2:0] in_flight_next;
+  logic [FifoCountWidth-1:0] fifo_count_next;
+  logic push;
+  logic pop;
   logic [2:0] stage_valid;
   logic [2:0] stage_info;
   logic [2:0] stage_last;
@@ -57,64 +68,80 @@ module tvn_ms_readout
   logic [CorrCountWidth-1:0] corrected_next;
   logic [Z-1:0] decision_s1;
   logic [FifoCountWidth-1:0] fifo_count;
-  logic [2:0] in_flight;
-  // credits keep the fifo from filling, so push_ready is left to the fifo checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic push_valid;
   logic push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic pop_valid;
   logic pop_ready;
   beat_t push_beat;
   beat_t pop_beat;
 
   // columns 64 to 71 go first, so the count is complete with column 63
-  assign out_col = issue_index < IndexWidth'(Columns - InfoColumns) ?
-      ColumnWidth'(issue_index + IndexWidth'(InfoColumns)) :
-      ColumnWidth'(issue_index - IndexWidth'(Columns - InfoColumns));
+  function automatic logic [ColumnWidth-1:0] column_of(input logic [IndexWidth-1:0] index);
+    return index < IndexWidth'(Columns - InfoColumns) ?
+        ColumnWidth'(index + IndexWidth'(InfoColumns)) :
+        ColumnWidth'(index - IndexWidth'(Columns - InfoColumns));
+  endfunction
 
-  assign in_flight = 3'(stage_valid[0]) + 3'(stage_valid[1]) + 3'(stage_valid[2]);
-  assign issuing = (state == ReadoutHeader || state == ReadoutStream) &&
-      issue_index <= LastIndex &&
-      (FifoCountWidth + 1)'(fifo_count) + (FifoCountWidth + 1)'(in_flight) <
+  assign out_col = column_of(issue_index);
+  assign out_en  = issuing;
+
+  always_comb begin
+    state_next = state;
+    index_next = issuing ? issue_index + 1'b1 : issue_index;
+    unique case (state)
+      ReadoutIdle: begin
+        if (start) begin
+          state_next = ReadoutHeader;
+          index_next = '0;
+        end
+      end
+      ReadoutHeader: begin
+        if (withdraw) begin
+          state_next = ReadoutFlush;
+        end else if (source.header_ready) begin
+          state_next = ReadoutStream;
+        end
+      end
+      // once the header is taken the output unit waits for every column, so a kill
+      // no longer cuts the stream
+      ReadoutStream: begin
+        if (source.data_valid && source.data_ready && source.data_last) begin
+          state_next = ReadoutIdle;
+        end
+      end
+      ReadoutFlush: begin
+        if (stage_valid == '0 && !pop_valid) begin
+          state_next = ReadoutIdle;
+        end
+      end
+      default: state_next = ReadoutIdle;
+    endcase
+  end
+
+  // The column read is registered, so that the store macros see a flop. Its condition
+  // is formed from the next state, index, stages and fifo count.
+  assign push = push_valid && push_ready;
+  assign pop = pop_valid && pop_ready;
+  assign stage_valid_next = {stage_valid[1:0], issuing} & {3{state != ReadoutFlush}};
+  assign in_flight_next = 3'(stage_valid_next[0]) + 3'(stage_valid_next[1]) +
+      3'(stage_valid_next[2]);
+  assign fifo_count_next = fifo_count + FifoCountWidth'(push) - FifoCountWidth'(pop);
+  assign issuing_next = (state_next == ReadoutHeader || state_next == ReadoutStream) &&
+      index_next <= LastIndex &&
+      (FifoCountWidth + 1)'(fifo_count_next) + (FifoCountWidth + 1)'(in_flight_next) <
       (FifoCountWidth + 1)'(FifoDepth);
-  assign out_en = issuing;
+  assign out_en_next = issuing_next;
+  assign out_col_next = column_of(index_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ReadoutIdle;
       issue_index <= '0;
+      issuing <= 1'b0;
     end else begin
-      if (issuing) begin
-        issue_index <= issue_index + 1'b1;
-      end
-      unique case (state)
-        ReadoutIdle: begin
-          if (start) begin
-            state <= ReadoutHeader;
-            issue_index <= '0;
-          end
-        end
-        ReadoutHeader: begin
-          if (withdraw) begin
-            state <= ReadoutFlush;
-          end else if (source.header_ready) begin
-            state <= ReadoutStream;
-          end
-        end
-        // once the header is taken the output unit waits for every column, so a kill
-        // no longer cuts the stream
-        ReadoutStream: begin
-          if (source.data_valid && source.data_ready && source.data_last) begin
-            state <= ReadoutIdle;
-          end
-        end
-        ReadoutFlush: begin
-          if (stage_valid == '0 && !pop_valid) begin
-            state <= ReadoutIdle;
-          end
-        end
-        default: state <= ReadoutIdle;
-      endcase
+      state <= state_next;
+      issue_index <= index_next;
+      issuing <= issuing_next;
     end
   end
 
@@ -131,7 +158,7 @@ module tvn_ms_readout
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[1:0], issuing} & {3{state != ReadoutFlush}};
+      stage_valid <= stage_valid_next;
     end
   end
 
@@ -170,6 +197,7 @@ module tvn_ms_readout
     end
   end
 
+  assign push_valid = stage_valid[2] && stage_info[2] && state != ReadoutFlush;
   assign push_beat.data = decision_s3;
   assign push_beat.last = stage_last[2];
   assign push_beat.corrected = corrected_next;
@@ -180,7 +208,7 @@ module tvn_ms_readout
   ) u_beats (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(stage_valid[2] && stage_info[2] && state != ReadoutFlush),
+      .push_valid(push_valid),
       .push_ready(push_ready),
       .push_data(push_beat),
       .pop_valid(pop_valid),

@@ -1,46 +1,59 @@
-module tvn_ms_rotator #(
+module tvn_ms_rotator
+  import tvn_ms_pkg::LanesPerShiftCopy;
+#(
     parameter int unsigned Z = 512,
     parameter int unsigned LaneWidth = 7
 ) (
     input logic clk,
     input logic [Z*LaneWidth-1:0] data_in,
-    input logic [$clog2(Z)-1:0] shift,
+    // shift of the data that arrives in the next cycle
+    input logic [$clog2(Z)-1:0] shift_next,
     output logic [Z*LaneWidth-1:0] data_out
 );
 
   localparam int unsigned ShiftWidth = $clog2(Z);
   localparam int unsigned LowBits = ShiftWidth / 2;
-  localparam int unsigned HighBits = ShiftWidth - LowBits;
+  localparam int unsigned Copies = Z / LanesPerShiftCopy;
 
   typedef logic [LaneWidth-1:0] lane_t;
 
-  lane_t lanes_in[Z];
-  lane_t low_rotated[Z];
+  lane_t stage[ShiftWidth+1][Z]  /* verilator split_var */;
   lane_t middle[Z];
-  lane_t lanes_out[Z];
-  logic [HighBits-1:0] high_shift;
 
-  for (genvar i = 0; i < Z; i++) begin : g_unpack
-    assign lanes_in[i] = data_in[i*LaneWidth+:LaneWidth];
-    assign data_out[i*LaneWidth+:LaneWidth] = lanes_out[i];
-  end
+  // shift copies, kept apart so that synthesis does not merge them
+  for (genvar g = 0; g < Copies; g++) begin : g_shift
+    logic [ShiftWidth-1:0] shift;
+    logic [ShiftWidth-1:LowBits] high_shift;
 
-  // output lane i takes input lane (i + shift) mod Z, low shift bits first
-  always_comb begin
-    for (int i = 0; i < Z; i++) begin
-      low_rotated[i] = lanes_in[(i+int'(shift[LowBits-1:0]))%Z];
+    (* keep *)
+    always_ff @(posedge clk) begin
+      shift <= shift_next;
+      high_shift <= shift[ShiftWidth-1:LowBits];
     end
   end
 
-  always_ff @(posedge clk) begin
-    middle <= low_rotated;
-    high_shift <= shift[ShiftWidth-1:LowBits];
+  for (genvar i = 0; i < Z; i++) begin : g_unpack
+    assign stage[0][i] = data_in[i*LaneWidth+:LaneWidth];
+    assign data_out[i*LaneWidth+:LaneWidth] = stage[ShiftWidth][i];
   end
 
-  // high shift bits after it
-  always_comb begin
-    for (int i = 0; i < Z; i++) begin
-      lanes_out[i] = middle[(i+(int'(high_shift)<<LowBits))%Z];
+  always_ff @(posedge clk) begin
+    middle <= stage[LowBits];
+  end
+
+  // output lane i takes input lane (i + shift) mod Z, one shift bit a level, low bits first
+  for (genvar k = 0; k < ShiftWidth; k++) begin : g_level
+    for (genvar i = 0; i < Z; i++) begin : g_lane
+      localparam int unsigned Copy = i / LanesPerShiftCopy;
+      localparam int unsigned From = (i + (1 << k)) % Z;
+
+      if (k < LowBits) begin : g_low
+        assign stage[k+1][i] = g_shift[Copy].shift[k] ? stage[k][From] : stage[k][i];
+      end else if (k == LowBits) begin : g_middle
+        assign stage[k+1][i] = g_shift[Copy].high_shift[k] ? middle[From] : middle[i];
+      end else begin : g_high
+        assign stage[k+1][i] = g_shift[Copy].high_shift[k] ? stage[k][From] : stage[k][i];
+      end
     end
   end
 

@@ -6,26 +6,25 @@ module tvn_ms_slot_memory
     parameter int unsigned Z = 512
 ) (
     input logic clk,
+    input logic rst_n,
+
+    // Every access is given a cycle before it reaches the macros, which see it from
+    // registers. Read data follows one cycle after that.
 
     // phase one reads
     input logic read_en,
     input logic [ColumnWidth-1:0] read_col,
     input logic [EdgeAddrWidth-1:0] read_edge_addr,
-    input logic min_read_en,
-    input logic [RowWidth-1:0] min_read_row,
     output logic [Z*AppWidth-1:0] app_rdata,
     output logic [Z-1:0] edge_rdata,
-    output logic [Z*MinWordWidth-1:0] min_rdata,
 
-    // phase two writes
+    // phase two writes, announced one more cycle ahead by write_soon
     input logic write_en,
     input logic [ColumnWidth-1:0] write_col,
     input logic [EdgeAddrWidth-1:0] write_edge_addr,
+    input logic write_soon,
     input logic [Z*AppWidth-1:0] app_wdata,
     input logic [Z-1:0] edge_wdata,
-    input logic min_write_en,
-    input logic [RowWidth-1:0] min_write_row,
-    input logic [Z*MinWordWidth-1:0] min_wdata,
 
     // channel load
     input logic load_en,
@@ -39,104 +38,126 @@ module tvn_ms_slot_memory
     output logic [Z-1:0] channel_sign
 );
 
-  logic [1:0] app_en;
-  logic [1:0] app_we;
-  logic [AppBankAddrWidth-1:0] app_addr[2];
-  logic [Z*AppWidth-1:0] app_wdata_bank[2];
-  logic [Z*AppWidth-1:0] app_rdata_bank[2];
+  localparam int unsigned Copies = Z / LanesPerCopy;
+
   logic [1:0] edge_en;
   logic [1:0] edge_we;
   logic [EdgeAddrWidth-1:0] edge_addr[2];
   logic [Z-1:0] edge_rdata_bank[2];
-  logic app_read_bank;
+  logic [Z*AppWidth-1:0] app_wdata_q;
+  logic [Z-1:0] load_sign_q;
+  logic edge_read;
   logic edge_read_bank;
 
-  // bank ports
+  // The APP store has one read and one write port. Decode reads and the readout share
+  // the read port and decode writes and loads the write port, and neither pair meets
+  // in one slot.
+  tvn_ms_ram_1r1w #(
+      .Width(Z * AppWidth),
+      .Depth(Columns),
+      .TilesPerCopy(TilesPerCopy)
+  ) u_app (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_en_next(read_en || out_en),
+      .read_addr_next(read_en ? read_col : out_col),
+      .write_en_next(write_en || load_en),
+      .write_addr_next(write_en ? write_col : load_col),
+      .write_data(app_wdata_q),
+      .read_data(app_rdata)
+  );
+
+  // A load and a write of one slot never meet, so one register carries the write data
+  // of both. Its select is taken a cycle early from write_soon.
+  for (genvar g = 0; g < Copies; g++) begin : g_write_data
+    localparam int unsigned First = g * LanesPerCopy;
+
+    logic write_data_select;
+    logic [LanesPerCopy*AppWidth-1:0] data;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      write_data_select <= write_soon;
+    end
+
+    always_ff @(posedge clk) begin
+      data <= write_data_select ? app_wdata[First*AppWidth+:LanesPerCopy*AppWidth] :
+          load_app[First*AppWidth+:LanesPerCopy*AppWidth];
+    end
+
+    assign app_wdata_q[First*AppWidth+:LanesPerCopy*AppWidth] = data;
+  end
+
+  // edge-sign banks by column parity, read and written in one cycle on different banks
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      app_en[b] = (read_en && read_col[0] == b[0]) || (write_en && write_col[0] == b[0]) ||
-          (load_en && load_col[0] == b[0]) || (out_en && out_col[0] == b[0]);
-      app_we[b] = (write_en && write_col[0] == b[0]) || (load_en && load_col[0] == b[0]);
+      edge_en[b] = (read_en && read_col[0] == b[0]) || (write_en && write_col[0] == b[0]);
       if (write_en && write_col[0] == b[0]) begin
-        app_addr[b] = write_col[ColumnWidth-1:1];
-        app_wdata_bank[b] = app_wdata;
-      end else if (load_en) begin
-        app_addr[b] = load_col[ColumnWidth-1:1];
-        app_wdata_bank[b] = load_app;
-      end else if (read_en) begin
-        app_addr[b] = read_col[ColumnWidth-1:1];
-        app_wdata_bank[b] = app_wdata;
+        edge_we[b]   = 1'b1;
+        edge_addr[b] = write_edge_addr;
       end else begin
-        app_addr[b] = out_col[ColumnWidth-1:1];
-        app_wdata_bank[b] = app_wdata;
+        edge_we[b]   = 1'b0;
+        edge_addr[b] = read_edge_addr;
       end
-
-      edge_en[b]   = (read_en && read_col[0] == b[0]) || (write_en && write_col[0] == b[0]);
-      edge_we[b]   = write_en && write_col[0] == b[0];
-      edge_addr[b] = edge_we[b] ? write_edge_addr : read_edge_addr;
     end
   end
 
+  // edge bank select, a cycle behind the registered access and a copy per group of lanes
   always_ff @(posedge clk) begin
-    if (read_en || out_en) begin
-      app_read_bank <= read_en ? read_col[0] : out_col[0];
+    if (!rst_n) begin
+      edge_read <= 1'b0;
+    end else begin
+      edge_read <= read_en;
     end
-    if (read_en) begin
-      edge_read_bank <= read_col[0];
-    end
+    edge_read_bank <= read_col[0];
   end
 
-  assign app_rdata  = app_rdata_bank[app_read_bank];
-  assign edge_rdata = edge_rdata_bank[edge_read_bank];
+  for (genvar g = 0; g < Copies; g++) begin : g_read_bank
+    localparam int unsigned First = g * LanesPerCopy;
+
+    logic edge_bank;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (edge_read) begin
+        edge_bank <= edge_read_bank;
+      end
+    end
+
+    assign edge_rdata[First+:LanesPerCopy] = edge_rdata_bank[edge_bank][First+:LanesPerCopy];
+  end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    tvn_ram_sp #(
-        .Width(Z * AppWidth),
-        .Depth(AppBankDepth)
-    ) u_app (
-        .clk(clk),
-        .en(app_en[b]),
-        .we(app_we[b]),
-        .addr(app_addr[b]),
-        .wdata(app_wdata_bank[b]),
-        .rdata(app_rdata_bank[b])
-    );
-
-    tvn_ram_sp #(
+    tvn_ms_ram_sp #(
         .Width(Z),
-        .Depth(EdgeBankDepth)
+        .Depth(EdgeBankDepth),
+        .TilesPerCopy(TilesPerCopy)
     ) u_edge (
         .clk(clk),
-        .en(edge_en[b]),
-        .we(edge_we[b]),
-        .addr(edge_addr[b]),
+        .rst_n(rst_n),
+        .en_next(edge_en[b]),
+        .we_next(edge_we[b]),
+        .addr_next(edge_addr[b]),
         .wdata(edge_wdata),
         .rdata(edge_rdata_bank[b])
     );
   end
 
-  tvn_ram_1r1w #(
-      .Width(Z * MinWordWidth),
-      .Depth(Rows)
-  ) u_min (
-      .clk(clk),
-      .read_en(min_read_en),
-      .read_addr(min_read_row),
-      .read_data(min_rdata),
-      .write_en(min_write_en),
-      .write_addr(min_write_row),
-      .write_data(min_wdata)
-  );
+  always_ff @(posedge clk) begin
+    load_sign_q <= load_sign;
+  end
 
-  tvn_ram_sp #(
+  tvn_ms_ram_sp #(
       .Width(Z),
-      .Depth(Columns)
+      .Depth(Columns),
+      .TilesPerCopy(TilesPerCopy)
   ) u_channel (
       .clk(clk),
-      .en(load_en || out_en),
-      .we(load_en),
-      .addr(load_en ? load_col : out_col),
-      .wdata(load_sign),
+      .rst_n(rst_n),
+      .en_next(load_en || out_en),
+      .we_next(load_en),
+      .addr_next(load_en ? load_col : out_col),
+      .wdata(load_sign_q),
       .rdata(channel_sign)
   );
 
