@@ -223,10 +223,14 @@ module tvn_ms_datapath
     end
   end
 
-  // layer result, offset applied, two buffers by layer parity
+  // Layer result, offset applied, two buffers by layer parity. The buffers are kept as
+  // two arrays, because Yosys makes a memory of an array read with a variable index and
+  // then merges the parity copies that address it.
   min_word_t layer_result[Z];
-  min_word_t layer_min[2][Z];
-  logic [Z-1:0] layer_sign[2];
+  min_word_t layer_min_even[Z];
+  min_word_t layer_min_odd[Z];
+  logic [Z-1:0] layer_sign_even;
+  logic [Z-1:0] layer_sign_odd;
   logic [Z*MinWordWidth-1:0] min_wdata_d;
 
   always_comb begin
@@ -240,11 +244,13 @@ module tvn_ms_datapath
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Z; i++) begin
-      for (int p = 0; p < 2; p++) begin
-        if (control[i/LanesPerCopy].layer_write[p]) begin
-          layer_min[p][i]  <= layer_result[i];
-          layer_sign[p][i] <= next_sign[i];
-        end
+      if (control[i/LanesPerCopy].layer_write[0]) begin
+        layer_min_even[i]  <= layer_result[i];
+        layer_sign_even[i] <= next_sign[i];
+      end
+      if (control[i/LanesPerCopy].layer_write[1]) begin
+        layer_min_odd[i]  <= layer_result[i];
+        layer_sign_odd[i] <= next_sign[i];
       end
     end
   end
@@ -281,10 +287,10 @@ module tvn_ms_datapath
       logic signed [MsgMagWidth:0] message;
       q = q_rdata[i*QWidth+:QWidth];
       parity = control[i/LanesPerCopy].message_parity;
-      layer = layer_min[parity][i];
+      layer = parity ? layer_min_odd[i] : layer_min_even[i];
       magnitude = position[i/LanesPerPositionCopy].message == layer.position ?
           layer.mag2 : layer.mag1;
-      negative = layer_sign[parity][i] ^ q.value[AppWidth-1];
+      negative = (parity ? layer_sign_odd[i] : layer_sign_even[i]) ^ q.value[AppWidth-1];
       message = signed_message(negative, magnitude);
       app_new_d[i] = saturate(wide_t'(q.value) + wide_t'(message));
       message_sign_d[i] = negative;

@@ -94,7 +94,8 @@ module tvn_ms_ram_1r1w #(
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar g = 0; g < Copies; g++) begin : g_copy
         localparam int unsigned First = g * TilesPerCopy;
-        localparam int unsigned Last = First + TilesPerCopy > Columns ? Columns : First + TilesPerCopy;
+        localparam int unsigned Last =
+            First + TilesPerCopy > Columns ? Columns : First + TilesPerCopy;
 
         logic read_en;
         logic write_en;
@@ -133,7 +134,7 @@ module tvn_ms_ram_1r1w #(
       end
     end
 
-    // row select follows the read, a copy per group of tiles
+    // row select follows the read, a copy per tile
     if (Rows == 1) begin : g_single_row
       assign padded_read_data = row_read_data[0];
     end else begin : g_row_select
@@ -149,11 +150,7 @@ module tvn_ms_ram_1r1w #(
         row <= read_row_next;
       end
 
-      for (genvar g = 0; g < Copies; g++) begin : g_copy
-        localparam int unsigned Low = g * TilesPerCopy * Shape.width;
-        localparam int unsigned Span = TilesPerCopy * Shape.width;
-        localparam int unsigned Bits = Low + Span > PaddedWidth ? PaddedWidth - Low : Span;
-
+      for (genvar c = 0; c < Columns; c++) begin : g_tile
         logic [RowWidth-1:0] data_row;
 
         (* keep *)
@@ -163,7 +160,8 @@ module tvn_ms_ram_1r1w #(
           end
         end
 
-        assign padded_read_data[Low+:Bits] = row_read_data[data_row][Low+:Bits];
+        assign padded_read_data[c*Shape.width+:Shape.width] =
+            row_read_data[data_row][c*Shape.width+:Shape.width];
       end
     end
 

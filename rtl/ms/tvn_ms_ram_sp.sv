@@ -80,7 +80,8 @@ module tvn_ms_ram_sp #(
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar g = 0; g < Copies; g++) begin : g_copy
         localparam int unsigned First = g * TilesPerCopy;
-        localparam int unsigned Last = First + TilesPerCopy > Columns ? Columns : First + TilesPerCopy;
+        localparam int unsigned Last =
+            First + TilesPerCopy > Columns ? Columns : First + TilesPerCopy;
 
         logic en;
         logic we;
@@ -114,7 +115,7 @@ module tvn_ms_ram_sp #(
       end
     end
 
-    // row select follows the read, a copy per group of tiles
+    // row select follows the read, a copy per tile
     if (Rows == 1) begin : g_single_row
       assign padded_rdata = row_rdata[0];
     end else begin : g_row_select
@@ -130,11 +131,7 @@ module tvn_ms_ram_sp #(
         row <= row_next;
       end
 
-      for (genvar g = 0; g < Copies; g++) begin : g_copy
-        localparam int unsigned Low = g * TilesPerCopy * Shape.width;
-        localparam int unsigned Span = TilesPerCopy * Shape.width;
-        localparam int unsigned Bits = Low + Span > PaddedWidth ? PaddedWidth - Low : Span;
-
+      for (genvar c = 0; c < Columns; c++) begin : g_tile
         logic [RowWidth-1:0] read_row;
 
         (* keep *)
@@ -144,7 +141,8 @@ module tvn_ms_ram_sp #(
           end
         end
 
-        assign padded_rdata[Low+:Bits] = row_rdata[read_row][Low+:Bits];
+        assign padded_rdata[c*Shape.width+:Shape.width] =
+            row_rdata[read_row][c*Shape.width+:Shape.width];
       end
     end
 
