@@ -671,10 +671,10 @@ Each of the Z lanes holds one check of the layer. A channel LLR enters the
 APP domain shifted left by two bits, so APP values are 8 bits (+-127),
 messages are a sign and a 5-bit magnitude, and the 2-bit offset counts in
 quarter channel steps. Per slot at Z = 512 the APP store holds 294,912 bits,
-the edge signs 140,288 (two banks of 137 words), the layer minima 65,536 (a
-6-bit position and two magnitudes for each row and lane) and the channel
-signs 36,864, which is 537,600 bits in all. The three Q-buffer banks are
-shared by both slots and hold 35 words of 9 Z bits each.
+the edge signs 140,288 (two banks of 137 words) and the channel signs 36,864.
+The layer minima (a 6-bit position and two magnitudes for each row and lane,
+65,536 bits a slot) of both slots are kept in one store, and the Q buffer of
+three regions of 35 words of 9 Z bits is also shared by both slots.
 
 The read-to-write lag P is 42 cycles. The schedule ROM orders the 273 blocks
 of an iteration into 314 cycles, 41 of them idle, so that no column is read
@@ -682,12 +682,14 @@ while a write of it is pending (two layers back and across the iteration
 wrap) and the APP, edge-sign and Q-buffer accesses of a cycle never meet in
 one bank. ``scripts/gen_schedule.py`` checks this by replaying the ROM through
 its cycle model, and the core refuses to elaborate when its own lag differs
-from the ROM's. The wider values add no stage. The longest register-to-register
-path of a lane is the two-minimum update after the Q subtraction, 1.06 ns in
-the slow RVT corner for the datapath synthesized alone at Z = 8 (ideal clock,
-no wires). At Z = 512 the second half of the rotator adds three 2:1 mux levels
-in front of the Q subtraction, and the control nets that fan out to every lane
-must be buffered by the flow.
+from the ROM's. Only the edge-sign banks still depend on the bank rule,
+because the APP store and the Q buffer now have a read and a write port. The
+longest register-to-register path of a lane is the two-minimum update after
+the Q subtraction, 1.06 ns in the slow RVT corner for the datapath synthesized
+alone at Z = 8 (ideal clock, no wires). Each rotator is a shifter with one 2:1
+level per shift bit, the low half of the bits before its middle register and
+the high half after it, so at Z = 512 five levels lie in front of the Q
+subtraction.
 
 The two layer-minimum buffers are read in full every cycle, so they are
 double-buffered registers. The readout sends parity columns 64 to 71 first so
@@ -704,6 +706,145 @@ begin. A kill of the job's tag and generation in the start cycle or during the
 load moves the slot to a discarding state in which the remaining columns are
 taken and dropped, and the slot frees at the last one. The tag stays busy on
 the kill interface until then.
+
+Stores
+^^^^^^
+
+Every store of the core is placed behind the core's own wrappers
+(``tvn_ms_ram_sp`` and ``tvn_ms_ram_1r1w``). A wrapper takes each access one
+cycle before the macros see it and registers the enables and addresses in
+front of the macros, with one copy of these registers for every eight tiles.
+Write data must come straight from a register. No macro pin of the core is
+therefore driven through logic, and no flop drives more than eight macros.
+Read data follows one cycle after the registered access, as before, so the
+pipeline timing at the ports of the core is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Words x bits at Z = 512
+     - Macros at Z = 512 (Z = 64)
+     - Read
+     - Write
+   * - APP, per slot
+     - 72 x 4,096
+     - 64 (8) ``fakeregfile_128x64``
+     - block in R0, or the readout
+     - block in W4, or a load
+   * - Edge signs, per slot
+     - 2 banks of 137 x 512
+     - 2 ``fakeram7_256x256`` a bank (2 ``fakeram7_128x64``)
+     - block in R0
+     - block in W4
+   * - Channel signs, per slot
+     - 72 x 512
+     - 8 (1) ``fakeram7_128x64``
+     - readout
+     - load
+   * - Layer minima, both slots
+     - 16 x 8,192
+     - 179 (23) ``fakeregfile_32x46``
+     - first block of a layer in R0
+     - last block of a layer in R4
+   * - Q buffer, both slots
+     - 105 x 4,608
+     - 72 (9) ``fakeregfile_128x64``
+     - block in W1
+     - block in R3
+   * - Phase-two delay
+     - 64 x 41
+     - 1 ``fakeregfile_64x64``
+     - every cycle
+     - every cycle
+
+Each access is formed from the block one stage earlier than the one that makes
+it. The control unit gives the block that it issues in the next cycle
+(``issue_next``) and the halt of the next cycle (``halt_write_next``). Writes
+are formed from the block in W3, the Q write from R2 and the Q read from the
+delay-line entry ahead of W1. The readout registers its column read and forms
+it from its next state, column index, stage bits and FIFO count. A load is
+written one cycle after its handshake from registers of its data. The slot is
+loading then, so no other access of the slot can meet it.
+
+The two slots share one layer-minimum store of 16 words, addressed by slot
+and row, which halves its macros. This is possible because only the issued
+block reads the store (the first block of a layer, in R0) and only the block
+in R4 writes it (the last block of a layer), and the block pipeline carries at
+most one block a cycle, of either slot. The store therefore sees at most one
+read and one write in a cycle, which a one-read one-write tile takes. The
+write data is a register of the layer result of its own, apart from the two
+parity buffers, so that no parity select lies in front of the macros.
+
+The APP store has one read and one write port instead of two single-port
+banks. Decode reads and the readout share the read port, and decode writes
+and loads share the write port. Neither pair meets in one slot. One register
+per slot holds the write data of a decode write or a load, selected by copies
+of a signal (``write_soon``) formed from the block in W2. The Q buffer keeps
+its three regions in one store addressed by region and position, and the
+phase-two delay keeps its valid bits in flops and the rest of each block in a
+register file written every cycle and read 35 entries behind the write.
+
+Register copies
+^^^^^^^^^^^^^^^
+
+Control registers that fan out across the lanes are kept in copies, each
+serving a group of lanes. Every copy is an ``always_ff`` block of its own
+with the ``keep`` attribute, because Yosys merges identical flops otherwise.
+In the previous design Yosys had merged the R1 to R3 block registers into the
+first stages of the delay line, so that single delay-line bits drove the
+controls of every lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Lanes a copy
+     - Copies at Z = 512
+     - Taken from
+   * - Lane controls (``read_first``, ``read_fresh``, ``update_valid``,
+       ``update_first``, ``layer_write``, ``message_parity``)
+     - 4
+     - 128
+     - block in R0, R2 and the delay-line output
+   * - Block positions in R1, R3 and W1
+     - 16
+     - 32
+     - the same blocks
+   * - Rotator shifts, low and high halves
+     - 8
+     - 64 per rotator
+     - block in R0, shift of the block in W1
+   * - Slot select of the APP and edge reads
+     - 4
+     - 128
+     - block in R0
+   * - Edge bank select, APP write-data select
+     - 4
+     - 128 per slot
+     - per slot
+   * - Macro enables and addresses
+     - 8 tiles
+     - 1 per 8 tiles
+     - the wrappers
+
+The load of each flop was counted on a Yosys synthesis of the core alone at
+Z = 128 (``read_slang``, ``synth -flatten``, macros as black boxes), as the
+number of cell inputs and ports on its output. A copy drives at most 88 loads
+(``update_first``, 22 in each of four lanes), and this does not grow with Z.
+Three kinds of flop still drive more than 64 loads at Z = 512: the registers
+that feed the copies (the issued block, the block in R2 and the delay-line
+output, about 260 loads at Z = 512), the schedule ROM index (441 loads at any
+Z) and the head pointer of each readout's beat FIFO (``tvn_fifo``, about
+1,160 loads at Z = 512).
+
+Synthesized alone at Z = 64 (the unit flow of ``make pnr``, synthesis step
+only), the core has 82,085 standard cells and 59 macros, against 95,830 cells
+and 91 macros for the previous core in the same run. The block run of the
+Synthesis section counts the core inside ``tvn_top`` and has not been
+repeated. In that netlist every enable pin of a macro is driven by a flop,
+no enable or address flop drives more than eight macros, and all copies of
+the lane controls, positions and shifts are present.
 
 
 Read-level tracker
@@ -899,11 +1040,12 @@ Memories
      - 128 x 512, one buffer in each half
      - one-read one-write wrapper, 8 ``fakeregfile_128x64`` tiles (2
        ``fakeregfile_64x64`` at Z = 64)
-   * - APP, edge signs, channel signs, Q buffer
-     - per slot, banked as in the plan
-     - RAM wrappers
-   * - Layer minimum buffers
-     - 2 x 6,656 bits
+   * - Min-sum APP, edge signs, channel signs, layer minima, Q buffer and
+       phase-two delay
+     - as in the min-sum core's store table
+     - the core's own wrappers, with registered inputs
+   * - Min-sum layer minimum buffers
+     - 2 x 8,704 bits
      - flops, read in full every cycle
    * - LLR tables
      - 2 x (168 x 32)
@@ -1036,10 +1178,11 @@ setup slack of -2,845 ps. A list of the worst 3,000 endpoints has 722 that
 fail. Of these, 716 are the read and write enables of the layer-minimum
 stores of the two slots in the min-sum core, where one gate decodes each
 enable and drives 179 ``fakeregfile_32x46`` macros, 5.8 ns on that net
-alone. Placement buffers such nets, but the enables should be registered per
-group of tiles in the RTL, which has not been done. The other six are bits of
-the min-sum core's phase-two delay line (``delay_line``), flop to flop at
--626 ps, whose path has not been examined. The next endpoint, the read
+alone. The other six are bits of the min-sum core's phase-two delay line
+(``delay_line``), flop to flop at -626 ps. The core has since been changed
+so that every macro input comes from a register copy per eight tiles and the
+lane controls come from copies (Min-sum core), which has not been
+synthesized at Z = 512. The next endpoint, the read
 address of a layer-minimum store (again one net to 179 macros), has +47.6
 ps. The reset paths, reported apart because ``rst_n`` reaches every flop
 through one net that placement buffers, have +404 ps. The worst hold slack

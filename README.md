@@ -158,15 +158,17 @@ Each line is a failing target, a missed target or a feature not yet built.
   (7,100 against 7,000). A version of the sequencer with its offsets in a
   register file came to 38,018 cells but failed the reset test (a hard
   buffer taken for a burst whose read entry was already free) and was taken
-  out.
+  out. The min-sum core synthesized alone has 82,085 cells, down from 95,830
+  for the previous core in the same run, and is still over its budget.
 - The present design has not been synthesized at Z = 512. The Z = 512 run is
   of the design before the storage moves into register files. Its worst
   data-path setup slack is -2,845 ps before placement, on the write enable
   of a min-sum layer-minimum store that one gate drives into 179
-  register-file macros. Placement would buffer that net, but the enables
-  should be registered per group of tiles in the RTL, which has not been
-  done. Six bits of the min-sum core's delay line fail by 626 ps, flop to
-  flop, on a path not yet examined.
+  register-file macros. Six bits of the min-sum core's delay line fail by
+  626 ps, flop to flop. The min-sum core now drives every macro input from a
+  register copy per eight tiles and keeps its lane controls in copies
+  (*Microarchitecture*, Min-sum core), but it has not been synthesized at
+  Z = 512 since.
 - The hold check at Z = 64 before clock-tree synthesis showed -80 ps from
   `cmd_tdata` into the context request-field macro. The RTL now writes that
   macro from a register, but has not been synthesized again. Hold after
