@@ -682,8 +682,8 @@ while a write of it is pending (two layers back and across the iteration
 wrap) and the APP, edge-sign and Q-buffer accesses of a cycle never meet in
 one bank. ``scripts/gen_schedule.py`` checks this by replaying the ROM through
 its cycle model, and the core refuses to elaborate when its own lag differs
-from the ROM's. Only the edge-sign banks still depend on the bank rule,
-because the APP store and the Q buffer now have a read and a write port. The
+from the ROM's. Only the edge-sign banks depend on the bank rule, because
+the APP store and the Q buffer each have a read and a write port. The
 longest register-to-register path of a lane is the two-minimum update after
 the Q subtraction, 1.06 ns in the slow RVT corner for the datapath synthesized
 alone at Z = 8 (ideal clock, no wires). Each rotator is a shifter with one 2:1
@@ -716,8 +716,8 @@ cycle before the macros see it and registers the enables and addresses in
 front of the macros, with one copy of these registers for every eight tiles.
 Write data must come straight from a register. No macro pin of the core is
 therefore driven through logic, and no flop drives more than eight macros.
-Read data follows one cycle after the registered access, as before, so the
-pipeline timing at the ports of the core is unchanged.
+Read data arrives one cycle after the registered access, which is the cycle
+in which the block pipeline expects it.
 
 .. list-table::
    :header-rows: 1
@@ -773,8 +773,9 @@ block reads the store (the first block of a layer, in R0) and only the block
 in R4 writes it (the last block of a layer), and the block pipeline carries at
 most one block a cycle, of either slot. The store therefore sees at most one
 read and one write in a cycle, which a one-read one-write tile takes. The
-write data is a register of the layer result of its own, apart from the two
-parity buffers, so that no parity select lies in front of the macros.
+write data comes from a register of its own that holds the layer result,
+apart from the two parity buffers, so that no parity select lies in front of
+the macros.
 
 The APP store has one read and one write port instead of two single-port
 banks. Decode reads and the readout share the read port, and decode writes
@@ -791,9 +792,9 @@ Register copies
 Control registers that fan out across the lanes are kept in copies, each
 serving a group of lanes. Every copy is an ``always_ff`` block of its own
 with the ``keep`` attribute, because Yosys merges identical flops otherwise.
-In the previous design Yosys had merged the R1 to R3 block registers into the
-first stages of the delay line, so that single delay-line bits drove the
-controls of every lane.
+Without it the R1 to R3 block registers, which equal the first stages of a
+flop delay line, merge into them, and single bits drive the controls of every
+lane.
 
 .. list-table::
    :header-rows: 1
@@ -840,7 +841,7 @@ Z) and the head pointer of each readout's beat FIFO (``tvn_fifo``, about
 
 Synthesized alone at Z = 64 (the unit flow of ``make pnr``, synthesis step
 only), the core has 82,085 standard cells and 59 macros, against 95,830 cells
-and 91 macros for the previous core in the same run. The block run of the
+and 91 macros for the previous core by the same flow. The block run of the
 Synthesis section counts the core inside ``tvn_top`` and has not been
 repeated. In that netlist every enable pin of a macro is driven by a flop,
 no enable or address flop drives more than eight macros, and all copies of
