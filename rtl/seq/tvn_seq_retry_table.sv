@@ -70,7 +70,6 @@ module tvn_seq_retry_table
   // command lookup
   // The second copy takes every register write too, so that the flash command has a read port
   // of its own.
-
   tvn_ram_1r1w #(
       .Width(ApbDataWidth),
       .Depth(RetryWords),
@@ -92,6 +91,7 @@ module tvn_seq_retry_table
     end
   end
 
-  assign lookup_word = lookup_written ? lookup_stored : {PageLevelsMax{RetryResetOffset[lookup_entry]}};
+  assign lookup_word = lookup_written ? lookup_stored :
+      {PageLevelsMax{RetryResetOffset[lookup_entry]}};
 
 endmodule
