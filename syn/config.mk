@@ -34,6 +34,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# hold is repaired after clock-tree synthesis and again after global routing, on
+# estimated wires at both corners, and nothing repairs it after detailed routing;
+# the extracted wires of the final layout took up to 11.4 ps of hold at the fast
+# corner, so both repairs aim 30 ps past zero
+export HOLD_SLACK_MARGIN = 30
+
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 2 2
