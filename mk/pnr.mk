@@ -11,12 +11,14 @@ PNR_RTL := $(shell grep -v '^-' rtl/tvn_top.f)
 .PRECIOUS: $(BUILD)/flow_z$(PNR_Z)_%/top.sv
 
 # the ports of every unit instance at the layout size, as Yosys flattens their interfaces
+# two layouts started side by side may both write this file, so each writes its own
+# temporary copy and renames it
 $(PNR_PORTS): $(PNR_RTL) $(wildcard rtl/macros/*.sv)
 	@mkdir -p $(@D)
-	@yosys -q -l $(PNR_BUILD)/ports.log -p "read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions \
+	@yosys -q -l $(PNR_BUILD)/ports.$$$$.log -p "read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions \
 		--top tvn_top -G Z=$(PNR_Z) $(PNR_RTL) $(wildcard rtl/macros/*.sv); \
-		tee -q -o $@.tmp portlist $(foreach unit,$(PNR_ALL_UNITS),$(unit)\$$*)" >/dev/null
-	@mv $@.tmp $@
+		tee -q -o $@.$$$$.tmp portlist $(foreach unit,$(PNR_ALL_UNITS),$(unit)\$$*)" >/dev/null && \
+	 mv $(PNR_BUILD)/ports.$$$$.log $(PNR_BUILD)/ports.log && mv $@.$$$$.tmp $@
 
 $(BUILD)/flow_z$(PNR_Z)_%/top.sv: $(PNR_PORTS) syn/unit_top.py rtl/top/tvn_top.sv
 	@mkdir -p $(@D)
