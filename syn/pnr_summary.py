@@ -23,6 +23,19 @@ def route_drc_count(flow):
     return None
 
 
+def step_figures(flow):
+    seconds = 0.0
+    peak = 0
+    for path in glob.glob(os.path.join(flow, "logs/*/*/*/*.log")):
+        for line in open(path, errors="replace"):
+            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", line)
+            if match:
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak = max(peak, int(memory))
+    return seconds, peak
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
@@ -34,6 +47,9 @@ def main():
     peak_path = os.path.join(args.flow, "peak_kb.txt")
     peak = re.findall(r"^(\d+)$", open(peak_path).read(), re.M) if os.path.exists(peak_path) else []
     run = "time=%ss peak=%.1fGB" % (seconds, int(peak[-1]) / 1e6 if peak else float("nan"))
+    # a rerun redoes only stale steps, so the steps' own logs give the whole flow
+    step_seconds, step_peak = step_figures(args.flow)
+    run += " steps=%.0fs step_peak=%.1fGB" % (step_seconds, step_peak / 1e6)
 
     summary = find_one(args.flow, "reports/*/*/*/pnr_summary.txt")
     if args.status != 0 or summary is None:
