@@ -1063,9 +1063,29 @@ ps.
 A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
 both corners. ``make pnr`` prints one line a unit with these figures and
-fails when any unit fails. The table gives the units that were run, each
-measured by ``make pnr UNITS=<unit>`` with four threads on a shared machine.
-Cells are standard cells after routing, fill and tap cells not counted.
+fails when any unit fails.
+
+The flow repairs hold twice, after clock-tree synthesis on placement
+parasitics and after global routing on global-route parasitics, and both
+repairs look at the slow and the fast corner. Nothing repairs hold after
+detailed routing, and the extracted wires of the final layout lower the fast
+corner's hold slack against the global-route estimate, by 16.2 ps in the LLR
+mapper (+20.2 ps after global routing, +4.0 ps after extraction) and by 1.8
+ps in the register block. With the repair aimed at zero the two units had
+ended at -11.4 ps and -1.0 ps. Both repairs are aimed at a hold slack of 20 ps (``HOLD_SLACK_MARGIN`` in the
+flow configuration), while the clock, the uncertainty and the port delays are
+those of the block. At 30 ps the repair after clock-tree synthesis stalls. In
+the register block it keeps adding buffers to the path from ``pwdata[16]``
+into the LLR table's write data without moving it from +10.9 ps, and in the
+LLR mapper it stalls likewise at -11.3 ps on the write data of a
+``fakeregfile_128x64``. Both stop at the repair's buffer limit of a fifth of
+the instances, which ends the flow.
+
+The table gives the units laid out with the 20 ps margin, each measured by
+``make pnr UNITS=<unit> PNR_CORES=2``, two layouts at a time on a shared
+machine with a load average of 20 to 28. Cells are standard cells after
+routing, fill, tap and tie cells not counted. The run time is the wall time
+of all flow steps.
 
 .. list-table::
    :header-rows: 1
@@ -1079,39 +1099,48 @@ Cells are standard cells after routing, fill and tap cells not counted.
      - DRC violations
      - Run time, peak memory
    * - Register block (``tvn_regs``)
-     - 3,142
+     - 3,481
      - 0
-     - +493.5 / +844.4 ps
-     - +30.4 / -1.0 ps
-     - 0 of 3,279
+     - +473.2 / +846.5 ps
+     - +58.3 / +18.3 ps
+     - 0 of 3,618
      - 0
-     - 69 min, 2.1 GB
+     - 62 min, 1.9 GB
    * - LLR mapper (``tvn_llr``)
-     - 7,382
+     - 8,497
      - 4
-     - +1,033.8 / +1,121.2 ps
-     - +24.8 / -11.4 ps
-     - 0 of 8,240
+     - +1,005.5 / +1,109.3 ps
+     - +55.3 / +4.0 ps
+     - 0 of 9,351
      - 0
-     - 105 min, 4.3 GB
+     - 136 min, 3.9 GB
 
-The register block fails the hold check at the fast corner by 1.0 ps, from
-``events_events[0]`` through the counter increment into bit 0 of event
-counter 7 (``counter[7][0]``). Hold repair ran after global routing on estimated
-parasitics, and the flow has no repair after detailed routing, so the
-extracted wires of the final layout leave this path short. The clock at the
-capture flop arrives 11 ps after the clock at the reference flop of the port
-delays.
+The register block passes. Its worst setup path runs from ``paddr[3]``
+through the read multiplexer to ``prdata[20]``, and its worst hold path from
+``pwdata[0]`` into ``irq_enable[0]`` at the fast corner. Hold repair added 413
+buffers after clock-tree synthesis and none after global routing. Detailed
+routing needed four passes (721 violations after the first, none after the
+fourth).
 
-The LLR mapper fails the hold check at the fast corner by 11.4 ps, from
-``llr_table_wdata[9]`` into the write data of a ``fakeregfile_128x64`` macro
-of the map copy, whose library hold time is 50 ps. Its detailed routing took
-four repair passes (2,093 violations after the first route, none after the
-fourth). The statistics unit (``tvn_stats``, 16,634 cells after synthesis,
-no macros) had +931 ps of setup and +1.3 ps of hold slack after clock-tree
-synthesis, and its run was not finished. The other units were not run. At
-the rate above, the units over 40,000 cells (the min-sum core, the scheduler
-and the recovery sequencer) would each take many hours on this machine.
+The LLR mapper passes, with little hold slack to spare at the fast corner.
+Its worst hold path runs from ``llr_table_wdata[7]`` into the write data of a
+``fakeregfile_128x64`` of the register copy, whose library hold time is 50 ps,
+at +4.0 ps against +20.2 ps after global routing. Its worst setup path runs
+from ``load_ready`` to ``map_ready``. Hold repair added 1,516 buffers after
+clock-tree synthesis and 28 after global routing. Detailed routing needed
+four passes (2,008 violations after the first, 113 after the third, none
+after the fourth) and took 102 minutes of the run.
+
+The statistics unit (``tvn_stats``) has 8,457 cells and one
+``fakeregfile_128x64`` after synthesis. Its run was stopped early in detailed
+routing, so it has no figures after extraction. After global routing, on
+estimated wires and after 41 minutes of flow steps, the worst setup slack
+over both corners was +953.6 ps and the worst hold slack +20.1 ps. Hold
+repair had added 1,169 buffers after clock-tree synthesis and 9 after global
+routing. The assembler, the output unit, the tracker, the context
+manager and the syndrome unit have not been laid out. The units over 40,000
+cells (the min-sum core, the scheduler and the recovery sequencer) would each
+take many hours on this machine.
 
 Arrays up to 4,096 bits stay in flops unless their wrapper is asked for
 macros. The tracker's figures and history, the statistics high parts and the

@@ -132,7 +132,7 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +319 ps (period 2,806 ps, ideal clock, before placement); worst path from `fdata_tid` through the read-ID lookup to `fdata_tready` | `make pnr-block-synth` |
 | Synthesis at Z = 512 | | 1,499,708 cells and 604 macros, for the design before the output buffers, tracker stores, statistics counters, context fields and scheduler syndrome stores moved into register files | `make synth` |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +404 ps; worst hold before clock-tree synthesis -51 ps, from flops into macro pins | `make synth` |
-| Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block: all nets routed, no DRC violation, setup +493.5 / +844.4 ps, hold +30.4 / -1.0 ps (slow / fast); LLR mapper: all routed, no DRC violation, setup +1,033.8 / +1,121.2 ps, hold +24.8 / -11.4 ps; other units not laid out | `make pnr UNITS=tvn_regs`, `make pnr UNITS=tvn_llr` |
+| Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` and `tb hard` pass on the netlist; run on the netlist of the design before the storage moves | `make gls` |
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.2 % of branches after the listed exclusions (90.5 % and 96.1 % before), over the 32 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
@@ -143,15 +143,14 @@ product's, and the conditions are those of the test.
 
 Each line is a failing target, a missed target or a feature not yet built.
 
-- `make pnr` passes no unit yet. Of the units laid out, the register block
-  fails hold at the fast corner by 1.0 ps and the LLR mapper by 11.4 ps (an
-  input into a register-file write-data pin, whose library hold time is 50
-  ps). The flow repairs hold before detailed routing on estimated wires, and
-  a hold margin for that repair has not been tried. The statistics unit was
-  stopped after clock-tree synthesis (+931 ps setup, +1.3 ps hold), and the
-  other units were not laid out. The min-sum core and the recovery
-  sequencer are over 40,000 cells and would take many hours each on this
-  machine.
+- `make pnr` passes the register block and the LLR mapper only. The LLR
+  mapper keeps 4.0 ps of hold at the fast corner, because extraction takes
+  16.2 ps of the 20 ps that hold repair aims for. The statistics unit was
+  stopped in detailed routing (after global routing +953.6 ps setup and
+  +20.1 ps hold, estimated), and the assembler, output unit, tracker,
+  context manager and syndrome unit were not laid out. The min-sum core,
+  the scheduler and the recovery sequencer are over 40,000 cells and would
+  take many hours each on this machine.
 - Units over their budgets at Z = 64 (*Microarchitecture*, Synthesis): the
   recovery sequencer (about 67,500 cells against 30,000, its context table
   in flops), the min-sum core (81,200 against 80,000) and the LLR mapper
