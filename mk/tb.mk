@@ -22,9 +22,11 @@ TB_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-a
 TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
 	flash_errors bad_commands budget_edges reset registers interrupt random \
 	soft valley valley_flat history soft_cancel sweep_cancel soft_fault llr_saturate soft_preempt \
-	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write soft_kill
+	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write soft_kill \
+	meet_commands meet_cancel meet_bursts meet_irq meet_registers meet_stats meet_soft_wait meet_reset \
+	meet_id_reuse meet_reserved
 TB_Z512_TESTS := end_to_end throughput latency_short
-TB_BARE_TESTS := clean registers soft valley history soft_fault stats
+TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats meet_reset
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))
@@ -71,6 +73,17 @@ TB_SEED_stats := 42
 TB_SEED_random_soft := 43
 TB_SEED_idle_write := 44
 TB_SEED_soft_kill := 45
+
+TB_SEED_meet_commands := 70
+TB_SEED_meet_cancel := 71
+TB_SEED_meet_bursts := 72
+TB_SEED_meet_irq := 73
+TB_SEED_meet_registers := 74
+TB_SEED_meet_stats := 75
+TB_SEED_meet_soft_wait := 76
+TB_SEED_meet_reset := 77
+TB_SEED_meet_id_reuse := 78
+TB_SEED_meet_reserved := 79
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

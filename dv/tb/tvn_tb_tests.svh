@@ -1213,8 +1213,18 @@ int started_index = -1;
 `TVN_TB_TEST(stats, 32)
 `TVN_TB_TEST(random_soft, 33)
 `TVN_TB_TEST(soft_kill, 34)
+`TVN_TB_TEST(meet_commands, 40)
+`TVN_TB_TEST(meet_cancel, 41)
+`TVN_TB_TEST(meet_bursts, 42)
+`TVN_TB_TEST(meet_irq, 43)
+`TVN_TB_TEST(meet_registers, 44)
+`TVN_TB_TEST(meet_stats, 45)
+`TVN_TB_TEST(meet_soft_wait, 46)
+`TVN_TB_TEST(meet_reset, 47)
+`TVN_TB_TEST(meet_id_reuse, 48)
+`TVN_TB_TEST(meet_reserved, 49)
 
-localparam string TestNames[35] = '{
+localparam string TestNames[50] = '{
     "clean",
     "erased",
     "hard",
@@ -1249,7 +1259,22 @@ localparam string TestNames[35] = '{
     "soft_reset",
     "stats",
     "random_soft",
-    "soft_kill"
+    "soft_kill",
+    "",
+    "",
+    "",
+    "",
+    "",
+    "meet_commands",
+    "meet_cancel",
+    "meet_bursts",
+    "meet_irq",
+    "meet_registers",
+    "meet_stats",
+    "meet_soft_wait",
+    "meet_reset",
+    "meet_id_reuse",
+    "meet_reserved"
 };
 
 task automatic run_test();
