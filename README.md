@@ -180,3 +180,11 @@ Each line is a failing target, a missed target or a feature not yet built.
 - `tvn_seq.sv` (639 lines) is over the 600-line guide.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
+- `make test-tb_meet_id_reuse` fails. A burst whose first beat comes in the
+  cycle after the last beat of an earlier burst on the same read ID stops the
+  simulation in the syndrome unit's checker (`alloc_only_hard`), although the
+  ID is free by then. The same burst four cycles later is dropped as an
+  unknown ID.
+- `make test-tb_meet_stats` fails. A statistics read leaves out a completion
+  taken in the read's setup cycle, which the *Interface specification*
+  (Meeting requests) counts as taken before the access phase.
