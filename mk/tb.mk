@@ -26,7 +26,7 @@ TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout
 	meet_commands meet_cancel meet_bursts meet_irq meet_registers meet_stats meet_soft_wait meet_reset \
 	meet_id_reuse meet_reserved
 TB_Z512_TESTS := end_to_end throughput latency_short
-TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats meet_reset
+TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))

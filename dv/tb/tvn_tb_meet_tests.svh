@@ -1,51 +1,36 @@
-// port events stamped with the clock edge that samples them, taken at the falling edge
-// where both the ports and the cycle count are settled
+// port events by the number of the clock edge that samples them, counted here in step with
+// the testbench's cycle count
 bit meet_log;
+longint meet_edge;
 longint meet_cmd_edges[$];
-bit [127:0] meet_cmd_words[$];
 longint meet_beat0_edges[$];
-int meet_beat0_ids[$];
 longint meet_irq_rises[$];
 longint meet_irq_falls[$];
 bit meet_irq_level;
 bit meet_burst_open;
-bit meet_access_open;
 longint meet_access_start;
 longint meet_access_end;
 
-always @(negedge clk) begin
+always @(posedge clk) begin
+  meet_edge++;
   if (!rst_n) begin
     meet_irq_level = 1'b0;
     meet_burst_open = 1'b0;
-    meet_access_open = 1'b0;
   end else begin
-    if (meet_log && cmd_tvalid && cmd_tready) begin
-      meet_cmd_edges.push_back(cycle + 1);
-      meet_cmd_words.push_back(cmd_tdata);
-    end
+    if (meet_log && cmd_tvalid && cmd_tready) meet_cmd_edges.push_back(meet_edge);
     if (fdata_tvalid && fdata_tready) begin
-      if (meet_log && !meet_burst_open) begin
-        meet_beat0_edges.push_back(cycle + 1);
-        meet_beat0_ids.push_back(int'(fdata_tid));
-      end
+      if (meet_log && !meet_burst_open) meet_beat0_edges.push_back(meet_edge);
       meet_burst_open = !fdata_tlast;
     end
-    if (meet_log && irq && !meet_irq_level) meet_irq_rises.push_back(cycle + 1);
-    if (meet_log && !irq && meet_irq_level) meet_irq_falls.push_back(cycle + 1);
+    if (meet_log && irq && !meet_irq_level) meet_irq_rises.push_back(meet_edge);
+    if (meet_log && !irq && meet_irq_level) meet_irq_falls.push_back(meet_edge);
     meet_irq_level = irq;
-    if (psel && penable) begin
-      if (!meet_access_open) meet_access_start = cycle + 1;
-      meet_access_open = !pready;
-      if (pready) meet_access_end = cycle + 1;
-    end
   end
 end
 
 function automatic void meet_clear_log();
   meet_cmd_edges.delete();
-  meet_cmd_words.delete();
   meet_beat0_edges.delete();
-  meet_beat0_ids.delete();
   meet_irq_rises.delete();
   meet_irq_falls.delete();
 endfunction
@@ -110,7 +95,8 @@ task automatic meet_unknown_burst_at(int read_id, longint at);
 endtask
 
 // An APB transfer whose access phase starts at the given edge, or at once. The phases are
-// driven from the falling edge, so the edge that samples them is known exactly.
+// driven from the falling edge, so the edges that sample them are known exactly, and the
+// first and last edges of the access phase are kept.
 task automatic meet_apb(bit write, int addr, int unsigned data, output int unsigned read_data,
                         output bit slave_error, input longint access_at = -1);
   int waited;
@@ -118,6 +104,7 @@ task automatic meet_apb(bit write, int addr, int unsigned data, output int unsig
   while (access_at >= 0 && cycle + 2 < access_at) @(negedge clk);
   if (access_at >= 0 && cycle + 2 != access_at)
     sb.error($sformatf("APB access for edge %0d started late", access_at));
+  meet_access_start = cycle + 2;
   psel = 1'b1;
   penable = 1'b0;
   pwrite = write;
@@ -131,6 +118,7 @@ task automatic meet_apb(bit write, int addr, int unsigned data, output int unsig
     waited++;
   end while (!pready && waited < 1000);
   if (!pready) sb.error($sformatf("APB access to 0x%03h never completed", addr));
+  meet_access_end = meet_access_start + waited - 1;
   read_data   = prdata;
   slave_error = pslverr;
   psel <= 1'b0;
@@ -144,8 +132,6 @@ endtask
 function automatic longint meet_last(longint edges[$]);
   return edges.size() > 0 ? edges[$] : -1;
 endfunction
-
-// single events of each interrupt bit, each on a quiet block
 
 function automatic tvn_tb_read meet_read_of(tvn_tb_request request, int index = 0);
   return request.reads.size() > index ? request.reads[index] : null;
@@ -161,6 +147,7 @@ task automatic meet_forced_burst(int kind, int tag, output tvn_tb_request reques
   forced_errors.delete();
 endtask
 
+// one event of the given interrupt bit and nothing else, on a quiet block
 task automatic meet_event(int index);
   tvn_tb_request holder;
   tvn_tb_request request;
@@ -815,6 +802,8 @@ task automatic test_meet_irq();
     configure(RegIrqEnable, 0);
     meet_event(index);
     meet_expect_irq(32'(1 << index), $sformatf("event %0d with every bit masked", index));
+    meet_expect_counts($sformatf("event %0d alone", index), count_e'(index < 2 ? index : index + 1),
+                       1);
     configure(RegIrqEnable, 32'h7F & ~(32'(1 << index)));
     wait_cycles(4);
     expect_that(!irq, $sformatf("event %0d: irq stays low with only other bits enabled", index));
@@ -1164,6 +1153,7 @@ task automatic test_meet_soft_wait();
   longint fire;
 
   configure(RegIrqEnable, 32'h40);
+  configure(RegIterLimits, 32'h0014_1404);
   soft_only_ladder();
 
   // both soft buffers held by reads kept at the channel
@@ -1212,7 +1202,6 @@ task automatic test_meet_soft_wait();
 
   // both sweep slots held by a slow first sweep read, and a third sweep times out waiting
   if (EnableTracker) begin
-    configure(RegIterLimits, 32'h0014_1404);
     foreach (holders[i]) begin
       holders[i] = flat_request(6 + i);
       add_rule(holders[i], TierValley, 0, HeldReadDelay);
@@ -1226,11 +1215,11 @@ task automatic test_meet_soft_wait();
                 "a request waiting for a sweep slot sends no sweep read and times out");
     meet_expect_irq(32'h40, "a timeout while waiting for a sweep slot");
     meet_expect_counts("a timeout while waiting for a sweep slot", CountTimeout, 1);
-    foreach (holders[i]) begin
-      foreach (outstanding[k])
-        if (outstanding[k].request == holders[i]) outstanding[k].ready_cycle = cycle;
-    end
-    foreach (holders[i]) wait_done(holders[i], 400000);
+    foreach (holders[i]) send_beat(cancel_command(holders[i].tag));
+    foreach (holders[i]) wait_done(holders[i]);
+    foreach (holders[i])
+      expect_that(holders[i].status == StatusCancelled, "the sweep holders are cancelled");
+    foreach (outstanding[k]) outstanding[k].ready_cycle = cycle;
     clear_rules();
     meet_settle();
   end
@@ -1390,7 +1379,9 @@ task automatic test_meet_reset();
   end
   meet_expect_reset_values("after a reset of an idle block");
 
-  // alone: the offset history of a die written by a table-retry success
+  // alone: the offset history of a die written by a table-retry success, with hard decodes
+  // cut to two iterations so that the reads that fail do so quickly
+  configure(RegIterLimits, 32'h0014_1402);
   found = 0;
   for (int attempt = 0; attempt < 12 && !found; attempt++) begin
     recovered = make_request(1, CellsNormal, 1.0e-3, 32.0, 8, 16'hFFFF, 3, 5);
@@ -1455,6 +1446,8 @@ task automatic test_meet_reset();
   if (EnableTracker)
     expect_that(read_at(requests[2], TierValley, 0) != null &&
                 read_at(requests[3], TierValley, 0) != null, "both sweep slots are free after reset");
+  foreach (requests[i]) send_beat(cancel_command(requests[i].tag));
+  foreach (requests[i]) wait_done(requests[i]);
   read_time = 4000;
   for (int tag = 4; tag < 32; tag++) send(make_request(tag, CellsClean));
   for (int waited = 0; waited < 20000 && outstanding.size() < 32; waited++) @(posedge clk);
