@@ -28,6 +28,7 @@ class tvn_tb_attempt;
   int tier;
   int tier_index;
   longint trigger_cycle = -1;
+  bit miscorrection_counted;
   bits_t data;
 
   function bit success();

@@ -58,6 +58,8 @@ class tvn_tb_scoreboard;
   int stats_low[StatsWords];
   int stats_high[StatsWords];
   int event_seen[7];
+  // a burst charged to a read it does not answer hides which decodes ran
+  bit decodes_unknown;
 
   // offset history by die, every version with the window in which its write can land
   tvn_tb_history_version offset_history[32][$];
@@ -101,6 +103,7 @@ class tvn_tb_scoreboard;
       stats_low[i]  = 0;
       stats_high[i] = 0;
     end
+    decodes_unknown = 0;
   endfunction
 
   function void clear_history();
@@ -651,6 +654,7 @@ class tvn_tb_scoreboard;
     request = read.request;
     if (request == null) return;
     if (sent != read) request.loose = 1;
+    if (request.loose) decodes_unknown = 1;
     current = !read.discarded && read.tier == request.tier_now && !request.tier_failed &&
         request.outcome == null;
     if (!current) read.discarded = 1;
@@ -678,7 +682,10 @@ class tvn_tb_scoreboard;
     end
     if (length_delta != 0) bump(CountBadLength, active);
     if (fault) bump(CountReadFault, active);
-    if (read.attempt.kind == AttemptCrcFail) bump(CountMiscorrection, active);
+    if (read.attempt.kind == AttemptCrcFail) begin
+      bump(CountMiscorrection, active);
+      read.attempt.miscorrection_counted = active;
+    end
     if (!current || request.loose) return;
     if (read.attempt.bf_ran || read.attempt.ms_ran) request.decodes.push_back(read.attempt);
 
@@ -706,7 +713,10 @@ class tvn_tb_scoreboard;
       attempt.tier_index = read.tier_index;
       attempts[attempt.kind]++;
       request.decodes.push_back(attempt);
-      if (attempt.kind == AttemptCrcFail) bump(CountMiscorrection, active);
+      if (attempt.kind == AttemptCrcFail) begin
+        bump(CountMiscorrection, active);
+        attempt.miscorrection_counted = active;
+      end
       finish_tier(request, read, attempt);
     end
   endfunction
@@ -807,6 +817,27 @@ class tvn_tb_scoreboard;
     request.stats_counted = 1;
   endfunction
 
+  // A CRC failure is counted when the output unit checks the data, which a kill after the
+  // burst can prevent, so it stays certain only when a later read shows the check was made.
+  function void uncount_miscorrections(tvn_tb_request request);
+    tvn_tb_attempt attempt;
+    foreach (request.reads[i]) begin
+      attempt = request.reads[i].attempt;
+      if (attempt != null && attempt.miscorrection_counted &&
+          killed_decode_counted(request, attempt, 0) != 1) begin
+        count_low[CountMiscorrection]--;
+        attempt.miscorrection_counted = 0;
+      end
+    end
+    foreach (request.decodes[i]) begin
+      attempt = request.decodes[i];
+      if (attempt.miscorrection_counted && killed_decode_counted(request, attempt, 0) != 1) begin
+        count_low[CountMiscorrection]--;
+        attempt.miscorrection_counted = 0;
+      end
+    end
+  endfunction
+
   function int allowed_tier_high(tvn_tb_request request);
     if (!request.tier_failed) return request.tier_now;
     return next_tier(request, request.tier_now);
@@ -874,6 +905,7 @@ class tvn_tb_scoreboard;
             "%s reports %0d reads, %0d allowed", request.name(), request.reads_used, reads_allowed(
             request)));
     if (request.status == StatusTimeout) bump(CountTimeout, 1);
+    if (request.status inside {StatusTimeout, StatusCancelled}) uncount_miscorrections(request);
 
     if (request.status == StatusOk) begin
       if (request.beats != cfg.k / 128)
@@ -1127,7 +1159,8 @@ class tvn_tb_scoreboard;
         error($sformatf("statistics word 0x%03h reads %0d, expected zero", 'h800 + 4 * word, value));
       return;
     end
-    if (value < stats_low[word] || value > stats_high[word])
+    if (value < stats_low[word] ||
+        (value > stats_high[word] && !(decodes_unknown && word >= StatsPasses && word < StatsDie)))
       error($sformatf(
             "statistics counter 0x%03h (%s) reads %0d, expected %0d to %0d",
             'h800 + 4 * word,
