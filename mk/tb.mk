@@ -22,7 +22,8 @@ TB_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-a
 TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
 	flash_errors bad_commands budget_edges reset registers interrupt random \
 	soft valley valley_flat history soft_cancel sweep_cancel soft_fault llr_saturate soft_preempt \
-	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write soft_kill
+	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write soft_kill \
+	stress stress_soft stress_reset
 TB_Z512_TESTS := end_to_end throughput latency_short
 TB_BARE_TESTS := clean registers soft valley history soft_fault stats
 
@@ -71,6 +72,9 @@ TB_SEED_stats := 42
 TB_SEED_random_soft := 43
 TB_SEED_idle_write := 44
 TB_SEED_soft_kill := 45
+TB_SEED_stress := 60
+TB_SEED_stress_soft := 61
+TB_SEED_stress_reset := 62
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

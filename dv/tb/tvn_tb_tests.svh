@@ -1213,8 +1213,11 @@ int started_index = -1;
 `TVN_TB_TEST(stats, 32)
 `TVN_TB_TEST(random_soft, 33)
 `TVN_TB_TEST(soft_kill, 34)
+`TVN_TB_TEST(stress, 35)
+`TVN_TB_TEST(stress_soft, 36)
+`TVN_TB_TEST(stress_reset, 37)
 
-localparam string TestNames[35] = '{
+localparam string TestNames[38] = '{
     "clean",
     "erased",
     "hard",
@@ -1249,7 +1252,10 @@ localparam string TestNames[35] = '{
     "soft_reset",
     "stats",
     "random_soft",
-    "soft_kill"
+    "soft_kill",
+    "stress",
+    "stress_soft",
+    "stress_reset"
 };
 
 task automatic run_test();

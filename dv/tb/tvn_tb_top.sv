@@ -453,6 +453,7 @@ module tvn_tb_top;
   `include "tvn_tb_tests.svh"
   `include "tvn_tb_soft_tests.svh"
   `include "tvn_tb_kill_tests.svh"
+  `include "tvn_tb_stress_tests.svh"
 
   initial begin
     rst_n = 1'b0;
