@@ -176,17 +176,14 @@ function automatic tvn_tb_request stress_request(int tag);
     StressHard:
     request = make_request(tag, CellsNormal, choices[rng.below(3)], 0.0, retry_budget, budget);
     StressNoisy:
-    request = make_request(
-        tag, CellsNormal, 4.0e-3 + 3.0e-3 * rng.uniform(), 0.0, retry_budget, budget
-    );
+    request =
+        make_request(tag, CellsNormal, 4.0e-3 + 3.0e-3 * rng.uniform(), 0.0, retry_budget, budget);
     StressUncorrectable:
     request = make_request(tag, CellsNormal, 3.0e-2, 0.0, retry_budget, budget);
-    StressRetention:
-    request = make_request(tag, CellsNormal, 1.0e-3, 24.0, retry_budget, budget);
+    StressRetention: request = make_request(tag, CellsNormal, 1.0e-3, 24.0, retry_budget, budget);
     StressShifted:
-    request = make_request(
-        tag, CellsNormal, 1.0e-3, 30.0 + real'(rng.below(13)), retry_budget, budget
-    );
+    request =
+        make_request(tag, CellsNormal, 1.0e-3, 30.0 + real'(rng.below(13)), retry_budget, budget);
     StressDisturb:
     request = make_request(tag, CellsNormal, 1.0e-3, 36.0, retry_budget, budget, 2, -1, 10.0);
     StressSoft2: request = make_request(tag, CellsNormal, Soft2Ber, 0.0, retry_budget, budget);
@@ -251,8 +248,9 @@ task automatic stress_cancel_step();
         CancelSoftRead:
         if (last != null && last.tier >= TierSoft2) plan_at[i] = cycle + rng.below(1500);
         CancelDecode:
-        if (last != null && sb.hard_read(last) && last.last_cycle >= 0 &&
-            request.first_beat_cycle < 0) begin
+        if (last != null && last.last_cycle >= 0 && request.first_beat_cycle < 0 && sb.hard_read(
+                last
+            )) begin
           if (request.page != null && request.page.threshold.size() == 0 &&
               stress_bypass_latency > 0)
             plan_at[i] = last.last_cycle + stress_bypass_latency - 8 + rng.below(12);
@@ -277,8 +275,10 @@ endtask
 task automatic stress_bad_command();
   bit [127:0] beat;
   int tag;
+  int kind;
   stress_bad_commands++;
-  case (rng.below(3))
+  kind = int'(rng.below(3));
+  case (kind)
     0: begin
       beat = {rng.next(), rng.next()};
       while (beat[7:0] == 8'h01 || beat[7:0] == 8'h02) beat[7:0] = 8'(rng.next());
@@ -332,8 +332,9 @@ task automatic stress_traffic(int count);
         end
       end
     end
-    if (sb.busy.size() + cmd_beats.size() < stress_concurrency &&
-        rng.below(1000) < stress_issue_permille) begin
+    if (sb.busy.size() + cmd_beats.size() < stress_concurrency && int'(rng.below(
+            1000
+        )) < stress_issue_permille) begin
       tag = free_tag();
       if (tag >= 0) stress_issue(tag);
     end
@@ -350,9 +351,9 @@ task automatic stress_traffic(int count);
 endtask
 
 // one APB access, with the busy tags of the testbench sampled in every cycle of it
-task automatic stress_apb_sampled(bit write, int addr, int unsigned data,
-                                  output int unsigned value, output bit slave_error,
-                                  output int busy_low, output int busy_high);
+task automatic stress_apb_sampled(bit write, int addr, int unsigned data, output int unsigned value,
+                                  output bit slave_error, output int busy_low,
+                                  output int busy_high);
   int waited;
   busy_low  = sb.busy.size();
   busy_high = busy_low;
@@ -397,7 +398,9 @@ endfunction
 
 // idle registers and their writable bits
 function automatic void random_idle_register(output int addr, output int unsigned mask);
-  case (rng.below(9))
+  int pick;
+  pick = int'(rng.below(9));
+  case (pick)
     0: begin
       addr = RegErasedThreshold;
       mask = 32'hFFFF;
@@ -459,6 +462,7 @@ task automatic stress_apb_traffic();
   int word;
   count_e counter;
   int low_stats[StatsWords];
+  int pick;
   bit held;
 
   while (!stress_traffic_done) begin
@@ -468,21 +472,23 @@ task automatic stress_apb_traffic();
     stress_mid_reads++;
     low_stats = sb.stats_low;
     wait_cycles(StressSettle);
-    case (rng.below(8))
+    pick = int'(rng.below(8));
+    case (pick)
       0: begin
         stress_apb_sampled(0, RegStatus, 0, value, slave_error, busy_low, busy_high);
         expect_that(int'(value[13:8]) >= busy_low && int'(value[13:8]) <= busy_high, $sformatf(
                     "STATUS shows %0d busy tags during traffic, the testbench %0d to %0d",
-                    value[13:8], busy_low, busy_high));
+                    value[13:8],
+                    busy_low,
+                    busy_high
+                    ));
         if (busy_low > 0) expect_that(!value[0], "STATUS.IDLE is low while a tag is busy");
       end
       1: begin
         stress_apb_sampled(0, RegIrqStatus, 0, value, slave_error, busy_low, busy_high);
-        expect_that(!((value & cfg.irq_enable) != 0 && !irq), $sformatf(
-                    "irq is high while IRQ_STATUS 0x%02h meets IRQ_ENABLE 0x%02h",
-                    value,
-                    cfg.irq_enable
-                    ));
+        expect_that(
+            !((value & cfg.irq_enable) != 0 && !irq), $sformatf(
+            "irq is high while IRQ_STATUS 0x%02h meets IRQ_ENABLE 0x%02h", value, cfg.irq_enable));
       end
       2: begin
         counter = count_e'(rng.below(CountKinds));
@@ -491,7 +497,10 @@ task automatic stress_apb_traffic();
         if (counter inside {CountBusyTag, CountBadOpcode, CountIdleCancel})
           expect_that(int'(value) <= sb.count_high[counter], $sformatf(
                       "counter %s reads %0d during traffic, at most %0d seen",
-                      counter.name(), value, sb.count_high[counter]));
+                      counter.name(),
+                      value,
+                      sb.count_high[counter]
+                      ));
       end
       3: begin
         do word = int'(rng.below(StatsWords)); while (!sb.stats_listed(word));
@@ -500,11 +509,23 @@ task automatic stress_apb_traffic();
         else begin
           expect_that(int'(value) >= low_stats[word], $sformatf(
                       "statistics 0x%03h (%s) reads %0d during traffic, at least %0d before",
-                      RegStats + 4 * word, sb.stats_name(word), value, low_stats[word]));
+                      RegStats + 4 * word,
+                      sb.stats_name(
+                          word
+                      ),
+                      value,
+                      low_stats[word]
+                      ));
           if (stats_from_completions(word))
             expect_that(int'(value) <= sb.stats_high[word], $sformatf(
                         "statistics 0x%03h (%s) reads %0d during traffic, at most %0d taken",
-                        RegStats + 4 * word, sb.stats_name(word), value, sb.stats_high[word]));
+                        RegStats + 4 * word,
+                        sb.stats_name(
+                            word
+                        ),
+                        value,
+                        sb.stats_high[word]
+                        ));
         end
       end
       4: begin
@@ -512,7 +533,12 @@ task automatic stress_apb_traffic();
         stress_apb_sampled(0, addr, 0, value, slave_error, busy_low, busy_high);
         expect_that(value == table_value(addr) && !slave_error, $sformatf(
                     "table word 0x%03h reads 0x%08h during traffic, written 0x%08h",
-                    addr, value, table_value(addr)));
+                    addr,
+                    value,
+                    table_value(
+                        addr
+                    )
+                    ));
       end
       5: begin
         held = stress_blocker != null && sb.busy.exists(stress_blocker.tag) &&
@@ -528,7 +554,10 @@ task automatic stress_apb_traffic();
           stress_apb_sampled(0, addr, 0, value, slave_error, busy_low, busy_high);
           expect_that((value & mask) == (expected & mask), $sformatf(
                       "idle register 0x%03h keeps 0x%08h after a refused write (reads 0x%08h)",
-                      addr, expected, value));
+                      addr,
+                      expected,
+                      value
+                      ));
         end
       end
       6: begin
@@ -595,18 +624,25 @@ endfunction
 task automatic stress_configure(bit soft_heavy);
   int unsigned value;
   int hard_limit;
+  int soft_low;
+  int soft_high;
+  int entries;
   int address;
   int picks[$];
   configure(RegIrqEnable, int'(rng.below(128)) | (percent(30) ? 32'hFFFF_FF00 : 0));
   configure(RegMsConfig, rng.below(4));
   hard_limit = percent(5) ? (percent(50) ? 0 : 63) : rng.range(2, 5);
-  configure(RegIterLimits, hard_limit | (rng.range(soft_heavy ? 6 : 3, soft_heavy ? 12 : 8) << 8) |
-            ((percent(5) ? 63 : rng.range(soft_heavy ? 6 : 3, soft_heavy ? 12 : 8)) << 16) |
-            (percent(30) ? 32'hC0C0_C0C0 : 0));
+  soft_low = soft_heavy ? 6 : 3;
+  soft_high = soft_heavy ? 12 : 8;
+  value = hard_limit | (rng.range(soft_low, soft_high) << 8);
+  value |= (percent(5) ? 63 : rng.range(soft_low, soft_high)) << 16;
+  configure(RegIterLimits, value | (percent(30) ? 32'hC0C0_C0C0 : 0));
   value = 0;
-  for (int p = 0; p < PageTypeCount; p++)
-  value |= (soft_heavy ? rng.range(0, 2) : (percent(10) ? rng.range(9, 15) : rng.range(0, 6))) <<
-      (4 * p);
+  for (int p = 0; p < PageTypeCount; p++) begin
+    if (soft_heavy) entries = rng.range(0, 2);
+    else entries = percent(10) ? rng.range(9, 15) : rng.range(0, 6);
+    value |= entries << (4 * p);
+  end
   configure(RegRetryEntries, value);
   configure(RegSoftSteps, rng.range(1, 8) | (rng.range(1, 6) << 8));
   picks = '{0, 1, 2, 3, 4, 5, 7, 9, 15};
@@ -627,7 +663,8 @@ task automatic stress_configure(bit soft_heavy);
   for (int i = 0; i < 6; i++) begin
     int depth;
     depth = int'(rng.below(3));
-    address = RegLlrTable + 4 * (24 * int'(rng.below(PageTypeCount)) + 3 * int'(rng.below(8)) + depth);
+    address = RegLlrTable +
+        4 * (24 * int'(rng.below(PageTypeCount)) + 3 * int'(rng.below(8)) + depth);
     configure(address, llr_word(depth));
   end
   for (int i = 0; i < 4; i++) begin
@@ -672,24 +709,24 @@ endtask
 // every read ID is free: 32 reads are issued with their bursts held
 task automatic stress_read_ids();
   tvn_tb_request requests[32];
-  int unsigned status;
+  int unsigned   status;
   hold_bursts = 1;
   for (int tag = 0; tag < 32; tag++) begin
     requests[tag] = clean_request(tag);
     send(requests[tag]);
   end
   for (int waited = 0; waited < 40000 && outstanding.size() < 32; waited++) @(posedge clk);
-  expect_that(outstanding.size() == 32, $sformatf(
-              "32 reads outstanding at once after the wave drained (%0d reached)",
-              outstanding.size()));
+  expect_that(
+      outstanding.size() == 32, $sformatf(
+      "32 reads outstanding at once after the wave drained (%0d reached)", outstanding.size()));
   apb_read(RegStatus, status);
   expect_that(status[13:8] == 32 && !status[0], $sformatf(
               "STATUS shows 32 busy tags (0x%08h)", status));
   hold_bursts = 0;
   drain();
   foreach (requests[tag])
-  expect_that(requests[tag].status == StatusOk, $sformatf(
-              "%s of the read-ID check completes OK", requests[tag].name()));
+    expect_that(requests[tag].status == StatusOk, $sformatf(
+                "%s of the read-ID check completes OK", requests[tag].name()));
 endtask
 
 // commit, watchdog and cancel rules of the requests of the wave, at the cycle of the first
@@ -720,7 +757,8 @@ task automatic stress_check_wave();
         request.reads[0].last_cycle >= 0 && (stress_bypass_latency < 0 ||
                                              presented - request.reads[0].last_cycle < stress_bypass_latency))
       stress_bypass_latency = presented - request.reads[0].last_cycle;
-    if (presented - fire > stress_fire_to_present_max) stress_fire_to_present_max = presented - fire;
+    if (presented - fire > stress_fire_to_present_max)
+      stress_fire_to_present_max = presented - fire;
     if (fire + FireSlack < presented - CommitLead)
       sb.error($sformatf(
                "%s completed OK although its watchdog fired in cycle %0d, %0d cycles before its first data beat",
@@ -735,9 +773,14 @@ task automatic stress_check_wave();
     end
   end
   if (longest != null)
-    $display("tb %s: longest request of the wave %0d cycles, status %0d tier %0d, %0d reads",
-             test_name, longest.complete_cycle - longest.accept_cycle, longest.status, longest.tier,
-             longest.reads_used);
+    $display(
+        "tb %s: longest request of the wave %0d cycles, status %0d tier %0d, %0d reads",
+        test_name,
+        longest.complete_cycle - longest.accept_cycle,
+        longest.status,
+        longest.tier,
+        longest.reads_used
+    );
 endtask
 
 task automatic stress_check_irq();
@@ -748,10 +791,11 @@ task automatic stress_check_irq();
     kind = event_counter(e);
     if (sb.count_low[kind] > 0)
       expect_that(status[e], $sformatf(
-                  "IRQ_STATUS bit %0d set after %0d events (0x%02h)", e, sb.count_low[kind], status));
+                  "IRQ_STATUS bit %0d set after %0d events (0x%02h)", e, sb.count_low[kind], status
+                  ));
     if (sb.count_high[kind] == 0)
-      expect_that(!status[e], $sformatf(
-                  "IRQ_STATUS bit %0d clear with no event (0x%02h)", e, status));
+      expect_that(!status[e], $sformatf("IRQ_STATUS bit %0d clear with no event (0x%02h)", e, status
+                  ));
   end
   expect_that(irq == ((status & cfg.irq_enable) != 0), $sformatf(
               "irq %0d with IRQ_STATUS 0x%02h and IRQ_ENABLE 0x%02h", irq, status, cfg.irq_enable));
@@ -773,14 +817,56 @@ task automatic stress_clear();
   for (int i = 0; i < CountKinds; i++) check_register(RegCounters + 4 * i, 0);
 endtask
 
+// the faulted and wrong-length bursts of the wave, for a counter that does not match
+function automatic void stress_flash_errors();
+  tvn_tb_read read;
+  foreach (stress_wave[i])
+  foreach (stress_wave[i].reads[j]) begin
+    read = stress_wave[i].reads[j];
+    if (read.last_cycle >= 0 && (read.fault || read.length_delta != 0))
+      $display(
+          "%s",
+          $sformatf(
+              {
+                "tb %s: %s read %0d tier %0d.%0d ID %0d fault %0d length %0d, burst %0d to %0d%s, ",
+                "accepted %0d, cancel %0d, watchdog %0d, status %0d tier %0d reads %0d (%s)"
+              },
+              test_name,
+              stress_wave[i].name(),
+              j,
+              read.tier,
+              read.tier_index,
+              read.read_id,
+              read.fault,
+              read.length_delta,
+              read.issue_cycle,
+              read.last_cycle,
+              read.discarded ? " discarded" : "",
+              stress_wave[i].accept_cycle,
+              stress_wave[i].cancel_cycle,
+              stress_wave[i].accept_cycle + cfg.fire_delay(
+                  stress_wave[i].budget_code
+              ),
+              stress_wave[i].status,
+              stress_wave[i].tier,
+              stress_wave[i].reads_used,
+              sb.history(
+                  stress_wave[i]
+              )
+          )
+      );
+  end
+endfunction
+
 task automatic stress_wave_end();
+  int errors;
   bit idle;
   bit exact;
   longint waited;
   int count;
   if (stress_blocker != null)
     foreach (outstanding[i])
-    if (outstanding[i].request == stress_blocker) outstanding[i].ready_cycle = cycle;
+      if (outstanding[i].request == stress_blocker) outstanding[i].ready_cycle = cycle;
   drain();
   fault_rate = 0;
   short_rate = 0;
@@ -795,8 +881,10 @@ task automatic stress_wave_end();
   expect_that(sb.owner.size() == 0, $sformatf(
               "every read ID answered after the wave (%0d still held)", sb.owner.size()));
   stress_check_wave();
+  errors = sb.errors;
   check_counters();
   stress_check_irq();
+  if (sb.errors > errors) stress_flash_errors();
 
   // bursts for read IDs that are all free
   exact = sb.counts_exact;
@@ -838,14 +926,16 @@ task automatic stress_wave_run(int count, bit soft_heavy, int resets = 0, bit fu
     read_time = 2000;
     read_jitter = 1000;
   end
-  $display("%s", $sformatf(
-           {"tb %s: wave %0d, %0d requests, up to %0d in flight, issue %0d per mille, cancel %0d%%, ",
-            "reuse %0d%%, bad commands %0d per mille, read time %0d+%0d, ready out/cpl/fcmd ",
-            "%0d/%0d/%0d%%, faults %0d/%0d/%0d/%0d%%, retry budget %0d to %0d, %0d resets"},
-           test_name, stress_waves + 1, count, stress_concurrency, stress_issue_permille,
-           stress_cancel_rate, stress_reuse_rate, stress_bad_permille, read_time, read_jitter,
-           out_ready_rate, cpl_ready_rate, fcmd_ready_rate, fault_rate, short_rate, long_rate,
-           wrong_page_rate, retry_low, retry_high, resets));
+  $display(
+      "%s",
+      $sformatf(
+          {"tb %s: wave %0d, %0d requests, up to %0d in flight, issue %0d per mille, cancel %0d%%, ",
+           "reuse %0d%%, bad commands %0d per mille, read time %0d+%0d, ready out/cpl/fcmd ",
+           "%0d/%0d/%0d%%, faults %0d/%0d/%0d/%0d%%, retry budget %0d to %0d, %0d resets"},
+            test_name, stress_waves + 1, count, stress_concurrency, stress_issue_permille,
+            stress_cancel_rate, stress_reuse_rate, stress_bad_permille, read_time, read_jitter,
+            out_ready_rate, cpl_ready_rate, fcmd_ready_rate, fault_rate, short_rate, long_rate,
+            wrong_page_rate, retry_low, retry_high, resets));
   stress_traffic_done = 0;
   stress_hold_blocker();
   fork
@@ -873,8 +963,10 @@ task automatic stress_reset_pulse();
   if (burst_active && burst_read != null) stale.push_back(burst_read);
   @(posedge clk);
   rst_n <= 1'b0;
-  picks = '{1, 2, 8, 12};
+  picks  = '{1, 2, 8, 12};
   length = picks[rng.below(picks.size())];
+  $display("tb %s: reset of %0d cycles from cycle %0d, %0d reads at the channel, burst %0s",
+           test_name, length, cycle, stale.size(), burst_active ? "in flight" : "idle");
   wait_cycles(length);
   clear_channel();
   cmd_beats.delete();
@@ -889,21 +981,28 @@ task automatic stress_reset_pulse();
   stress_resets++;
 
   command = percent(60);
-  write = percent(40);
+  write   = percent(40);
   if (command) begin
-    fresh = percent(50) ? clean_request(int'(rng.below(32))) :
-        stress_request(int'(rng.below(32)));
+    fresh = percent(50) ? clean_request(int'(rng.below(32))) : stress_request(int'(rng.below(32)));
     send(fresh);
     stress_wave.push_back(fresh);
   end
   if (write) begin
-    addr = RegErasedThreshold;
+    addr  = RegErasedThreshold;
     value = percent(50) ? 32'h80 : 32'h200;
   end else begin
-    picks = '{RegId, RegStatus, RegIrqStatus, RegErasedThreshold, RegIterLimits,
-              RegCounters + 4 * CountUnknownId, RegStats + 4 * StatsStatus, RegRetryTable + 4 * 9,
-              RegLlrTable + 4 * 50};
-    addr  = picks[rng.below(picks.size())];
+    picks = '{
+        RegId,
+        RegStatus,
+        RegIrqStatus,
+        RegErasedThreshold,
+        RegIterLimits,
+        RegCounters + 4 * CountUnknownId,
+        RegStats + 4 * StatsStatus,
+        RegRetryTable + 4 * 9,
+        RegLlrTable + 4 * 50
+    };
+    addr = picks[rng.below(picks.size())];
     value = 0;
   end
 
@@ -921,12 +1020,15 @@ task automatic stress_reset_pulse();
   if (command)
     expect_that(fresh.accept_cycle == release_cycle, $sformatf(
                 "a read waiting at reset is taken in the first cycle (taken %0d cycles later)",
-                fresh.accept_cycle - release_cycle));
+                fresh.accept_cycle - release_cycle
+                ));
   while (!pready) @(posedge clk);
   if (write) begin
     expect_that(pslverr == command, $sformatf(
                 "a write of ERASED_THRESHOLD just after reset PSLVERR %0d with%0s a read taken",
-                pslverr, command ? "" : "out"));
+                pslverr,
+                command ? "" : "out"
+                ));
     if (!pslverr) cfg.erased_threshold = value;
   end else begin
     case (addr)
@@ -940,7 +1042,10 @@ task automatic stress_reset_pulse();
     endcase
     expect_that(prdata == expected && !pslverr, $sformatf(
                 "0x%03h reads 0x%08h in the first access after reset, expected 0x%08h",
-                addr, prdata, expected));
+                addr,
+                prdata,
+                expected
+                ));
   end
   psel <= 1'b0;
   penable <= 1'b0;
@@ -974,24 +1079,39 @@ endtask
 function automatic void stress_mix(int clean, int erased, int hard, int noisy, int uncorrectable,
                                    int retention_weight, int shifted, int disturb, int soft2,
                                    int soft3, int flat);
-  stress_weight = '{clean, erased, hard, noisy, uncorrectable, retention_weight, shifted, disturb,
-                    soft2, soft3, flat};
+  stress_weight = '{
+      clean,
+      erased,
+      hard,
+      noisy,
+      uncorrectable,
+      retention_weight,
+      shifted,
+      disturb,
+      soft2,
+      soft3,
+      flat
+  };
 endfunction
 
 function automatic void stress_report();
-  $display("tb %s: %0d waves, %0d requests issued, %0d tags reused at their completion, %0d bad commands",
-           test_name, stress_waves, stress_issued, stress_reuses, stress_bad_commands);
-  $display("tb %s: at most %0d tags busy and %0d reads at the channel during traffic", test_name,
-           stress_busy_max, max_outstanding);
-  $display("tb %s: cancels at once/first read/sweep/soft read/decode/committed/any %0d/%0d/%0d/%0d/%0d/%0d/%0d",
-           test_name, stress_plans_sent[CancelAtOnce], stress_plans_sent[CancelFirstRead],
-           stress_plans_sent[CancelSweep], stress_plans_sent[CancelSoftRead],
-           stress_plans_sent[CancelDecode], stress_plans_sent[CancelCommitted],
-           stress_plans_sent[CancelAnyTime]);
-  $display("tb %s: %0d APB accesses beside traffic, %0d refused idle writes, %0d resets, %0d unknown-ID bursts",
-           test_name, stress_mid_reads, stress_refused_writes, stress_resets, stress_unknown_bursts);
-  $display("tb %s: %0d OK after a cancel taken before the first beat, at most %0d cycles before it; latest first beat after the watchdog %0d cycles",
-           test_name, stress_ok_after_cancel, stress_cancel_lead_max, stress_fire_to_present_max);
+  $display(
+      "tb %s: %0d waves, %0d requests issued, %0d tags reused at their completion, %0d bad commands",
+      test_name, stress_waves, stress_issued, stress_reuses, stress_bad_commands);
+  $display("tb %s: at most %0d tags busy during traffic and %0d reads at the channel at once",
+           test_name, stress_busy_max, max_outstanding);
+  $display(
+      "tb %s: cancels at once/first read/sweep/soft read/decode/committed/any %0d/%0d/%0d/%0d/%0d/%0d/%0d",
+      test_name, stress_plans_sent[CancelAtOnce], stress_plans_sent[CancelFirstRead],
+      stress_plans_sent[CancelSweep], stress_plans_sent[CancelSoftRead],
+      stress_plans_sent[CancelDecode], stress_plans_sent[CancelCommitted],
+      stress_plans_sent[CancelAnyTime]);
+  $display(
+      "tb %s: %0d APB accesses beside traffic, %0d refused idle writes, %0d resets, %0d unknown-ID bursts",
+      test_name, stress_mid_reads, stress_refused_writes, stress_resets, stress_unknown_bursts);
+  $display(
+      "tb %s: %0d OK after a cancel taken before the first beat, at most %0d cycles before it; latest first beat after the watchdog %0d cycles",
+      test_name, stress_ok_after_cancel, stress_cancel_lead_max, stress_fire_to_present_max);
 endfunction
 
 task automatic test_stress();
