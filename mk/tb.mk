@@ -23,8 +23,8 @@ TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout
 	flash_errors bad_commands budget_edges reset registers interrupt random \
 	soft valley valley_flat history soft_cancel sweep_cancel soft_fault llr_saturate soft_preempt \
 	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write soft_kill \
-	meet_commands meet_cancel meet_bursts meet_irq meet_registers meet_stats meet_soft_wait meet_reset \
-	meet_id_reuse meet_reserved
+	stress stress_soft stress_reset meet_commands meet_cancel meet_bursts meet_irq meet_registers meet_stats \
+	meet_soft_wait meet_reset meet_id_reuse meet_reserved
 TB_Z512_TESTS := end_to_end throughput latency_short
 TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats
 
@@ -73,6 +73,9 @@ TB_SEED_stats := 42
 TB_SEED_random_soft := 43
 TB_SEED_idle_write := 44
 TB_SEED_soft_kill := 45
+TB_SEED_stress := 60
+TB_SEED_stress_soft := 61
+TB_SEED_stress_reset := 62
 
 TB_SEED_meet_commands := 70
 TB_SEED_meet_cancel := 71

@@ -1213,18 +1213,21 @@ int started_index = -1;
 `TVN_TB_TEST(stats, 32)
 `TVN_TB_TEST(random_soft, 33)
 `TVN_TB_TEST(soft_kill, 34)
-`TVN_TB_TEST(meet_commands, 40)
-`TVN_TB_TEST(meet_cancel, 41)
-`TVN_TB_TEST(meet_bursts, 42)
-`TVN_TB_TEST(meet_irq, 43)
-`TVN_TB_TEST(meet_registers, 44)
-`TVN_TB_TEST(meet_stats, 45)
-`TVN_TB_TEST(meet_soft_wait, 46)
-`TVN_TB_TEST(meet_reset, 47)
-`TVN_TB_TEST(meet_id_reuse, 48)
-`TVN_TB_TEST(meet_reserved, 49)
+`TVN_TB_TEST(stress, 35)
+`TVN_TB_TEST(stress_soft, 36)
+`TVN_TB_TEST(stress_reset, 37)
+`TVN_TB_TEST(meet_commands, 38)
+`TVN_TB_TEST(meet_cancel, 39)
+`TVN_TB_TEST(meet_bursts, 40)
+`TVN_TB_TEST(meet_irq, 41)
+`TVN_TB_TEST(meet_registers, 42)
+`TVN_TB_TEST(meet_stats, 43)
+`TVN_TB_TEST(meet_soft_wait, 44)
+`TVN_TB_TEST(meet_reset, 45)
+`TVN_TB_TEST(meet_id_reuse, 46)
+`TVN_TB_TEST(meet_reserved, 47)
 
-localparam string TestNames[50] = '{
+localparam string TestNames[48] = '{
     "clean",
     "erased",
     "hard",
@@ -1260,11 +1263,9 @@ localparam string TestNames[50] = '{
     "stats",
     "random_soft",
     "soft_kill",
-    "",
-    "",
-    "",
-    "",
-    "",
+    "stress",
+    "stress_soft",
+    "stress_reset",
     "meet_commands",
     "meet_cancel",
     "meet_bursts",
