@@ -217,6 +217,29 @@ package tvn_pkg;
     return {1'b1, page_addr, die, cw_index};
   endfunction
 
+  // Index of the lowest set bit, zero when none is set, in a class for its
+  // width parameter. Call it once on a whole vector, because Yosys with
+  // read_slang fails an internal assertion on a call inside a loop or a
+  // generate loop.
+  /* verilator lint_off DECLFILENAME */
+  virtual class lowest_set #(
+      parameter int unsigned Width = 32
+  );
+    localparam int unsigned IndexWidth = Width > 1 ? $clog2(Width) : 1;
+
+    static function automatic logic [IndexWidth-1:0] index(input logic [Width-1:0] bits);
+      logic [IndexWidth-1:0] found;
+      found = '0;
+      for (int i = Width - 1; i >= 0; i--) begin
+        if (bits[i]) begin
+          found = IndexWidth'(i);
+        end
+      end
+      return found;
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
   // guard before the cycle budget ends
   function automatic int unsigned watchdog_guard(input int unsigned z);
     return (72 * z - 8 * z) / StreamWidth + 64;

@@ -19,16 +19,8 @@ module tvn_ctx_arbiter #(
   assign masked = request & after_last;
   assign candidates = |masked ? masked : request;
   assign grant = candidates & (~candidates + 1'b1);
+  assign index = tvn_pkg::lowest_set#(Count)::index(candidates);
   assign found = |request;
-
-  always_comb begin
-    index = '0;
-    for (int i = 0; i < Count; i++) begin
-      if (grant[i]) begin
-        index = index | IndexWidth'(i);
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

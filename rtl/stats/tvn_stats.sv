@@ -49,7 +49,7 @@ module tvn_stats
   logic [GroupSlots-1:0] known_slots[GroupCount];
 
   // carry engine
-  logic [GroupSlots-1:0] waiting[GroupCount];
+  logic [GroupCount*GroupSlots-1:0] waiting;
   logic select_found;
   logic [$clog2(GroupCount)-1:0] select_group;
   index_t select_index;
@@ -150,23 +150,16 @@ module tvn_stats
 
   // lowest waiting carry, the one in flight left out
   always_comb begin
-    select_found = 1'b0;
-    select_group = '0;
-    select_index = '0;
-    for (int g = GroupCount - 1; g >= 0; g--) begin
-      waiting[g] = carry_slots[g];
+    for (int g = 0; g < GroupCount; g++) begin
+      waiting[g*GroupSlots+:GroupSlots] = carry_slots[g];
       if (op_valid && op_group == $clog2(GroupCount)'(g)) begin
-        waiting[g][op_index] = 1'b0;
-      end
-      for (int k = GroupSlots - 1; k >= 0; k--) begin
-        if (waiting[g][k]) begin
-          select_found = 1'b1;
-          select_group = $clog2(GroupCount)'(g);
-          select_index = index_t'(k);
-        end
+        waiting[g*GroupSlots+int'(op_index)] = 1'b0;
       end
     end
   end
+
+  assign select_found = |waiting;
+  assign {select_group, select_index} = lowest_set#(GroupCount * GroupSlots)::index(waiting);
 
   assign select_word = WordWidth'(GroupBase[select_group] + 32'(select_index));
   assign select_known = known_slots[select_group][select_index];

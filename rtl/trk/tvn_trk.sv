@@ -124,14 +124,7 @@ module tvn_trk
   end
 
   // reserve, lowest free slot first
-  always_comb begin
-    grant = '0;
-    for (int s = SweepSlotCount - 1; s >= 0; s--) begin
-      if (slot_free[s]) begin
-        grant = sweep_slot_t'(s);
-      end
-    end
-  end
+  assign grant = lowest_set#(SweepSlotCount)::index(slot_free);
 
   // A reservation in the cycle of its own kill is refused, because the kill
   // would find no owner and the slot would stay held.
@@ -227,14 +220,7 @@ module tvn_trk
   );
 
   // valley search, one slot at a time
-  always_comb begin
-    search_slot = '0;
-    for (int s = SweepSlotCount - 1; s >= 0; s--) begin
-      if (search_waiting[s]) begin
-        search_slot = sweep_slot_t'(s);
-      end
-    end
-  end
+  assign search_slot = lowest_set#(SweepSlotCount)::index(search_waiting);
 
   assign search_start = |search_waiting;
   assign search_abort = !search_ready && free_here[engine_slot];
@@ -282,14 +268,7 @@ module tvn_trk
   end
 
   // result offer, held on one slot until taken or freed
-  always_comb begin
-    done_slot = '0;
-    for (int s = SweepSlotCount - 1; s >= 0; s--) begin
-      if (done_waiting[s]) begin
-        done_slot = sweep_slot_t'(s);
-      end
-    end
-  end
+  assign done_slot = lowest_set#(SweepSlotCount)::index(done_waiting);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
