@@ -344,8 +344,10 @@ module tvn_ctx
   end
 
   always_ff @(posedge clk) begin
-    request_write_tag_q <= command.tag;
-    request_write_fields_q <= command_fields;
+    if (accept_read) begin
+      request_write_tag_q <= command.tag;
+      request_write_fields_q <= command_fields;
+    end
   end
 
   always_ff @(posedge clk) begin
