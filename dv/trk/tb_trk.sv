@@ -124,6 +124,10 @@ module tb_trk;
   int n_first_cycle;
   int n_history_writes;
   int n_same_cycle_lookups;
+  int n_held_lookups;
+  int n_held_after_write;
+  logic [DieWidth-1:0] last_lookup_die;
+  bit last_write_hit;
   int n_lookups;
   int n_held_offers;
   int n_page_types[7];
@@ -274,6 +278,7 @@ module tb_trk;
   always @(posedge clk) begin
     figure_t f;
     logic [DieWidth-1:0] die;
+    logic [DieWidth-1:0] lookup_die;
     #1;
     figures_if.valid <= 1'b0;
     if (figure_queue.size() != 0 && rng.chance(p_figure)) begin
@@ -295,7 +300,9 @@ module tb_trk;
     end
     sweep_if.result_ready <= rng.chance(p_ready);
     die = DieWidth'(rng.next());
-    history_if.lookup_die <= rng.chance(p_same_die) ? die : DieWidth'(rng.next());
+    lookup_die = rng.chance(p_same_die) ? die : DieWidth'(rng.next());
+    // the die is kept for a cycle now and then, so that lookups are answered without a read
+    history_if.lookup_die <= $urandom_range(0, 3) == 0 ? history_if.lookup_die : lookup_die;
     history_if.write_valid <= rng.chance(p_history_write);
     history_if.write_die <= die;
     history_if.write_page_type <= PageTypeWidth'(rng.range(0, 6));
@@ -411,6 +418,12 @@ module tb_trk;
       fail($sformatf("history lookup %h, model %h", history_if.lookup_offsets, lookup_expected));
     for (int k = 0; k < ReadLevels; k++)
       lookup_expected[8*k+:8] = history[history_if.lookup_die][k];
+    if (lookup_check && history_if.lookup_die == last_lookup_die) begin
+      n_held_lookups++;
+      if (last_write_hit) n_held_after_write++;
+    end
+    last_lookup_die = history_if.lookup_die;
+    last_write_hit = history_if.write_valid && history_if.write_die == history_if.lookup_die;
     lookup_check = 1'b1;
     n_lookups++;
     if (history_if.write_valid) begin
@@ -941,6 +954,8 @@ module tb_trk;
              n_kill_search, n_kill_offer, n_full_refused, n_resets);
     $display("history writes %0d, same-cycle lookups %0d, lookups %0d", n_history_writes,
              n_same_cycle_lookups, n_lookups);
+    $display("lookups of the die before %0d, after a write to it %0d", n_held_lookups,
+             n_held_after_write);
     need("valley choices", n_choice[ByValley], 100);
     need("weight choices", n_choice[ByWeight], 50);
     need("centre choices", n_choice[ByCentre], 30);
@@ -956,6 +971,8 @@ module tb_trk;
     need("grants in the first cycle", n_first_cycle, 1);
     need("resets", n_resets, 4);
     need("same-cycle lookups", n_same_cycle_lookups, 1000);
+    need("lookups of the die before", n_held_lookups, 1000);
+    need("lookups of the die before after a write to it", n_held_after_write, 100);
     for (int p = 0; p < 7; p++) need($sformatf("sweeps of page type %0d", p), n_page_types[p], 5);
     if (errors == 0) $display("trk_unit: PASS");
     else $display("trk_unit: FAIL (%0d errors)", errors);

@@ -12,6 +12,10 @@ module tvn_trk_history
 
   logic [DieCount-1:0] written;
   logic lookup_written;
+  logic read_en;
+  logic held_valid;
+  logic held_stale;
+  logic [DieWidth-1:0] held_die;
   level_offsets_t write_value;
   level_offsets_t write_mask;
   level_offsets_t page_mask;
@@ -45,13 +49,33 @@ module tvn_trk_history
     end
   end
 
+  // The macro holds its read data, so a lookup of the die read last is
+  // answered without a read unless a write has reached that die since.
+  assign read_en = !held_valid || held_stale || history.lookup_die != held_die;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      held_stale <= 1'b0;
+    end else begin
+      held_valid <= 1'b1;
+      held_stale <= history.write_valid && history.write_die == history.lookup_die;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_en) begin
+      held_die <= history.lookup_die;
+    end
+  end
+
   tvn_ram_1r1w #(
       .Width(EntryWidth),
       .Depth(DieCount),
       .ForceMacro(1'b1)
   ) u_offsets (
       .clk(clk),
-      .read_en(1'b1),
+      .read_en(read_en),
       .read_addr(history.lookup_die),
       .read_data(stored_offsets),
       .write_en(history.write_valid),
