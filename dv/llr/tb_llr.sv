@@ -40,6 +40,7 @@ module tb_llr;
   int table_checks = 0;
   int minus8_seen = 0;
   int ready_low_cycles = 0;
+  int strobes_on_valid = 0;
   logic map_fire_q = 1'b0;
   bit backpressure = 1'b1;
   bit gaps = 1'b1;
@@ -91,6 +92,8 @@ module tb_llr;
       columns_in++;
     end
     if (rst_n && map.valid && !map.ready) ready_low_cycles++;
+    if (rst_n && llr_table.read && map.ready) fail("map.ready high in a table read strobe");
+    if (rst_n && llr_table.read && map.valid) strobes_on_valid++;
     if (rst_n && load.valid && load.ready) begin
       if (expected.size() == 0) begin
         fail("load column with nothing mapped");
@@ -131,11 +134,14 @@ module tb_llr;
     if (word < TableWords) table_model[word] = value;
   endtask
 
+  // read strobe for one cycle, data in the next, as the register block drives it
   task automatic table_check(int word);
     logic [31:0] expect_value;
     @(negedge clk);
+    llr_table.read = 1'b1;
     llr_table.addr = 8'(word);
     @(negedge clk);
+    llr_table.read = 1'b0;
     expect_value = word < TableWords ? table_model[word] : 32'h0;
     if (llr_table.rdata !== expect_value) begin
       fail($sformatf("table word %0d reads %h, expected %h", word, llr_table.rdata, expect_value));
@@ -213,6 +219,7 @@ module tb_llr;
     int cycles;
     int start_out;
     map.valid = 1'b0;
+    llr_table.read = 1'b0;
     llr_table.write = 1'b0;
     llr_table.addr = '0;
     llr_table.wdata = '0;
@@ -247,6 +254,20 @@ module tb_llr;
     drain();
     $display("llr_unit: programmed tables mapped, %0d columns, %0d nibbles of -8", columns_out,
              minus8_seen);
+
+    // register reads while columns wait, each strobe holding the map port for its cycle
+    fork
+      mixed_columns(300);
+      repeat (150) begin
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        table_check($urandom_range(0, 255));
+      end
+    join
+    drain();
+    if (strobes_on_valid < 50) begin
+      fail($sformatf("only %0d read strobes met a waiting column", strobes_on_valid));
+    end
+    $display("llr_unit: %0d read strobes met a waiting column", strobes_on_valid);
 
     // full rate, no gaps or backpressure
     backpressure = 1'b0;

@@ -52,6 +52,8 @@ module tvn_llr
 
   logic [TableWords-1:0] written;
   logic table_write;
+  logic [WordAddrWidth-1:0] flag_addr;
+  logic flag_written;
   logic [WordWidth-1:0] register_word;
   logic register_in_range;
   logic register_written;
@@ -63,7 +65,6 @@ module tvn_llr
   logic [WordWidth-1:0] map_word;
 
   logic stage_valid;
-  logic stage_fresh;
   logic stage_use_ram;
   logic stage_advance;
   logic stage_slot;
@@ -71,7 +72,6 @@ module tvn_llr
   logic stage_last;
   depth_e stage_depth;
   logic [Z-1:0][SoftCountWidth-1:0] stage_cells;
-  logic [WordWidth-1:0] word_hold;
   logic [WordWidth-1:0] table_word;
   logic [Values-1:0][LlrWidth-1:0] llr_values;
 
@@ -92,13 +92,19 @@ module tvn_llr
     end
   end
 
-  // register copy, read every cycle for the APB side
+  // The flags have one read port. A register read takes it in its strobe
+  // cycle, and the map port is not ready in that cycle.
+  assign flag_addr = llr_table.read ? llr_table.addr[WordAddrWidth-1:0] :
+      map_addr[WordAddrWidth-1:0];
+  assign flag_written = written[flag_addr];
+
+  // register copy, read on the strobe
   tvn_ram_1r1w #(
       .Width(WordWidth),
       .Depth(TableWords)
   ) u_register_copy (
       .clk(clk),
-      .read_en(1'b1),
+      .read_en(llr_table.read),
       .read_addr(llr_table.addr[WordAddrWidth-1:0]),
       .read_data(register_word),
       .write_en(table_write),
@@ -111,9 +117,9 @@ module tvn_llr
       register_in_range <= 1'b0;
       register_written <= 1'b0;
       register_depth <= '0;
-    end else begin
+    end else if (llr_table.read) begin
       register_in_range <= llr_table.addr < PortAddrWidth'(TableWords);
-      register_written <= written[llr_table.addr[WordAddrWidth-1:0]];
+      register_written <= flag_written;
       register_depth <= WordDepths[llr_table.addr];
     end
   end
@@ -129,7 +135,7 @@ module tvn_llr
   assign map_in_range = map_addr < PortAddrWidth'(TableWords) && map.depth != 2'd3;
 
   assign stage_advance = stage_valid && (!load_valid || load.ready);
-  assign map.ready = rst_n && (!stage_valid || stage_advance);
+  assign map.ready = rst_n && !llr_table.read && (!stage_valid || stage_advance);
   assign map_accept = map.valid && map.ready;
 
   tvn_ram_1r1w #(
@@ -148,9 +154,7 @@ module tvn_llr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
-      stage_fresh <= 1'b0;
     end else begin
-      stage_fresh <= map_accept;
       if (map_accept) begin
         stage_valid <= 1'b1;
       end else if (stage_advance) begin
@@ -161,7 +165,7 @@ module tvn_llr
 
   always_ff @(posedge clk) begin
     if (map_accept) begin
-      stage_use_ram <= map_in_range && written[map_addr[WordAddrWidth-1:0]];
+      stage_use_ram <= map_in_range && flag_written;
       stage_slot <= map.slot;
       stage_col <= map.col;
       stage_last <= map.last;
@@ -170,14 +174,9 @@ module tvn_llr
     end
   end
 
-  // the macro output is only good for one cycle, keep it for a stall
-  always_ff @(posedge clk) begin
-    if (stage_fresh) begin
-      word_hold <= map_word;
-    end
-  end
-
-  assign table_word = !stage_use_ram ? reset_word(stage_depth) : stage_fresh ? map_word : word_hold;
+  // The map copy is read only on acceptance, and its wrapper holds the read
+  // data until the next read, so the word stays good through a stall.
+  assign table_word = !stage_use_ram ? reset_word(stage_depth) : map_word;
 
   // -8 is used as -7
   always_comb begin
