@@ -496,7 +496,11 @@ LLR mapper
 
 The LLR tables are held in two copies of a one-read one-write memory, one for
 register reads and one for mapping, with a valid bit per word so that words
-never written read their reset value.
+never written read their reset value. The valid bits are flops with a single
+read port. A register read takes that port in its strobe cycle, and the map
+port is not ready in that cycle. The map copy is read once per column, on
+acceptance, and its read data is used until the column moves on, because the
+memory wrapper holds its read data until the next read.
 
 Soft-read assembler
 ~~~~~~~~~~~~~~~~~~~
@@ -794,10 +798,13 @@ while it is searched aborts the search, so no stage writes into a slot that is
 granted again in the next cycle. ``busy`` is high for every tag that owns a
 slot.
 
-The history holds 15 read levels of 8 bits for each of the 32 dies in flops.
-A write stores page level i of the page type into the page type's i-th read
-level and leaves the others. ``lookup_offsets`` is registered, and a lookup of
-a die in the cycle of its write returns the old entry. Reset clears the
+The history holds 15 read levels of 8 bits for each of the 32 dies in a
+register file, with a written flag per die in flops. A write stores page level
+i of the page type into the page type's i-th read level and leaves the others.
+``lookup_offsets`` is registered, and a lookup of a die in the cycle of its
+write returns the old entry. The register file is read only when the lookup
+die differs from the die read last or a write has reached that die since the
+read, because its read data holds between reads. Reset clears the
 history and frees both slots.
 
 Statistics counters
@@ -928,7 +935,7 @@ Memories
      - one-read one-write wrapper asked for a macro, 1 ``fakeregfile_32x46``,
        written from a register the cycle after acceptance so that no command
        input reaches the macro, with the write register forwarded to a start
-       in that cycle
+       in that cycle. The write register loads only on acceptance.
    * - Context states, read tracker, retry table
      - under 4,096 bits each
      - flops
