@@ -227,15 +227,20 @@ package tvn_pkg;
   );
     localparam int unsigned IndexWidth = Width > 1 ? $clog2(Width) : 1;
 
-    static function automatic logic [IndexWidth-1:0] index(input logic [Width-1:0] bits);
-      logic [IndexWidth-1:0] found;
+    // found flag above the index
+    static function automatic logic [IndexWidth:0] found_index(input logic [Width-1:0] bits);
+      logic [IndexWidth:0] found;
       found = '0;
       for (int i = Width - 1; i >= 0; i--) begin
         if (bits[i]) begin
-          found = IndexWidth'(i);
+          found = {1'b1, IndexWidth'(i)};
         end
       end
       return found;
+    endfunction
+
+    static function automatic logic [IndexWidth-1:0] index(input logic [Width-1:0] bits);
+      return IndexWidth'(found_index(bits));
     endfunction
   endclass
   /* verilator lint_on DECLFILENAME */

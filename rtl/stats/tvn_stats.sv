@@ -49,7 +49,8 @@ module tvn_stats
   logic [GroupSlots-1:0] known_slots[GroupCount];
 
   // carry engine
-  logic [GroupCount*GroupSlots-1:0] waiting;
+  logic [GroupSlots-1:0] waiting[GroupCount];
+  logic [GroupCount*GroupSlots-1:0] waiting_flat;
   logic select_found;
   logic [$clog2(GroupCount)-1:0] select_group;
   index_t select_index;
@@ -151,15 +152,16 @@ module tvn_stats
   // lowest waiting carry, the one in flight left out
   always_comb begin
     for (int g = 0; g < GroupCount; g++) begin
-      waiting[g*GroupSlots+:GroupSlots] = carry_slots[g];
+      waiting[g] = carry_slots[g];
       if (op_valid && op_group == $clog2(GroupCount)'(g)) begin
-        waiting[g*GroupSlots+int'(op_index)] = 1'b0;
+        waiting[g][op_index] = 1'b0;
       end
+      waiting_flat[g*GroupSlots+:GroupSlots] = waiting[g];
     end
   end
 
-  assign select_found = |waiting;
-  assign {select_group, select_index} = lowest_set#(GroupCount * GroupSlots)::index(waiting);
+  assign {select_found, select_group, select_index} =
+      lowest_set#(GroupCount * GroupSlots)::found_index(waiting_flat);
 
   assign select_word = WordWidth'(GroupBase[select_group] + 32'(select_index));
   assign select_known = known_slots[select_group][select_index];
