@@ -1017,6 +1017,13 @@ scheduler's syndrome stores were moved into register files.
      - 262,000
      -
 
+The LLR mapper was synthesized alone after its valid bits were given one
+read port, with the synthesis step of the OpenROAD flow (``UNIT=tvn_llr``,
+the unit top that ``make pnr`` writes, Z = 64). It has 6,507 standard cells
+and 4 macros, against 6,921 cells for the previous RTL in the same kind of
+run. The previous RTL had 7,100 cells in the block run, which has not been
+repeated.
+
 At Z = 64 the run has 130 macros. At Z = 512 it has 604: 48
 ``fakeram7_128x64``, 8 ``fakeram7_256x256``, 122 ``fakeram7_64x256``, 68
 ``fakeregfile_128x64`` and 358 ``fakeregfile_32x46``, against 1,335 before

@@ -155,7 +155,9 @@ Each line is a failing target, a missed target or a feature not yet built.
 - Units over their budgets at Z = 64 (*Microarchitecture*, Synthesis): the
   recovery sequencer (about 67,500 cells against 30,000, its context table
   in flops), the min-sum core (81,200 against 80,000) and the LLR mapper
-  (7,100 against 7,000). A version of the sequencer with its offsets in a
+  (7,100 against 7,000 in the block run, which has not been repeated since its
+  valid bits were given one read port; synthesized alone it now has 6,507
+  cells, against 6,921 before). A version of the sequencer with its offsets in a
   register file came to 38,018 cells but failed the reset test (a hard
   buffer taken for a burst whose read entry was already free) and was taken
   out.
