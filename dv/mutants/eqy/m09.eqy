@@ -1,11 +1,11 @@
 [gold]
-read_slang gold/rtl/ctx/tvn_ctx_arbiter.sv --top tvn_ctx_arbiter
+read_slang gold/rtl/common/tvn_pkg.sv gold/rtl/ctx/tvn_ctx_arbiter.sv --top tvn_ctx_arbiter
 prep -top tvn_ctx_arbiter
 memory
 opt_clean
 
 [gate]
-read_slang gate/rtl/ctx/tvn_ctx_arbiter.sv --top tvn_ctx_arbiter
+read_slang gate/rtl/common/tvn_pkg.sv gate/rtl/ctx/tvn_ctx_arbiter.sv --top tvn_ctx_arbiter
 prep -top tvn_ctx_arbiter
 memory
 opt_clean
