@@ -217,33 +217,24 @@ package tvn_pkg;
     return {1'b1, page_addr, die, cw_index};
   endfunction
 
-  // Index of the lowest set bit, zero when none is set, in a class for its
-  // width parameter. Call it once on a whole vector, because Yosys with
-  // read_slang fails an internal assertion on a call inside a loop or a
-  // generate loop.
-  /* verilator lint_off DECLFILENAME */
-  virtual class lowest_set #(
-      parameter int unsigned Width = 32
-  );
-    localparam int unsigned IndexWidth = Width > 1 ? $clog2(Width) : 1;
+  // lowest set bit search over vectors of up to BitSearchWidth bits
+  localparam int unsigned BitSearchWidth = 256;
+  localparam int unsigned BitSearchIndexWidth = $clog2(BitSearchWidth);
 
-    // found flag above the index
-    static function automatic logic [IndexWidth:0] found_index(input logic [Width-1:0] bits);
-      logic [IndexWidth:0] found;
-      found = '0;
-      for (int i = Width - 1; i >= 0; i--) begin
-        if (bits[i]) begin
-          found = {1'b1, IndexWidth'(i)};
-        end
+  // Found flag above the index of the lowest set bit, all zero when no bit is
+  // set. The width is fixed, because Yosys with read_slang fails an internal
+  // assertion on a design that holds two widths of a class-parameterized one.
+  function automatic logic [BitSearchIndexWidth:0] lowest_set_bit(
+      input logic [BitSearchWidth-1:0] bits);
+    logic [BitSearchIndexWidth:0] found;
+    found = '0;
+    for (int i = BitSearchWidth - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        found = {1'b1, BitSearchIndexWidth'(i)};
       end
-      return found;
-    endfunction
-
-    static function automatic logic [IndexWidth-1:0] index(input logic [Width-1:0] bits);
-      return IndexWidth'(found_index(bits));
-    endfunction
-  endclass
-  /* verilator lint_on DECLFILENAME */
+    end
+    return found;
+  endfunction
 
   // guard before the cycle budget ends
   function automatic int unsigned watchdog_guard(input int unsigned z);

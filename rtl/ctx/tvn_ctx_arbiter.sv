@@ -15,11 +15,15 @@ module tvn_ctx_arbiter #(
   logic [Count-1:0] masked;
   logic [Count-1:0] candidates;
 
+  if (Count > tvn_pkg::BitSearchWidth) begin : g_count_check
+    $error("tvn_ctx_arbiter takes at most %0d requests", tvn_pkg::BitSearchWidth);
+  end
+
   // round robin from the position after the last grant
   assign masked = request & after_last;
   assign candidates = |masked ? masked : request;
   assign grant = candidates & (~candidates + 1'b1);
-  assign index = tvn_pkg::lowest_set#(Count)::index(candidates);
+  assign index = IndexWidth'(tvn_pkg::lowest_set_bit(tvn_pkg::BitSearchWidth'(candidates)));
   assign found = |request;
 
   always_ff @(posedge clk) begin

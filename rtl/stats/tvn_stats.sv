@@ -79,6 +79,10 @@ module tvn_stats
     $error("tvn_stats needs counters of at least %0d bits", LowWidth + 2);
   end
 
+  if (GroupCount * GroupSlots > BitSearchWidth) begin : g_slot_check
+    $error("tvn_stats has more counter slots than the bit search takes");
+  end
+
   // word decode
   assign word = WordWidth'(access.addr);
 
@@ -160,8 +164,7 @@ module tvn_stats
     end
   end
 
-  assign {select_found, select_group, select_index} =
-      lowest_set#(GroupCount * GroupSlots)::found_index(waiting_flat);
+  assign {select_found, select_group, select_index} = lowest_set_bit(BitSearchWidth'(waiting_flat));
 
   assign select_word = WordWidth'(GroupBase[select_group] + 32'(select_index));
   assign select_known = known_slots[select_group][select_index];

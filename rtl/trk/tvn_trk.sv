@@ -124,7 +124,7 @@ module tvn_trk
   end
 
   // reserve, lowest free slot first
-  assign grant = lowest_set#(SweepSlotCount)::index(slot_free);
+  assign grant = sweep_slot_t'(lowest_set_bit(BitSearchWidth'(slot_free)));
 
   // A reservation in the cycle of its own kill is refused, because the kill
   // would find no owner and the slot would stay held.
@@ -220,7 +220,7 @@ module tvn_trk
   );
 
   // valley search, one slot at a time
-  assign search_slot = lowest_set#(SweepSlotCount)::index(search_waiting);
+  assign search_slot = sweep_slot_t'(lowest_set_bit(BitSearchWidth'(search_waiting)));
 
   assign search_start = |search_waiting;
   assign search_abort = !search_ready && free_here[engine_slot];
@@ -268,7 +268,7 @@ module tvn_trk
   end
 
   // result offer, held on one slot until taken or freed
-  assign done_slot = lowest_set#(SweepSlotCount)::index(done_waiting);
+  assign done_slot = sweep_slot_t'(lowest_set_bit(BitSearchWidth'(done_waiting)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
