@@ -142,7 +142,7 @@ module tb_llr;
     llr_table.addr = 8'(word);
     @(negedge clk);
     llr_table.read = 1'b0;
-    expect_value = word < TableWords ? table_model[word] : 32'h0;
+    expect_value   = word < TableWords ? table_model[word] : 32'h0;
     if (llr_table.rdata !== expect_value) begin
       fail($sformatf("table word %0d reads %h, expected %h", word, llr_table.rdata, expect_value));
     end

@@ -220,7 +220,7 @@ module tvn_trk
   );
 
   // valley search, one slot at a time
-  assign search_slot = sweep_slot_t'(lowest_set_bit(BitSearchWidth'(search_waiting)));
+  assign search_slot  = sweep_slot_t'(lowest_set_bit(BitSearchWidth'(search_waiting)));
 
   assign search_start = |search_waiting;
   assign search_abort = !search_ready && free_here[engine_slot];
