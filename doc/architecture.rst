@@ -582,7 +582,11 @@ LLR mapper
 
 The LLR tables are held in two copies of a one-read one-write memory, one for
 register reads and one for mapping, with a valid bit per word so that words
-never written read their reset value.
+never written read their reset value. The valid bits are flops with a single
+read port. A register read takes that port in its strobe cycle, and the map
+port is not ready in that cycle. The map copy is read once per column, on
+acceptance, and its read data is used until the column moves on, because the
+memory wrapper holds its read data until the next read.
 
 Soft-read assembler
 ~~~~~~~~~~~~~~~~~~~
@@ -1022,10 +1026,13 @@ while it is searched aborts the search, so no stage writes into a slot that is
 granted again in the next cycle. ``busy`` is high for every tag that owns a
 slot.
 
-The history holds 15 read levels of 8 bits for each of the 32 dies in flops.
-A write stores page level i of the page type into the page type's i-th read
-level and leaves the others. ``lookup_offsets`` is registered, and a lookup of
-a die in the cycle of its write returns the old entry. Reset clears the
+The history holds 15 read levels of 8 bits for each of the 32 dies in a
+register file, with a written flag per die in flops. A write stores page level
+i of the page type into the page type's i-th read level and leaves the others.
+``lookup_offsets`` is registered, and a lookup of a die in the cycle of its
+write returns the old entry. The register file is read only when the lookup
+die differs from the die read last or a write has reached that die since the
+read, because its read data holds between reads. Reset clears the
 history and frees both slots.
 
 Statistics counters
@@ -1157,7 +1164,7 @@ Memories
      - one-read one-write wrapper asked for a macro, 1 ``fakeregfile_32x46``,
        written from a register the cycle after acceptance so that no command
        input reaches the macro, with the write register forwarded to a start
-       in that cycle
+       in that cycle. The write register loads only on acceptance.
    * - Context states, read tracker, retry table
      - under 4,096 bits each
      - flops
@@ -1239,6 +1246,13 @@ and retry table were moved into register files.
      - 1,499,700
      - 262,000
      -
+
+The LLR mapper was synthesized alone after its valid bits were given one
+read port, with the synthesis step of the OpenROAD flow (``UNIT=tvn_llr``,
+the unit top that ``make pnr`` writes, Z = 64). It has 6,507 standard cells
+and 4 macros, against 6,921 cells for the previous RTL in the same kind of
+run. The previous RTL had 7,100 cells in the block run, which has not been
+repeated.
 
 At Z = 64 the run has 130 macros. At Z = 512 it has 604: 48
 ``fakeram7_128x64``, 8 ``fakeram7_256x256``, 122 ``fakeram7_64x256``, 68

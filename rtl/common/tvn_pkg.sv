@@ -217,6 +217,25 @@ package tvn_pkg;
     return {1'b1, page_addr, die, cw_index};
   endfunction
 
+  // lowest set bit search over vectors of up to BitSearchWidth bits
+  localparam int unsigned BitSearchWidth = 256;
+  localparam int unsigned BitSearchIndexWidth = $clog2(BitSearchWidth);
+
+  // Found flag above the index of the lowest set bit, all zero when no bit is
+  // set. The width is fixed, because Yosys with read_slang fails an internal
+  // assertion on a design that holds two widths of a class-parameterized one.
+  function automatic logic [BitSearchIndexWidth:0] lowest_set_bit(
+      input logic [BitSearchWidth-1:0] bits);
+    logic [BitSearchIndexWidth:0] found;
+    found = '0;
+    for (int i = BitSearchWidth - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        found = {1'b1, BitSearchIndexWidth'(i)};
+      end
+    end
+    return found;
+  endfunction
+
   // guard before the cycle budget ends
   function automatic int unsigned watchdog_guard(input int unsigned z);
     return (72 * z - 8 * z) / StreamWidth + 64;

@@ -50,6 +50,7 @@ module tvn_stats
 
   // carry engine
   logic [GroupSlots-1:0] waiting[GroupCount];
+  logic [GroupCount*GroupSlots-1:0] waiting_flat;
   logic select_found;
   logic [$clog2(GroupCount)-1:0] select_group;
   index_t select_index;
@@ -76,6 +77,10 @@ module tvn_stats
 
   if (CounterWidth < LowWidth + 2) begin : g_width_check
     $error("tvn_stats needs counters of at least %0d bits", LowWidth + 2);
+  end
+
+  if (GroupCount * GroupSlots > BitSearchWidth) begin : g_slot_check
+    $error("tvn_stats has more counter slots than the bit search takes");
   end
 
   // word decode
@@ -150,23 +155,16 @@ module tvn_stats
 
   // lowest waiting carry, the one in flight left out
   always_comb begin
-    select_found = 1'b0;
-    select_group = '0;
-    select_index = '0;
-    for (int g = GroupCount - 1; g >= 0; g--) begin
+    for (int g = 0; g < GroupCount; g++) begin
       waiting[g] = carry_slots[g];
       if (op_valid && op_group == $clog2(GroupCount)'(g)) begin
         waiting[g][op_index] = 1'b0;
       end
-      for (int k = GroupSlots - 1; k >= 0; k--) begin
-        if (waiting[g][k]) begin
-          select_found = 1'b1;
-          select_group = $clog2(GroupCount)'(g);
-          select_index = index_t'(k);
-        end
-      end
+      waiting_flat[g*GroupSlots+:GroupSlots] = waiting[g];
     end
   end
+
+  assign {select_found, select_group, select_index} = lowest_set_bit(BitSearchWidth'(waiting_flat));
 
   assign select_word = WordWidth'(GroupBase[select_group] + 32'(select_index));
   assign select_known = known_slots[select_group][select_index];
