@@ -16,6 +16,9 @@ TEST_SOURCES =
 JOBS ?= $(shell nproc)
 VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1
 
+# every simulation model, see scripts/verilate.sh
+VERILATOR_BUILD := bash scripts/verilate.sh
+
 # an elaboration-time $error stops every simulation build, as it stops slang and Yosys
 VERILATOR_ELAB_ERRORS := -Werror-USERERROR
 

@@ -17,7 +17,7 @@ ASM_COMMON_FILES := \
 	rtl/common/tvn_ram_1r1w.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
-ASM_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --timescale 1ns/1ps \
+ASM_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module tb_asm
 
 ASM_RUN_FLAGS := +verilator+rand+reset+2

@@ -20,7 +20,7 @@ BF_COMMON_FILES := \
 BF_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 BF_CODE_HEADER := $(BF_BUILD)/include/tvn_code.h
 
-BF_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O2 \
+BF_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
 

@@ -9,7 +9,7 @@ COV_TB_FILES := rtl/tvn_top_sim.f rtl/tvn_top.f rtl/tvn_checkers.f $(wildcard dv
 
 # -O1 reaches only the hot code, because the cold code holds the coverage setup, one
 # routine of thousands of lines that takes minutes to optimize
-COV_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
+COV_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
 	--coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	--timescale 1ns/1ps -Idv/tb -MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath dv/model) -I$(abspath $(COV_Z64)/include)"
 

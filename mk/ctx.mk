@@ -28,7 +28,7 @@ CTX_SIM_FILES := \
 	$(LINT_FILES_CTX) \
 	dv/ctx/tb_ctx.sv
 
-CTX_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
+CTX_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	-Idv/tb --top-module tb_ctx
 

@@ -6,7 +6,7 @@ MODEL_CFLAGS := -O2 -ffp-contract=off -Wall -Wextra -std=c99 -I$(MODEL_DIR) -I$(
 MODEL_C := $(MODEL_DIR)/tvn_model.c
 MODEL_LIB := $(MODEL_BUILD)/libtvn_model.so
 
-MODEL_VERILATOR := verilator --binary --assert $(VERILATOR_JOBS) -O2 \
+MODEL_VERILATOR := $(VERILATOR_BUILD) --binary --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wall -Wno-DECLFILENAME
 
 TESTS += model_unit code_galois

@@ -31,7 +31,7 @@ MS_COMMON_FILES := \
 MS_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 MS_CODE_HEADER := $(MS_BUILD)/include/tvn_code.h
 
-MS_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O2 \
+MS_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(MS_BUILD)/include) -I$(abspath dv/model)"
 

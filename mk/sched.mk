@@ -33,7 +33,7 @@ LINT_FILES_SCHED := \
 	rtl/sched/tvn_sched.sv \
 	rtl/sched/tvn_sched_checker.sv
 
-SCHED_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
+SCHED_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS)
 
 TESTS += ram_unit fifo_unit sched_unit

@@ -42,7 +42,7 @@ TEST_BUILDS += $(foreach build,$(SEQ_BUILDS),$(BUILD)/seq/$(build)/Vtb_seq)
 
 $(BUILD)/seq/%/Vtb_seq: $(SEQ_SIM_FILES)
 	@mkdir -p $(BUILD)/seq/$*
-	verilator --binary --timing --assert $(VERILATOR_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
+	$(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 		--x-assign unique --x-initial unique -GEnableTracker=$(SEQ_TRACKER_$*) \
 		--top-module tb_seq --Mdir $(BUILD)/seq/$*/obj -o ../Vtb_seq $(SEQ_SIM_FILES) \
 		> $(BUILD)/seq/$*/build.log 2>&1 || { tail -n 40 $(BUILD)/seq/$*/build.log; exit 1; }

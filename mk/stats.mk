@@ -21,7 +21,7 @@ STATS_SIM_FILES := \
 	$(LINT_FILES_STATS) \
 	dv/stats/tb_stats.sv
 
-STATS_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
+STATS_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-Idv/tb --top-module tb_stats
 

@@ -30,7 +30,7 @@ SYN_RAM_FILES := \
 	rtl/common/tvn_ram_1r1w.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
-SYN_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --timescale 1ns/1ps \
+SYN_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS)
 
 SYN_RUN_FLAGS := +verilator+rand+reset+2

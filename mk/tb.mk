@@ -15,7 +15,7 @@ TB_INCLUDES := $(wildcard dv/tb/*.svh)
 
 TB_CODE_HEADER := $(TB_BUILD)/include/tvn_code.h
 
-TB_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
+TB_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
 	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
 

@@ -20,7 +20,7 @@ TRK_COMMON_FILES := \
 	rtl/common/tvn_ram_1r1w.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
-TRK_VERILATOR := verilator --binary --timing --assert $(VERILATOR_JOBS) -O1 \
+TRK_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-Idv/tb --top-module tb_trk
 
