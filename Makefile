@@ -14,10 +14,23 @@ TEST_SOURCES =
 # cores that one make run uses; a Verilator build under a make job server takes its
 # compile jobs from that server and ignores --build-jobs
 JOBS ?= $(shell nproc)
-VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1
+# Verilator groups the C++ files of a model into as many compile units as --build-jobs by
+# default. The count is fixed, so that a model compiles alike on any machine and a rebuild
+# with one changed file finds the other units in the compiler cache.
+VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1 --output-groups 8
 
 # every simulation model, see scripts/verilate.sh
 VERILATOR_BUILD := bash scripts/verilate.sh
+
+# Compiler cache of the model builds, the mutant copies included. Paths under the tree are
+# hashed relative to it, so that a copy of the tree hits the objects of the tree. The mutant
+# runner names the cache of the tree on the command line of every copy.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+endif
 
 # an elaboration-time $error stops every simulation build, as it stops slang and Yosys
 VERILATOR_ELAB_ERRORS := -Werror-USERERROR

@@ -148,9 +148,15 @@ def cost(test):
     return BUILD_COST.get(test, 1000)
 
 
+# compiler cache of the tree, which the copies share, so that a copy compiles only the files
+# that its fault changes
+CACHE = os.path.abspath(os.path.join("build", "ccache"))
+
+
 def make(work, target, limit):
     # every worker holds one core, so each make runs one job at a time
-    process = subprocess.Popen(["make", "--no-print-directory", "-C", work, "JOBS=1", target],
+    command = ["make", "--no-print-directory", "-C", work, "JOBS=1", f"CCACHE_DIR={CACHE}", target]
+    process = subprocess.Popen(command,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     try:
