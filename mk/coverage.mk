@@ -3,13 +3,15 @@ COV_RUN := $(COV_Z64)/run
 COV_JOBS ?= $(JOBS)
 
 COV_SOURCES := dv/coverage/tvn_top_cover.sv dv/coverage/tvn_top_cover_bind.sv
+# a run that names no data file writes it beside the binary
+COV_MAIN := dv/coverage/tvn_cover_main.cpp
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_TB_FILES := rtl/tvn_top_sim.f rtl/tvn_top.f rtl/tvn_checkers.f $(wildcard dv/tb/*.sv dv/tb/*.svh) \
 	dv/model/tvn_model.c dv/model/tvn_model_dpi.c dv/model/tvn_model_dpi_pkg.sv
 
 # -O1 reaches only the hot code, because the cold code holds the coverage setup, one
 # routine of thousands of lines that takes minutes to optimize
-COV_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
+COV_VERILATOR := $(VERILATOR_BUILD) --cc --exe --build --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
 	--coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
 	--timescale 1ns/1ps -Idv/tb -MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath dv/model) -I$(abspath $(COV_Z64)/include)"
 
@@ -21,10 +23,10 @@ $(COV_Z64)/include/tvn_code.h: rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 
 # the one Z = 64 top-level build: make test and make coverage both run it
 # tb.mk is read after this file, so its variables are used in recipes only
-$(COV_Z64)/Vtvn_tb_top: $(COV_TB_FILES) $(COV_Z64)/include/tvn_code.h $(COV_SOURCES) $(wildcard rtl/*/*.sv)
+$(COV_Z64)/Vtvn_tb_top: $(COV_TB_FILES) $(COV_Z64)/include/tvn_code.h $(COV_SOURCES) $(COV_MAIN) $(wildcard rtl/*/*.sv)
 	@mkdir -p $(COV_Z64)
 	$(COV_VERILATOR) --Mdir $(COV_Z64) --top-module tvn_tb_top -GZ=64 -GEnableBitFlip=1 -f $(TB_TOP_LIST) \
-		$(COV_SOURCES) $(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) \
+		$(COV_SOURCES) $(TB_MODEL_SV) $(TB_SOURCES) dv/tb/tvn_tb_top.sv $(TB_MODEL_C) $(COV_MAIN) \
 		>$(COV_Z64)/build.log 2>&1 || (tail -n 40 $(COV_Z64)/build.log; exit 1)
 
 # One run of a test gives its verdict to make test and its data to make coverage.
