@@ -156,8 +156,7 @@ CACHE = os.path.abspath(os.path.join("build", "ccache"))
 def make(work, target, limit):
     # every worker holds one core, so each make runs one job at a time
     command = ["make", "--no-print-directory", "-C", work, "JOBS=1", f"CCACHE_DIR={CACHE}", target]
-    process = subprocess.Popen(command,
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
     try:
         log, _ = process.communicate(timeout=limit)

@@ -77,7 +77,8 @@ tests) and three options, all set in the default build.
 
 The tools are those of the `rtl-flow` machine: Verilator 5.052, slang, Yosys
 with `read_slang`, SymbiYosys, rumur, gcc and Python 3 with NumPy. The model
-tests use galois from PyPI, which `.ci/run` installs.
+tests use galois from PyPI and the model builds use ccache from Debian, both
+of which `.ci/run` installs.
 
 | Target | What it does |
 |---|---|
@@ -97,12 +98,24 @@ tests use galois from PyPI, which `.ci/run` installs.
 | `make pnr` | OpenROAD flow to the final report at Z = 64, unit by unit (`UNITS=tvn_llr` lays out one), from the same `syn/config.mk` and SDC |
 | `make gls` | Reset check in Icarus from unknown state and `tb clean` in Verilator on the Z = 64 netlist of `make pnr-block-synth` (outside CI, about 50 minutes) |
 
-CI runs `bash .ci/run`, which installs galois and runs lint, elab, formal,
-test, coverage and the mutants, one after the other. It prints the wall time
-and the processor time (user and system) of each stage. Targets that run
-jobs side by side use `JOBS` cores, all of them by default
-(`make test JOBS=2`). `make test` makes every build first under one job
-server and then runs the tests, the longest first.
+CI runs `bash .ci/run`, which installs galois and ccache and runs lint,
+elab, formal, test, coverage and the mutants, one after the other. It prints
+the wall time and the processor time (user and system) of each stage.
+Targets that run jobs side by side use `JOBS` cores, by default every core
+that `nproc` reports, which honours `taskset` (`make test JOBS=2`). `make lint`
+and `make elab` run all their builds at once.
+`make test` makes every build first under one job server of `JOBS` jobs, from
+which each Verilator build takes its compile jobs, and then runs the tests
+`JOBS` at a time, the longest first. The mutant runner works on one row a
+core, and each row builds with one job.
+
+Every simulation model is compiled through ccache, with its cache in
+`build/ccache`. The mutant copies share that cache, so a mutant recompiles
+only the compile units that its fault changes. Verilator groups the C++ files
+of a model into eight compile units on any machine, and the objects and
+precompiled headers of a model are removed once its binary is linked. A run
+of the instrumented Z = 64 build (`build/cov_z64/Vtvn_tb_top`) that names no
+coverage file writes `coverage.dat` beside the binary.
 
 `make pnr` lays out the units of `tvn_top` one at a time at Z = 64, because
 the whole block at Z = 64 is far over the 40,000 cells that one layout can
