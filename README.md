@@ -150,7 +150,9 @@ product's, and the conditions are those of the test.
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.2 % of branches after the listed exclusions (90.5 % and 96.1 % before), over the 32 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | 1,328 s (lint 30 s, elab 25 s, formal 47 s, test 704 s, coverage 2 s, mutants 520 s) and 9,312 s of processor time, in a clean clone with an empty HOME; a timing run of the Z = 512 netlist shared the machine for part of the test stage | `bash .ci/run` |
+| CI wall time on this machine (8 cores) | half an hour | 1,328 s (lint 30 s, elab 25 s, formal 47 s, test 704 s, coverage 2 s, mutants 520 s) and 9,312 s of processor time, in a clean clone with an empty HOME, before the model builds used the compiler cache; not timed on eight cores since | `bash .ci/run` |
+| CI wall time on two cores | two hours | 8,068 s (lint 206 s, elab 122 s, formal 211 s, test 5,935 s, coverage 5 s, mutants 1,589 s) and 8,847 s of processor time, every stage passing, in a clean clone with an empty HOME under `taskset -c 6,7`, while other builds held the load average of the eight cores between 20 and 30 | `bash .ci/run` |
+| Disk use of one CI run | | 1.7 GB at most in `build/`, the compiler cache included, and 374 MB of it in the mutant copies on two cores; under the old rules each model folder kept its objects and precompiled headers, 163 to 289 MB for the eight models measured, against 2 to 49 MB now | `bash .ci/run` |
 
 ## Known issues
 
@@ -187,9 +189,11 @@ Each line is a failing target, a missed target or a feature not yet built.
   laid out.
 - The gate-level runs of `make gls` used the netlist of the design before the
   storage moves; the netlist of this release has not been simulated.
-- CI has not been timed on two cores. Its last clean-clone run on eight
-  cores used 9,312 s of processor time, so on two cores it needs at least 78
-  minutes, inside the two-hour limit but not far.
+- On two cores shared with other builds, CI took 8,068 s, over its
+  two-hour limit. It used 8,847 s of processor time, 5,385 s of them in
+  the test stage, whose 30 model builds the compiler cache hardly shortens
+  because a clean clone starts with an empty cache. A quiet two-core machine
+  therefore needs at least 74 minutes.
 - `tvn_seq.sv` (639 lines) is over the 600-line guide.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
