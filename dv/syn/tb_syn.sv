@@ -93,6 +93,11 @@ module tb_syn;
       return length != LengthRight;
     endfunction
 
+    // a fault or wrong length counts when the request was still live at the last beat
+    function bit error_counted();
+      return got_done || (late_killed && !discarded_mid);
+    endfunction
+
     function bit streamed();
       return kind != ReadKindHard;
     endfunction
@@ -872,8 +877,8 @@ module tb_syn;
         fail($sformatf("burst %0d read ID freed %0d times", b.serial, b.id_frees));
       if (b.streamed()) begin
         final_streamed(b);
-        if (b.got_done && b.bad_length()) bad_length++;
-        if (b.got_done && b.fault) read_fault++;
+        if (b.error_counted() && b.bad_length()) bad_length++;
+        if (b.error_counted() && b.fault) read_fault++;
         continue;
       end
       if (!b.has_buffer) begin
@@ -889,8 +894,8 @@ module tb_syn;
       end
       if (b.late_killed && b.got_done) kills_late_taken++;
       if (b.late_killed && !b.got_done) kills_late_dropped++;
-      if (b.got_done && b.bad_length()) bad_length++;
-      if (b.got_done && b.fault) read_fault++;
+      if (b.error_counted() && b.bad_length()) bad_length++;
+      if (b.error_counted() && b.fault) read_fault++;
     end
     if (event_unknown != unknown) begin
       fail($sformatf("%0d unknown_id events for %0d bursts", event_unknown, unknown));

@@ -117,6 +117,7 @@ module tvn_syn
   logic report_fault;
   logic report_bad_length;
   logic report_dropped;
+  logic report_counted;
   logic report_figures;
   logic report_handover;
   logic [CountWidth-1:0] report_zero_count;
@@ -143,6 +144,7 @@ module tvn_syn
   logic soft_end_dropped;
   logic soft_end_kill_hit;
   logic soft_end_dropped_now;
+  logic soft_end_counted;
   logic soft_retire;
 
   // outputs
@@ -397,6 +399,7 @@ module tvn_syn
       .report_fault(report_fault),
       .report_bad_length(report_bad_length),
       .report_dropped(report_dropped),
+      .report_counted(report_counted),
       .report_figures(report_figures),
       .report_zero_count(report_zero_count),
       .report_ones_count(report_ones_count),
@@ -442,9 +445,11 @@ module tvn_syn
     if (!rst_n) begin
       soft_end_valid   <= 1'b0;
       soft_end_dropped <= 1'b0;
+      soft_end_counted <= 1'b0;
     end else if (soft_beat && fdata_tlast) begin
       soft_end_valid   <= 1'b1;
       soft_end_dropped <= killed_now || lookup_entry.discard;
+      soft_end_counted <= !(killed_now || lookup_entry.discard);
     end else begin
       if (soft_retire) begin
         soft_end_valid <= 1'b0;
@@ -499,10 +504,10 @@ module tvn_syn
       free_buf <= report_buf;
       free_tag <= scan_tag;
       figures_valid <= report_retire && report_figures;
-      event_bad_length <= (report_retire && !report_dropped && report_bad_length)
-          || (soft_retire && !soft_end_dropped_now && soft_end_bad_length);
-      event_read_fault <= (report_retire && !report_dropped && report_fault)
-          || (soft_retire && !soft_end_dropped_now && soft_end_fault);
+      event_bad_length <= (report_retire && report_counted && report_bad_length)
+          || (soft_retire && soft_end_counted && soft_end_bad_length);
+      event_read_fault <= (report_retire && report_counted && report_fault)
+          || (soft_retire && soft_end_counted && soft_end_fault);
     end
   end
 

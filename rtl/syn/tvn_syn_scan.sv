@@ -54,6 +54,7 @@ module tvn_syn_scan
     output logic report_fault,
     output logic report_bad_length,
     output logic report_dropped,
+    output logic report_counted,
     output logic report_figures,
     output logic [CountWidth-1:0] report_zero_count,
     output logic [CountWidth-1:0] report_ones_count,
@@ -101,6 +102,7 @@ module tvn_syn_scan
   logic pend_fault;
   logic pend_bad_length;
   logic pend_killed;
+  logic pend_end_killed;
   logic pend_discard;
   logic [CountWidth-1:0] pend_ones;
   logic pend_kill_hit;
@@ -115,6 +117,7 @@ module tvn_syn_scan
   logic scan_fault;
   logic scan_bad_length;
   logic scan_killed;
+  logic scan_end_killed;
   logic scan_discard;
   logic [CountWidth-1:0] scan_ones;
   logic [CountWidth-1:0] scan_zero_count;
@@ -192,6 +195,7 @@ module tvn_syn_scan
       pend_aux <= end_aux;
       pend_fault <= end_fault;
       pend_bad_length <= end_bad_length;
+      pend_end_killed <= end_killed;
       pend_discard <= end_discard;
     end
     if (count2_last) begin
@@ -247,6 +251,7 @@ module tvn_syn_scan
       scan_fault <= pend_fault;
       scan_bad_length <= pend_bad_length;
       scan_discard <= pend_discard;
+      scan_end_killed <= pend_end_killed;
       scan_ones <= pend_ones;
       scan_zero_count <= CountWidth'(N) - pend_ones;
     end
@@ -313,6 +318,10 @@ module tvn_syn_scan
   assign report_fault = scan_fault;
   assign report_bad_length = scan_bad_length;
   assign report_dropped = scan_killed_now || (scan_sweep && scan_discard);
+
+  // a fault or wrong length counts when the request was live at the last beat, so that a
+  // kill during the scan does not decide it
+  assign report_counted = !scan_end_killed && !(scan_sweep && scan_discard);
   assign report_figures = scan_sweep && !scan_fault && !scan_bad_length && !report_dropped;
   assign report_zero_count = scan_zero_count;
   assign report_ones_count = scan_ones;
