@@ -931,9 +931,8 @@ Z) and the head pointer of each readout's beat FIFO (``tvn_fifo``, about
 
 Synthesized alone at Z = 64 (the unit flow of ``make pnr``, synthesis step
 only), the core has 82,085 standard cells and 59 macros, against 95,830 cells
-and 91 macros for the previous core by the same flow. The block run of the
-Synthesis section counts the core inside ``tvn_top`` and has not been
-repeated. In that netlist every enable pin of a macro is driven by a flop,
+and 91 macros for the previous core by the same flow. In the block run of the
+Synthesis section it has 82,540. In the unit netlist every enable pin of a macro is driven by a flop,
 no enable or address flop drives more than eight macros, and all copies of
 the lane controls, positions and shifts are present.
 
@@ -1165,7 +1164,10 @@ Memories
        written from a register the cycle after acceptance so that no command
        input reaches the macro, with the write register forwarded to a start
        in that cycle. The write register loads only on acceptance.
-   * - Context states, read tracker, retry table
+   * - Sequencer records and retry table
+     - as in the sequencer's storage table
+     - one-read one-write wrappers asked for macros
+   * - Context states, read tracker
      - under 4,096 bits each
      - flops
 
@@ -1178,101 +1180,97 @@ parent, and the output unit, the syndrome unit, the assembler, the tracker
 and the register block fall into the top level. The table gives standard
 cells (macros not counted) from the synthesis step of the OpenROAD flow at
 the slow corner. The Z = 64 run (``make pnr-block-synth``) is of this release
-except for the recovery sequencer, whose row gives a synthesis of the unit
-alone under its generated top (the flow of ``make pnr UNITS=tvn_seq``, run to
-its synthesis step). The block run had an earlier version of the sequencer
-with its records in register files and the retry table in flops. The Z = 512
-run (``make synth``, three hours) is of the design before the output buffers,
-the tracker's figures and history, the statistics counters, the context
-request fields, the scheduler's syndrome stores and the sequencer's records
-and retry table were moved into register files.
+before the statistics read was given its forwarded event (a few cells in
+``tvn_stats``). The Z = 512 run (``make synth``, three hours) is of the
+design before the output buffers, the tracker's figures and history, the
+statistics counters, the context request fields, the scheduler's syndrome
+stores and the sequencer's records and retry table were moved into register
+files, and before the min-sum core's stores took registered inputs.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells at Z = 64
-     - Cells at Z = 512 (before the moves)
+     - Cells at Z = 512 (earlier design)
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 81,200
+     - 82,540
      - 745,400
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Scheduler with the bit-flipping decoder
-     - 39,300
+     - 39,355
      - 435,400
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 26,116 and 10 macros (unit alone)
+     - 26,128
      - 67,400
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
-     - 24,300
+     - 24,809
      - 30,500
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
-     - 7,100
+     - 6,687
      - 42,400
      - 7,000
      - Z table lookups a column.
    * - Statistics (``tvn_stats``)
-     - 8,500
+     - 8,433
      - in the top level
      - within the row below
      - The low 10 bits of each counter, its flags and the carry engine are
        flops, the high 22 bits a register file.
    * - Output unit, syndrome unit, assembler, tracker, registers and the
        top level
-     - 48,600
+     - 34,017
      - 178,100
      - 75,000 with the statistics
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history are register files.
    * - Total
-     - 247,100 as run, about 235,200 with the sequencer of this release
+     - 221,969
      - 1,499,700
      - 262,000
      -
 
-The LLR mapper was synthesized alone after its valid bits were given one
-read port, with the synthesis step of the OpenROAD flow (``UNIT=tvn_llr``,
-the unit top that ``make pnr`` writes, Z = 64). It has 6,507 standard cells
-and 4 macros, against 6,921 cells for the previous RTL in the same kind of
-run. The previous RTL had 7,100 cells in the block run, which has not been
-repeated.
+The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
+``fakeregfile_128x64``, 35 ``fakeregfile_32x46`` and 18
+``fakeregfile_64x64``) and 29,259 flops. The min-sum core is 2,540 cells
+over its budget. Its largest parts are the two rotators, the layer buffers
+and the fanout buffers that ABC inserts.
 
-At Z = 64 the run has 130 macros. At Z = 512 it has 604: 48
-``fakeram7_128x64``, 8 ``fakeram7_256x256``, 122 ``fakeram7_64x256``, 68
-``fakeregfile_128x64`` and 358 ``fakeregfile_32x46``, against 1,335 before
-the RAM wrappers chose their tilings with the fewest macros within a quarter
-of the smallest footprint. The layer-minimum stores keep many
-``fakeregfile_32x46`` tiles at Z = 512 under any rule, because each is 8 words
-deep and 8,192 bits wide.
+At Z = 512 the earlier run has 604 macros: 48 ``fakeram7_128x64``, 8
+``fakeram7_256x256``, 122 ``fakeram7_64x256``, 68 ``fakeregfile_128x64`` and
+358 ``fakeregfile_32x46``, against 1,335 before the RAM wrappers chose their
+tilings with the fewest macros within a quarter of the smallest footprint.
+The two slots' layer-minimum stores, 8 words deep and 8,192 bits wide, took
+the 358 ``fakeregfile_32x46``. They are now one 16-word store of 179 tiles
+(Min-sum core).
 
-After synthesis at Z = 64 the worst setup slack at the slow corner is +319
-ps with an ideal clock (a minimum period of 2,806 ps). The worst path runs
-from ``fdata_tid`` through the read-ID lookup and the buffer check to
-``fdata_tready``, an input-to-output path that the port delays of the SDC
-bound. The worst hold slack before clock-tree synthesis was -80 ps, from
-``cmd_tdata`` straight into the write address of the context request-field
-macro. The write now comes from a register a cycle after acceptance, which
-has not been synthesized again. No path starts at an APB input and ends at
-a macro pin. The floorplan of the whole block at Z = 64 stops at the power
-grid (PDN-0179, a channel between macros that it cannot repair), after the
-timing above was reported.
+After synthesis at Z = 64 the worst setup slack at the slow corner is +314.8
+ps with an ideal clock. The worst path runs from ``fdata_tid`` through the
+read-ID lookup, the compare with the read ID freed in the cycle before and
+the buffer check to ``fdata_tready``, an input-to-output path that the port
+delays of the SDC bound. The worst hold slack before clock-tree synthesis is
+-52.3 ps, from a tracker flop (``figure_weight``) into the write data of the
+sweep-figure macro, a path that the hold repair after clock-tree synthesis
+is there to fix. No path starts at an APB or command input and ends at a
+macro pin. The floorplan of the whole block at Z = 64 runs to the end of its
+power grid.
 
 At Z = 512 the data-path timing after synthesis (``syn/timing.tcl``, run on
 the synthesized netlist with an ideal clock and no buffering) has a worst
@@ -1284,14 +1282,14 @@ alone. The other six are bits of the min-sum core's phase-two delay line
 (``delay_line``), flop to flop at -626 ps. The core has since been changed
 so that every macro input comes from a register copy per eight tiles and the
 lane controls come from copies (Min-sum core), which has not been
-synthesized at Z = 512. The next endpoint, the read
+timed at Z = 512. The next endpoint, the read
 address of a layer-minimum store (again one net to 179 macros), has +47.6
 ps. The reset paths, reported apart because ``rst_n`` reaches every flop
 through one net that placement buffers, have +404 ps. The worst hold slack
 is -51 ps, from flops into macro pins before clock-tree synthesis.
 
-The whole block at Z = 64 is ten times the 40,000 cells that one layout can
-take, and the min-sum core alone is twice that, so ``make pnr`` lays out the
+The whole block at Z = 64 is more than five times the 40,000 cells that one
+layout can take, and the min-sum core alone is twice that, so ``make pnr`` lays out the
 units of ``tvn_top`` one at a time at Z = 64. Each unit runs the stock flow to
 the final report in its own folder (``build/flow_z64_<unit>``), from the same
 configuration and SDC as the block, and ``make pnr UNITS=tvn_llr`` lays out
