@@ -48,14 +48,11 @@ module tb_stats;
   longint cycle;
   int errors;
 
-  // model: value after each cycle, and the one before
+  // model: value after each cycle, and the words that had an event in it
   longint value[Words];
-  longint value_before[Words];
+  bit bumped[Words];
   bit listed[Words];
   stimulus_t now;
-  bit clear_last;
-  int clear_word_last;
-  int read_word_pending;
   longint read_expected;
 
   // knobs
@@ -74,6 +71,8 @@ module tb_stats;
   int n_unlisted_writes;
   int n_clear_meets_event;
   int n_saturated_reads;
+  int n_reads_after_event;
+  int n_reads_after_wrap;
   int n_resets;
   int n_events;
 
@@ -90,24 +89,33 @@ module tb_stats;
 
   function automatic void bump(int word);
     if (value[word] < CounterMax) value[word]++;
+    bumped[word] = 1'b1;
     n_events++;
   endfunction
 
   function automatic void model_reset();
     for (int w = 0; w < Words; w++) begin
-      value[w] = 0;
-      value_before[w] = 0;
+      value[w]  = 0;
+      bumped[w] = 1'b0;
     end
-    clear_last = 1'b0;
   endfunction
 
   // the model takes the cycle's clear first and then the cycle's events
   task automatic model_cycle();
-    longint previous[Words];
     bit cleared_here[Words];
+
+    // a read sees the clears and events up to the cycle before its strobe
+    if (now.read) begin
+      read_expected = listed[now.word] ? value[now.word] : 0;
+      if (listed[now.word] && bumped[now.word]) begin
+        n_reads_after_event++;
+        if (value[now.word] % 1024 == 0 && value[now.word] != 0) n_reads_after_wrap++;
+      end
+    end
+
     for (int w = 0; w < Words; w++) begin
-      previous[w] = value[w];
       cleared_here[w] = 1'b0;
+      bumped[w] = 1'b0;
     end
     if (now.write && listed[now.word]) begin
       value[now.word] = 0;
@@ -129,14 +137,6 @@ module tb_stats;
       bump(GroupBase[3] + now.iterations);
       if (cleared_here[GroupBase[3]+now.iterations]) n_clear_meets_event++;
     end
-    // a read sees the clears of the cycle before it and the events of two cycles before
-    if (now.read) begin
-      read_expected = (clear_last && clear_word_last == now.word) ? 0 : value_before[now.word];
-      if (!listed[now.word]) read_expected = 0;
-    end
-    for (int w = 0; w < Words; w++) value_before[w] = previous[w];
-    clear_last = now.write && listed[now.word];
-    clear_word_last = now.word;
   endtask
 
   function automatic int pick_word();
@@ -173,6 +173,26 @@ module tb_stats;
     end
   endfunction
 
+  // an event on the counter of one listed word
+  function automatic void aim(int word);
+    if (word < GroupBase[1]) begin
+      now.done = 1'b1;
+      now.tier = word - GroupBase[0];
+    end else if (word < GroupBase[2]) begin
+      now.done   = 1'b1;
+      now.status = word - GroupBase[1];
+    end else if (word < GroupBase[3]) begin
+      now.bf = 1'b1;
+      now.passes = word - GroupBase[2];
+    end else if (word < GroupBase[4]) begin
+      now.ms = 1'b1;
+      now.iterations = word - GroupBase[3];
+    end else begin
+      now.done = 1'b1;
+      now.die  = word - GroupBase[4];
+    end
+  endfunction
+
   task automatic drive();
     stats_bus.done_valid <= now.done;
     stats_bus.done_die <= DieWidth'(now.die);
@@ -195,7 +215,7 @@ module tb_stats;
 
   // one cycle: the design takes the stimulus at the edge, the read data is
   // checked just after it, and the next stimulus is driven
-  task automatic advance(int read_word = -1);
+  task automatic advance(int read_word = -1, int event_word = -1);
     bit in_reset;
     in_reset = !rst_n;
     @(posedge clk);
@@ -221,7 +241,21 @@ module tb_stats;
       now.write = 1'b0;
       now.word  = read_word;
     end
+    if (event_word >= 0) aim(event_word);
     drive();
+  endtask
+
+  // An event on one counter every cycle, and a read of it whenever the event
+  // of the cycle before leaves the count even. Every read meets an event in
+  // the cycle before its strobe and another in its own, and the reads see
+  // every wrap of the low part. The model holds the count up to the cycle
+  // before the one being set up, so odd there means even at the read.
+  task automatic read_behind_events(int word, int events);
+    int errors_at_start = errors;
+    for (int n = 0; n < events; n++) advance(value[word] % 2 == 1 ? word : -1, word);
+    advance();
+    if (errors != errors_at_start)
+      $display("reads behind events on word %0d: %0d mismatches", word, errors - errors_at_start);
   endtask
 
   // every word of the window, read back to back with events still running
@@ -306,6 +340,18 @@ module tb_stats;
       read_all("after reset");
     end
 
+    // reads behind events, one counter of each group
+    p_done  = 0.1;
+    p_bf    = 0.1;
+    p_ms    = 0.1;
+    p_read  = 0.0;
+    p_write = 0.0;
+    for (int g = 0; g < 5; g++) read_behind_events(GroupBase[g] + GroupSize[g] - 1, 2100);
+    if (CounterMax < 64'(Cycles)) read_behind_events(GroupBase[4], int'(CounterMax) + 4);
+    read_all("reads behind events");
+    p_read  = 0.3;
+    p_write = 0.1;
+
     // Decode counts past their groups, which the checker rules out at the
     // ports, are dropped rather than counted into a neighbouring word.
     $assertoff(0, u_dut.u_checker.bf_passes_known);
@@ -323,11 +369,15 @@ module tb_stats;
              CounterWidth, n_events, n_reads, n_unlisted_reads, n_saturated_reads);
     $display("unlisted writes %0d, clears meeting an event %0d, resets %0d", n_unlisted_writes,
              n_clear_meets_event, n_resets);
+    $display("reads right after an event on their counter %0d, of them after a wrap %0d",
+             n_reads_after_event, n_reads_after_wrap);
     need("reads", n_reads, 1000);
     need("unlisted reads", n_unlisted_reads, 100);
     need("unlisted writes", n_unlisted_writes, 20);
     need("clears meeting an event", n_clear_meets_event, 50);
     need("resets in traffic", n_resets, 5);
+    need("reads right after an event", n_reads_after_event, 5000);
+    need("reads right after a wrap", n_reads_after_wrap, 10);
     if (CounterMax < 64'(Cycles)) need("saturated reads", n_saturated_reads, 20);
     if (errors == 0) $display("stats_unit: PASS");
     else $display("stats_unit: FAIL (%0d errors)", errors);

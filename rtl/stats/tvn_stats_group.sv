@@ -32,6 +32,7 @@ module tvn_stats_group #(
   logic [LowWidth-1:0] hit_low;
   logic hit_wraps;
   logic hit_blocked;
+  logic read_hit;
 
   assign hit_low = low[hit_index];
   assign hit_wraps = &hit_low;
@@ -74,8 +75,12 @@ module tvn_stats_group #(
     end
   end
 
-  assign read_low   = low[read_index];
-  assign read_carry = carry[read_index];
+  // The register read also takes the event that lands in its own cycle, so
+  // that it holds every event registered before its strobe. A wrap of that
+  // event shows as a carry, since a counter never wraps with a carry waiting.
+  assign read_hit   = hit_valid && hit_index == read_index && !hit_blocked;
+  assign read_low   = read_hit ? hit_low + LowWidth'(1) : low[read_index];
+  assign read_carry = carry[read_index] || (read_hit && hit_wraps);
   assign read_known = known[read_index];
 
 endmodule

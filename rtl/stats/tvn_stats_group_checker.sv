@@ -9,6 +9,9 @@ module tvn_stats_group_checker #(
     input logic [IndexWidth-1:0] hit_index,
     input logic clear_valid,
     input logic [IndexWidth-1:0] clear_index,
+    input logic [IndexWidth-1:0] read_index,
+    input logic [LowWidth-1:0] read_low,
+    input logic read_carry,
     input logic [LowWidth-1:0] low[Count],
     input logic [Count-1:0] carry,
     input logic [Count-1:0] known,
@@ -34,6 +37,16 @@ module tvn_stats_group_checker #(
     assign saturated[k]  = full[k] && wraps[k];
     assign low_flat[k]   = low[k];
   end
+
+  // the read port shows the counter as it stands after this cycle
+  read_low_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(read_index) < Count && !clear_valid |=> low_flat[$past(read_index)] == $past(read_low));
+
+  read_carry_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(read_index) < Count && !clear_valid && !(carry_done && carry_index == read_index) |=>
+      carry[$past(read_index)] == $past(read_carry));
 
   hit_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> 32'(hit_index) < Count);
