@@ -23,7 +23,7 @@ VERILATOR_ELAB_ERRORS := -Werror-USERERROR
 
 .PHONY: test test-prep lint elab model synth pnr clean
 # tests that fail for a reason in the README's known issues
-KNOWN_FAILS := tb_meet_id_reuse tb_meet_stats
+KNOWN_FAILS := tb_meet_id_reuse
 
 TESTS += review_table
 

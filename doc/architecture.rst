@@ -1074,9 +1074,24 @@ the five groups has one incrementer, which is enough because a group sees at
 most one event a cycle. A clear takes effect in the cycle of its write strobe.
 The increment that reaches the counter in that cycle belongs to an event of the
 cycle before, and the clear drops it. An event in the strobe's own cycle is
-counted after the clear, and the counter then reads 1. A read returns the
-events up to two cycles before its strobe and the clears up to one cycle
-before it.
+counted after the clear, and the counter then reads 1.
+
+A register read strobes the unit one cycle after its APB access starts. The
+event that reaches a counter in the strobe cycle belongs to a completion taken
+in the setup cycle, which the read must include, so each group forwards it
+into its read port. When the registered event hits the addressed counter and
+the counter is not saturated, the port shows the low part plus one from the
+group's own incrementer. A wrap of the low part shows as a waiting carry,
+which never meets a real one because a counter never wraps with a carry
+waiting. A read
+therefore returns the events up to the cycle before its strobe and the clears
+up to one cycle before it. The forward adds a five-bit compare and a
+multiplexer to a flop-to-flop path inside the strobe cycle. The answer cycle,
+from the register file's read data through the high-part adder to
+``prdata``, is unchanged. The event register was kept where it is. Without
+it the events would run from the context manager's flops straight into the
+counter increment, and a clear meeting an event would have to load 1 to keep
+the clear rule.
 
 Each counter keeps its low 10 bits in flops, with a carry flag, a known flag
 and a full flag. The high 22 bits of all counters are in one 128-word

@@ -188,6 +188,3 @@ Each line is a failing target, a missed target or a feature not yet built.
   simulation in the syndrome unit's checker (`alloc_only_hard`), although the
   ID is free by then. The same burst four cycles later is dropped as an
   unknown ID.
-- `make test-tb_meet_stats` fails. A statistics read leaves out a completion
-  taken in the read's setup cycle, which the *Interface specification*
-  (Meeting requests) counts as taken before the access phase.
