@@ -27,6 +27,30 @@ module tvn_stats_group_checker #(
   logic [Count-1:0] saturated;
   logic [Count-1:0][LowWidth-1:0] low_flat;
 
+  logic read_low_checked;
+  logic read_carry_checked;
+  logic [IndexWidth-1:0] read_index_last;
+  logic [LowWidth-1:0] read_low_last;
+  logic read_carry_last;
+
+  // read port of the cycle before
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_low_checked   <= 1'b0;
+      read_carry_checked <= 1'b0;
+    end else begin
+      read_low_checked <= 32'(read_index) < Count && !clear_valid;
+      read_carry_checked <= 32'(read_index) < Count && !clear_valid &&
+          !(carry_done && carry_index == read_index);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_index_last <= read_index;
+    read_low_last   <= read_low;
+    read_carry_last <= read_carry;
+  end
+
   // per-counter terms at module level, because Verilator 5.052 misreads
   // generate-block signals inside |=> properties
   for (genvar k = 0; k < Count; k++) begin : g_flat
@@ -41,12 +65,11 @@ module tvn_stats_group_checker #(
   // the read port shows the counter as it stands after this cycle
   read_low_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(read_index) < Count && !clear_valid |=> low_flat[$past(read_index)] == $past(read_low));
+      read_low_checked |-> low_flat[read_index_last] == read_low_last);
 
   read_carry_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(read_index) < Count && !clear_valid && !(carry_done && carry_index == read_index) |=>
-      carry[$past(read_index)] == $past(read_carry));
+      read_carry_checked |-> carry[read_index_last] == read_carry_last);
 
   hit_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> 32'(hit_index) < Count);
