@@ -33,6 +33,13 @@ opt_clean
 # every counter agrees. They are left unmatched to keep them inside the counter partitions.
 gold-nomatch /event_(valid|index).*/
 gold-nomatch /(g_group\[3\]\.u_group\.)?hit_(valid|index).*/
+# The group's read port forwards that event to a read of a word outside the
+# group whose index also comes to 21, which the read registers never take. The
+# word decode stays inside the read partition, so that the group select and
+# the index come from the same address.
+gold-nomatch /g_group\[3\]\.u_group\.read_(hit|low|carry).*/
+gold-nomatch /group_(low|carry).*/
+gold-nomatch /word_(in_group|index).*/
 
 [strategy sat]
 use sat
