@@ -131,8 +131,8 @@ product's, and the conditions are those of the test.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | `make test-tb_latency_z512` |
-| Hard-path latency, short run in CI | 1,000 cycles | 598 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512` |
+| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time, measured on the design before the sequencer's record file | `make test-tb_latency_z512` |
+| Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512` |
 | Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512` |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber` |
 | Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 at five raw BER points from 7.5e-3 to 9.0e-3, 2,000 codewords each, Z = 512, reset hard LLR table (table in the *Decoding specification*) | `make ber BER_FLAGS="--hard --unquantized"` |
@@ -141,12 +141,12 @@ product's, and the conditions are those of the test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures` |
 | Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule` |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit` |
-| Synthesis at Z = 64 | | 247,104 cells and 130 macros, by unit in the *Microarchitecture*, Synthesis; the run had a sequencer variant that was taken out, and with the sequencer figure of the previous run the release comes to about 276,600 cells | `make pnr-block-synth` |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +319 ps (period 2,806 ps, ideal clock, before placement); worst path from `fdata_tid` through the read-ID lookup to `fdata_tready` | `make pnr-block-synth` |
-| Synthesis at Z = 512 | | 1,499,708 cells and 604 macros, for the design before the output buffers, tracker stores, statistics counters, context fields and scheduler syndrome stores moved into register files | `make synth` |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +404 ps; worst hold before clock-tree synthesis -51 ps, from flops into macro pins | `make synth` |
+| Synthesis at Z = 64 | | 221,969 cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis; run before the statistics read took its forwarded event | `make pnr-block-synth` |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +314.8 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
+| Synthesis at Z = 512 | | 1,499,708 cells and 604 macros, for an earlier design, before the storage moves into register files and the min-sum core's registered stores | `make synth` |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | earlier design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +404 ps; worst hold before clock-tree synthesis -51 ps, from flops into macro pins | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` and `tb hard` pass on the netlist; run on the netlist of the design before the storage moves | `make gls` |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` passes on the netlist; run on the netlist of the design before the min-sum core's registered stores, the sequencer's record file and the statistics read fix | `make gls` |
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.2 % of branches after the listed exclusions (90.5 % and 96.1 % before), over the 32 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
@@ -156,7 +156,8 @@ product's, and the conditions are those of the test.
 
 ## Known issues
 
-Each line is a failing target, a missed target or a feature not yet built.
+Each line is a failing target, a missed target, a feature not yet built or a
+weakness found in review or by a test.
 
 - `make pnr` passes the register block and the LLR mapper only. The LLR
   mapper keeps 4.0 ps of hold at the fast corner, because extraction takes
@@ -164,44 +165,55 @@ Each line is a failing target, a missed target or a feature not yet built.
   stopped in detailed routing (after global routing +953.6 ps setup and
   +20.1 ps hold, estimated), and the assembler, output unit, tracker,
   context manager and syndrome unit were not laid out. The min-sum core,
-  the scheduler and the recovery sequencer are over 40,000 cells and would
-  take many hours each on this machine.
-- Units over their budgets at Z = 64 (*Microarchitecture*, Synthesis): the
-  recovery sequencer (about 67,500 cells against 30,000, its context table
-  in flops), the min-sum core (81,200 against 80,000) and the LLR mapper
-  (7,100 against 7,000 in the block run, which has not been repeated since its
-  valid bits were given one read port; synthesized alone it now has 6,507
-  cells, against 6,921 before). A version of the sequencer with its offsets in a
-  register file came to 38,018 cells but failed the reset test (a hard
-  buffer taken for a burst whose read entry was already free) and was taken
-  out. The min-sum core synthesized alone has 82,085 cells, down from 95,830
-  for the previous core in the same run, and is still over its budget.
-- The present design has not been synthesized at Z = 512. The Z = 512 run is
-  of the design before the storage moves into register files. Its worst
-  data-path setup slack is -2,845 ps before placement, on the write enable
-  of a min-sum layer-minimum store that one gate drives into 179
-  register-file macros. Six bits of the min-sum core's delay line fail by
-  626 ps, flop to flop. The min-sum core now drives every macro input from a
-  register copy per eight tiles and keeps its lane controls in copies
-  (*Microarchitecture*, Min-sum core), but it has not been synthesized at
-  Z = 512 since.
-- The hold check at Z = 64 before clock-tree synthesis showed -80 ps from
-  `cmd_tdata` into the context request-field macro. The RTL now writes that
-  macro from a register, but has not been synthesized again. Hold after
-  clock-tree synthesis and routing has been shown only for the two units
-  laid out.
-- The gate-level runs of `make gls` used the netlist of the design before the
-  storage moves; the netlist of this release has not been simulated.
-- On two cores shared with other builds, CI took 8,068 s, over its
-  two-hour limit. It used 8,847 s of processor time, 5,385 s of them in
-  the test stage, whose 30 model builds the compiler cache hardly shortens
-  because a clean clone starts with an empty cache. A quiet two-core machine
-  therefore needs at least 74 minutes.
-- `tvn_seq.sv` (639 lines) is over the 600-line guide.
+  the scheduler and the recovery sequencer are near or over 40,000 cells and
+  would take many hours each on this machine. Before clock-tree synthesis
+  the whole block at Z = 64 has -52.3 ps of hold from a flop into a macro
+  pin, which only the layouts of the units repair.
+- The min-sum core is over its budget at Z = 64: 82,540 cells in the block
+  run against 80,000 (*Microarchitecture*, Synthesis).
+- The design of this release has not been synthesized or timed at Z = 512.
+  A `make synth` of it ran for more than three and a half hours on a
+  machine shared with other builds and was stopped in technology mapping.
+  The Z = 512 results are of an earlier design, whose worst data path
+  (-2,845 ps) was the enable net from one gate into 179 layer-minimum
+  macros and whose six other failing endpoints were delay-line bits that
+  synthesis had merged with the lane controls. The min-sum core now drives
+  every macro pin from a register copy per eight tiles, keeps its lane
+  controls in copies and holds its delay line in a register file, so neither
+  net exists, but no Z = 512 timing shows it. Three kinds of flop still drive
+  more than 64 loads at Z = 512 (*Microarchitecture*, Min-sum core).
+- `make gls` passed (reset from unknown state in Icarus, `tb clean` on the
+  netlist) on the Z = 64 netlist of the design before the min-sum core's
+  registered stores, the sequencer's record file and the statistics read
+  fix; the netlist of this release has not been simulated.
+- On two cores shared with other builds, CI of an earlier commit took
+  8,068 s, over its two-hour limit. It used 8,847 s of processor time,
+  5,385 s of them in the test stage, whose 30 model builds the compiler
+  cache hardly shortens because a clean clone starts with an empty cache. A
+  quiet two-core machine therefore needs at least 74 minutes, and the
+  top-level tests added since add to it.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
-- `make test-tb_meet_id_reuse` fails. A burst whose first beat comes in the
-  cycle after the last beat of an earlier burst on the same read ID stops the
-  simulation in the syndrome unit's checker (`alloc_only_hard`), although the
-  ID is free by then. The same burst four cycles later is dropped as an
-  unknown ID.
+- `tb_stress_reset` fails on seed 109, one of ten seeds outside `make test`
+  run by hand (`build/cov_z64/Vtvn_tb_top +test=stress_reset +seed=109`; the
+  other 29 runs of the three stress tests on seeds 101 to 110 pass). After a
+  reset, a stale burst with a read fault on a read ID that a new read holds
+  is taken as that read's answer, and `READ_FAULT_COUNT` reads 2 where the
+  scoreboard allows at most 1. Whether the scoreboard or the design is wrong
+  has not been decided.
+- The *Interface specification* leaves open points that the tests check as
+  bounds or avoid: the delay from a burst's fault or wrong length to its
+  counter and interrupt bit (about 27 cycles seen), the delay from a
+  cancel's command beat to its context, whether a cancel with page type 7
+  is an unknown opcode (the design counts it as a cancel), whether a request
+  that times out while it waits for a soft buffer has entered tier 3 (it
+  reports tier 0), what a faulted or wrong-length burst on an unknown read
+  ID counts, and at which beat a burst's read ID is looked up when a read
+  takes that ID during the burst.
+- `tb_meet_reset` is not run on the build without options, because its
+  table-retry search relies on the bit-flipping decoder. The 32-bit counter
+  wrap and the statistics saturation are not tested at the top level.
+- The sequencer's event arbiter holds start and sweep-result events while a
+  tier 0 or tier 1 read is on offer. No test aims at that case, and
+  `tvn_seq_pkg` keeps a lowest-set-bit search of its own beside the shared
+  one in `tvn_pkg`.
