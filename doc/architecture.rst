@@ -1196,11 +1196,10 @@ and the register block fall into the top level. The table gives standard
 cells (macros not counted) from the synthesis step of the OpenROAD flow at
 the slow corner. The Z = 64 run (``make pnr-block-synth``) is of this release
 before the statistics read was given its forwarded event (a few cells in
-``tvn_stats``). The Z = 512 run (``make synth``, three hours) is of the
-design before the output buffers, the tracker's figures and history, the
-statistics counters, the context request fields, the scheduler's syndrome
-stores and the sequencer's records and retry table were moved into register
-files, and before the min-sum core's stores took registered inputs.
+``tvn_stats``). The Z = 512 run (``make synth``, four hours on a shared
+machine) is of the design before the min-sum core's stores took registered
+inputs and before the sequencer's records and retry table moved into
+register files.
 
 .. list-table::
    :header-rows: 1
@@ -1212,53 +1211,53 @@ files, and before the min-sum core's stores took registered inputs.
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
      - 82,540
-     - 745,400
+     - 757,198
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Scheduler with the bit-flipping decoder
      - 39,355
-     - 435,400
+     - 245,130
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
      - 26,128
-     - 67,400
+     - 67,127
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
      - 24,809
-     - 30,500
+     - 24,598
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
      - 6,687
-     - 42,400
+     - 42,325
      - 7,000
      - Z table lookups a column.
    * - Statistics (``tvn_stats``)
      - 8,433
-     - in the top level
+     - 8,669
      - within the row below
      - The low 10 bits of each counter, its flags and the carry engine are
        flops, the high 22 bits a register file.
    * - Output unit, syndrome unit, assembler, tracker, registers and the
        top level
      - 34,017
-     - 178,100
+     - 170,220
      - 75,000 with the statistics
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history are register files.
    * - Total
      - 221,969
-     - 1,499,700
+     - 1,315,267
      - 262,000
      -
 
@@ -1268,13 +1267,12 @@ The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
 over its budget. Its largest parts are the two rotators, the layer buffers
 and the fanout buffers that ABC inserts.
 
-At Z = 512 the earlier run has 604 macros: 48 ``fakeram7_128x64``, 8
-``fakeram7_256x256``, 122 ``fakeram7_64x256``, 68 ``fakeregfile_128x64`` and
-358 ``fakeregfile_32x46``, against 1,335 before the RAM wrappers chose their
-tilings with the fewest macros within a quarter of the smallest footprint.
-The two slots' layer-minimum stores, 8 words deep and 8,192 bits wide, took
-the 358 ``fakeregfile_32x46``. They are now one 16-word store of 179 tiles
-(Min-sum core).
+At Z = 512 the run has 626 macros (48 ``fakeram7_128x64``, 8
+``fakeram7_256x256``, 118 ``fakeram7_64x256``, 78 ``fakeregfile_128x64`` and
+374 ``fakeregfile_32x46``) and 128,061 flops. The two slots' layer-minimum
+stores, 8 words deep and 8,192 bits wide, took 358 of the
+``fakeregfile_32x46``. They are now one 16-word store of 179 tiles (Min-sum
+core).
 
 After synthesis at Z = 64 the worst setup slack at the slow corner is +314.8
 ps with an ideal clock. The worst path runs from ``fdata_tid`` through the
@@ -1294,14 +1292,15 @@ fail. Of these, 716 are the read and write enables of the layer-minimum
 stores of the two slots in the min-sum core, where one gate decodes each
 enable and drives 179 ``fakeregfile_32x46`` macros, 5.8 ns on that net
 alone. The other six are bits of the min-sum core's phase-two delay line
-(``delay_line``), flop to flop at -626 ps. The core has since been changed
-so that every macro input comes from a register copy per eight tiles and the
-lane controls come from copies (Min-sum core), which has not been
-timed at Z = 512. The next endpoint, the read
-address of a layer-minimum store (again one net to 179 macros), has +47.6
-ps. The reset paths, reported apart because ``rst_n`` reaches every flop
-through one net that placement buffers, have +404 ps. The worst hold slack
-is -51 ps, from flops into macro pins before clock-tree synthesis.
+(``delay_line``), flop to flop at -626 ps, because synthesis had merged the
+first delay-line stages with the read-stage registers that drive every
+lane's controls. The core has since been changed so that every macro input
+comes from a register copy per eight tiles, the lane controls come from
+kept copies and the delay line is a register file (Min-sum core), which has
+not been timed at Z = 512. The reset paths, reported apart because ``rst_n``
+reaches every flop through one net that placement buffers, have +449.5 ps.
+The worst hold slack is -52.3 ps, from a tracker flop into the write data of
+the sweep-figure macro before clock-tree synthesis, as at Z = 64.
 
 The whole block at Z = 64 is more than five times the 40,000 cells that one
 layout can take, and the min-sum core alone is twice that, so ``make pnr`` lays out the

@@ -93,7 +93,7 @@ of which `.ci/run` installs.
 | `make ber` | C fixed-point model against the floating-point model at the five soft points of the *Decoding specification*; `BER_FLAGS="--hard --unquantized"` runs the five hard-input points (outside CI) |
 | `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
 | `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
-| `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about three hours |
+| `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about four hours and 11 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
 | `make pnr` | OpenROAD flow to the final report at Z = 64, unit by unit (`UNITS=tvn_llr` lays out one), from the same `syn/config.mk` and SDC |
 | `make gls` | Reset check in Icarus from unknown state and `tb clean` in Verilator on the Z = 64 netlist of `make pnr-block-synth` (outside CI, about 50 minutes) |
@@ -143,8 +143,8 @@ product's, and the conditions are those of the test.
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit` |
 | Synthesis at Z = 64 | | 221,969 cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis; run before the statistics read took its forwarded event | `make pnr-block-synth` |
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +314.8 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
-| Synthesis at Z = 512 | | 1,499,708 cells and 604 macros, for an earlier design, before the storage moves into register files and the min-sum core's registered stores | `make synth` |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | earlier design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +404 ps; worst hold before clock-tree synthesis -51 ps, from flops into macro pins | `make synth` |
+| Synthesis at Z = 512 | | 1,315,267 cells, 626 macros and 128,061 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's registered stores and the sequencer's record file | `make synth` |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +449.5 ps; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` passes on the netlist; run on the netlist of the design before the min-sum core's registered stores, the sequencer's record file and the statistics read fix | `make gls` |
 | Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.2 % of branches after the listed exclusions (90.5 % and 96.1 % before), over the 32 Z = 64 top-level tests, every cover point hit | `make coverage` |
@@ -172,11 +172,10 @@ weakness found in review or by a test.
 - The min-sum core is over its budget at Z = 64: 82,540 cells in the block
   run against 80,000 (*Microarchitecture*, Synthesis).
 - The design of this release has not been synthesized or timed at Z = 512.
-  A `make synth` of it ran for more than three and a half hours on a
-  machine shared with other builds and was stopped in technology mapping.
-  The Z = 512 results are of an earlier design, whose worst data path
-  (-2,845 ps) was the enable net from one gate into 179 layer-minimum
-  macros and whose six other failing endpoints were delay-line bits that
+  The Z = 512 results are of the design before the min-sum core's
+  registered stores and the sequencer's record file, whose worst data path
+  (-2,845 ps) is the enable net from one gate into 179 layer-minimum
+  macros and whose six other failing endpoints are delay-line bits that
   synthesis had merged with the lane controls. The min-sum core now drives
   every macro pin from a register copy per eight tiles, keeps its lane
   controls in copies and holds its delay line in a register file, so neither
