@@ -147,11 +147,11 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +449.5 ps; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` passes on the netlist; run on the netlist of the design before the min-sum core's registered stores, the sequencer's record file and the statistics read fix | `make gls` |
-| Line and branch coverage of `rtl/` | 90 % | 95.5 % of lines and 97.2 % of branches after the listed exclusions (90.5 % and 96.1 % before), over the 32 Z = 64 top-level tests, every cover point hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after the listed exclusions, over the 48 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
-| Mutants | every row killed or proved, at most two waived | 33 rows run: 30 killed, m09, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m06, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | 1,328 s (lint 30 s, elab 25 s, formal 47 s, test 704 s, coverage 2 s, mutants 520 s) and 9,312 s of processor time, in a clean clone with an empty HOME, before the model builds used the compiler cache; not timed on eight cores since | `bash .ci/run` |
-| CI wall time on two cores | two hours | 8,068 s (lint 206 s, elab 122 s, formal 211 s, test 5,935 s, coverage 5 s, mutants 1,589 s) and 8,847 s of processor time, every stage passing, in a clean clone with an empty HOME under `taskset -c 6,7`, while other builds held the load average of the eight cores between 20 and 30 | `bash .ci/run` |
+| Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
+| CI wall time on this machine (8 cores) | half an hour | 1,683 s (lint 49 s, elab 19 s, formal 60 s, test 905 s with 79 tests, coverage 4 s, mutants 646 s) and 11,104 s of processor time, in a clean clone with an empty HOME, for the commit before the last README and *Microarchitecture* edits | `bash .ci/run` |
+| CI wall time on two cores | two hours | an earlier commit with 64 tests: 8,068 s (lint 206 s, elab 122 s, formal 211 s, test 5,935 s, coverage 5 s, mutants 1,589 s) and 8,847 s of processor time, every stage passing, in a clean clone with an empty HOME under `taskset -c 6,7`, while other builds held the load average of the eight cores between 20 and 30 | `bash .ci/run` |
 | Disk use of one CI run | | 1.7 GB at most in `build/`, the compiler cache included, and 374 MB of it in the mutant copies on two cores; under the old rules each model folder kept its objects and precompiled headers, 163 to 289 MB for the eight models measured, against 2 to 49 MB now | `bash .ci/run` |
 
 ## Known issues
@@ -189,8 +189,9 @@ weakness found in review or by a test.
   8,068 s, over its two-hour limit. It used 8,847 s of processor time,
   5,385 s of them in the test stage, whose 30 model builds the compiler
   cache hardly shortens because a clean clone starts with an empty cache. A
-  quiet two-core machine therefore needs at least 74 minutes, and the
-  top-level tests added since add to it.
+  quiet two-core machine therefore needs at least 74 minutes for that
+  commit. The release's CI on eight cores used 11,104 s of processor time,
+  which is at least 93 minutes on two.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
 - `tb_stress_reset` fails on seed 109, one of ten seeds outside `make test`
