@@ -108,6 +108,7 @@ module tvn_sched_checker #(
   logic soft_last_fire;
   logic [TagCount-1:0] killed;
   gen_t killed_gen[TagCount];
+  logic [SoftReadLatency-1:0] out_of_reset;
   logic [ColWidth-1:0] expected_col;
   logic release_owed;
   soft_buf_t owed_buf;
@@ -142,6 +143,12 @@ module tvn_sched_checker #(
     if (!rst_n) expected_col <= '0;
     else if (start_fire) expected_col <= '0;
     else if (map_fire) expected_col <= expected_col + 1'b1;
+  end
+
+  // edges since reset, one bit each
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_of_reset <= '0;
+    else out_of_reset <= SoftReadLatency'({out_of_reset, 1'b1});
   end
 
   // soft buffer releases still owed
@@ -210,15 +217,24 @@ module tvn_sched_checker #(
   soft_read_only_while_loading :
   assert property (soft_req_valid |-> load_streaming && load_soft && soft_req_buf == load_soft_buf);
 
+  // A reset can cut short a read that fired in its first cycle, so the compare looks back
+  // only over cycles out of reset.
   soft_response_latency :
-  assert property (soft_rsp_valid == $past(soft_req_fire, SoftReadLatency));
+  assert property (out_of_reset[SoftReadLatency-1] |-> soft_rsp_valid == $past(
+      soft_req_fire, SoftReadLatency
+  ));
+
+  no_response_after_reset :
+  assert property (!out_of_reset[SoftReadLatency-1] |-> !soft_rsp_valid);
 
   soft_release_once :
   assert property (soft_release_valid |-> release_owed && soft_release_buf == owed_buf &&
                    soft_release_tag == owed_tag && soft_release_gen == owed_gen);
 
   soft_release_after_load :
-  assert property (soft_release_valid == $past(soft_last_fire));
+  assert property (out_of_reset[0] ? soft_release_valid == $past(
+      soft_last_fire
+  ) : !soft_release_valid);
 
   soft_load_owes_nothing :
   assert property (start_fire && start_slot |-> !release_owed || soft_release_valid);
@@ -257,13 +273,17 @@ module tvn_sched_checker #(
 
   // statistics
   bf_event_per_decode :
-  assert property (stats_bf_valid == $past(flip_result_fire && !flip_result_killed));
+  assert property (out_of_reset[0] ? stats_bf_valid == $past(
+      flip_result_fire && !flip_result_killed
+  ) : !stats_bf_valid);
 
   bf_event_passes :
   assert property (stats_bf_valid |-> stats_bf_passes == $past(flip_result_passes));
 
   ms_event_per_result :
-  assert property (stats_ms_valid == $past(ms_result_valid && ms_result_ready));
+  assert property (out_of_reset[0] ? stats_ms_valid == $past(
+      ms_result_valid && ms_result_ready
+  ) : !stats_ms_valid);
 
   ms_event_iterations :
   assert property (stats_ms_valid |-> stats_ms_iterations <= IterWidth'(IterCap));
