@@ -4,8 +4,6 @@ MS_BUILD := $(BUILD)/ms
 LINT_FILES_MS := \
 	rtl/ms/tvn_ms_schedule_pkg.sv \
 	rtl/ms/tvn_ms_pkg.sv \
-	rtl/ms/tvn_ms_ram_sp.sv \
-	rtl/ms/tvn_ms_ram_1r1w.sv \
 	rtl/ms/tvn_ms_rotator.sv \
 	rtl/ms/tvn_ms_datapath.sv \
 	rtl/ms/tvn_ms_slot_memory.sv \

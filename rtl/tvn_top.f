@@ -61,8 +61,6 @@ rtl/sched/tvn_sched_store.sv
 rtl/sched/tvn_sched_flip.sv
 rtl/sched/tvn_sched.sv
 rtl/llr/tvn_llr.sv
-rtl/ms/tvn_ms_ram_sp.sv
-rtl/ms/tvn_ms_ram_1r1w.sv
 rtl/ms/tvn_ms_rotator.sv
 rtl/ms/tvn_ms_slot_memory.sv
 rtl/ms/tvn_ms_datapath.sv

@@ -2,9 +2,18 @@ module tvn_ram_1r1w #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 16,
     // macros even when the array would fit in flops
-    parameter bit ForceMacro = 1'b0
+    parameter bit ForceMacro = 1'b0,
+    // With RegisteredInputs the read and write ports carry the accesses of the next cycle,
+    // which are registered here with one enable and address copy per TilesPerCopy tiles.
+    // Write data and mask are not registered and must come straight from a register.
+    parameter bit RegisteredInputs = 1'b0,
+    parameter int unsigned TilesPerCopy = 8
 ) (
     input logic clk,
+    // resets the registered enables, unused without them
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_n = 1'b1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic read_en,
     input logic [$clog2(Depth)-1:0] read_addr,
     output logic [Width-1:0] read_data,
@@ -20,16 +29,40 @@ module tvn_ram_1r1w #(
 
   if (!ForceMacro && Width * Depth <= FlopBitsMax) begin : g_flops
     logic [Width-1:0] memory[Depth];
+    logic array_read_en;
+    logic array_write_en;
+    logic [AddrWidth-1:0] array_read_addr;
+    logic [AddrWidth-1:0] array_write_addr;
+
+    if (RegisteredInputs) begin : g_registered
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          array_read_en  <= 1'b0;
+          array_write_en <= 1'b0;
+        end else begin
+          array_read_en  <= read_en;
+          array_write_en <= write_en;
+        end
+        array_read_addr  <= read_addr;
+        array_write_addr <= write_addr;
+      end
+    end else begin : g_direct
+      assign array_read_en = read_en;
+      assign array_write_en = write_en;
+      assign array_read_addr = read_addr;
+      assign array_write_addr = write_addr;
+    end
 
     always_ff @(posedge clk) begin
-      if (write_en) begin
-        memory[write_addr] <= (memory[write_addr] & ~write_mask) | (write_data & write_mask);
+      if (array_write_en) begin
+        memory[array_write_addr] <= (memory[array_write_addr] & ~write_mask) |
+            (write_data & write_mask);
       end
     end
 
     always_ff @(posedge clk) begin
-      if (read_en) begin
-        read_data <= memory[read_addr];
+      if (array_read_en) begin
+        read_data <= memory[array_read_addr];
       end
     end
 
@@ -38,6 +71,8 @@ module tvn_ram_1r1w #(
     localparam int unsigned MacroAddrWidth = $clog2(Shape.depth);
     localparam int unsigned Rows = tiles(Depth, Shape.depth);
     localparam int unsigned Columns = tiles(Width, Shape.width);
+    localparam int unsigned TilesPerGroup = RegisteredInputs ? TilesPerCopy : Columns;
+    localparam int unsigned Groups = tiles(Columns, TilesPerGroup);
     localparam int unsigned RowWidth = Rows > 1 ? $clog2(Rows) : 1;
     localparam int unsigned PaddedWidth = Columns * Shape.width;
 
@@ -45,10 +80,13 @@ module tvn_ram_1r1w #(
     logic [MacroAddrWidth-1:0] macro_write_addr;
     logic [RowWidth-1:0] read_row;
     logic [RowWidth-1:0] write_row;
-    logic [RowWidth-1:0] data_row;
     logic [PaddedWidth-1:0] padded_write_data;
     logic [PaddedWidth-1:0] padded_write_mask;
     logic [PaddedWidth-1:0] row_read_data[Rows];
+    // the last tile may have bits past Width
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedWidth-1:0] padded_read_data;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // address split
     if (AddrWidth > MacroAddrWidth) begin : g_rows
@@ -66,33 +104,102 @@ module tvn_ram_1r1w #(
     assign padded_write_data = PaddedWidth'(write_data);
     assign padded_write_mask = PaddedWidth'(write_mask);
 
-    // tile array
+    // tile array, by groups of tiles that share their macro inputs
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Columns; c++) begin : g_column
-        tvn_regfile_macro #(
-            .Depth(Shape.depth),
-            .Width(Shape.width)
-        ) u_tile (
-            .clk(clk),
-            .read_en(read_en && read_row == RowWidth'(r)),
-            .read_addr(macro_read_addr),
-            .read_data(row_read_data[r][c*Shape.width+:Shape.width]),
-            .write_en(write_en && write_row == RowWidth'(r)),
-            .write_addr(macro_write_addr),
-            .write_data(padded_write_data[c*Shape.width+:Shape.width]),
-            .write_mask(padded_write_mask[c*Shape.width+:Shape.width])
-        );
+      for (genvar g = 0; g < Groups; g++) begin : g_group
+        localparam int unsigned First = g * TilesPerGroup;
+        localparam int unsigned Last =
+            First + TilesPerGroup > Columns ? Columns : First + TilesPerGroup;
+
+        // Registered copies of the macro inputs, left undriven without RegisteredInputs.
+        // The unregistered inputs are formed in the port connections instead, because a
+        // named wire in between changes how synthesis maps the other units' wrappers.
+        /* verilator lint_off UNDRIVEN */
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic tile_read_en;
+        logic tile_write_en;
+        logic [MacroAddrWidth-1:0] tile_read_addr;
+        logic [MacroAddrWidth-1:0] tile_write_addr;
+        /* verilator lint_on UNUSEDSIGNAL */
+        /* verilator lint_on UNDRIVEN */
+
+        if (RegisteredInputs) begin : g_registered
+          // kept apart, or synthesis merges the copies into one flop of full fanout
+          (* keep *)
+          always_ff @(posedge clk) begin
+            if (!rst_n) begin
+              tile_read_en  <= 1'b0;
+              tile_write_en <= 1'b0;
+            end else begin
+              tile_read_en  <= read_en && read_row == RowWidth'(r);
+              tile_write_en <= write_en && write_row == RowWidth'(r);
+            end
+            tile_read_addr  <= macro_read_addr;
+            tile_write_addr <= macro_write_addr;
+          end
+        end
+
+        for (genvar c = First; c < Last; c++) begin : g_column
+          tvn_regfile_macro #(
+              .Depth(Shape.depth),
+              .Width(Shape.width)
+          ) u_tile (
+              .clk(clk),
+              .read_en(RegisteredInputs ? tile_read_en : read_en && read_row == RowWidth'(r)),
+              .read_addr(RegisteredInputs ? tile_read_addr : macro_read_addr),
+              .read_data(row_read_data[r][c*Shape.width+:Shape.width]),
+              .write_en(RegisteredInputs ? tile_write_en : write_en && write_row == RowWidth'(r)),
+              .write_addr(RegisteredInputs ? tile_write_addr : macro_write_addr),
+              .write_data(padded_write_data[c*Shape.width+:Shape.width]),
+              .write_mask(padded_write_mask[c*Shape.width+:Shape.width])
+          );
+        end
       end
     end
 
     // row select follows the read
-    always_ff @(posedge clk) begin
-      if (read_en) begin
-        data_row <= read_row;
+    if (!RegisteredInputs) begin : g_row_select
+      logic [RowWidth-1:0] data_row;
+
+      always_ff @(posedge clk) begin
+        if (read_en) begin
+          data_row <= read_row;
+        end
+      end
+
+      assign padded_read_data = row_read_data[data_row];
+    end else if (Rows == 1) begin : g_single_row
+      assign padded_read_data = row_read_data[0];
+    end else begin : g_row_copies
+      logic read;
+      logic [RowWidth-1:0] access_row;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          read <= 1'b0;
+        end else begin
+          read <= read_en;
+        end
+        access_row <= read_row;
+      end
+
+      // a copy per tile
+      for (genvar c = 0; c < Columns; c++) begin : g_tile
+        logic [RowWidth-1:0] data_row;
+
+        (* keep *)
+        always_ff @(posedge clk) begin
+          if (read) begin
+            data_row <= access_row;
+          end
+        end
+
+        assign padded_read_data[c*Shape.width+:Shape.width] =
+            row_read_data[data_row][c*Shape.width+:Shape.width];
       end
     end
 
-    assign read_data = row_read_data[data_row][Width-1:0];
+    assign read_data = padded_read_data[Width-1:0];
   end
 
 endmodule

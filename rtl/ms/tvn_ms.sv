@@ -137,18 +137,19 @@ module tvn_ms
     end
   end
 
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width($bits(block_t)),
       .Depth(DelayDepth),
-      .TilesPerCopy(TilesPerCopy),
-      .ForceMacro(1'b1)
+      .ForceMacro(1'b1),
+      .RegisteredInputs(1'b1),
+      .TilesPerCopy(TilesPerCopy)
   ) u_delay (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(1'b1),
-      .read_addr_next(delay_pointer - DelayReadOffset),
-      .write_en_next(1'b1),
-      .write_addr_next(delay_pointer + 1'b1),
+      .read_en(1'b1),
+      .read_addr(delay_pointer - DelayReadOffset),
+      .write_en(1'b1),
+      .write_addr(delay_pointer + 1'b1),
       .write_data(issue),
       .read_data(delay_rdata)
   );
@@ -203,18 +204,18 @@ module tvn_ms
   logic [Z*MinWordWidth-1:0] min_rdata;
   logic [Z*MinWordWidth-1:0] min_wdata;
 
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width(Z * MinWordWidth),
       .Depth(2 * Rows),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_min (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(issue_next.valid && issue_next.first),
-      .read_addr_next({issue_next.slot, issue_next.row}),
-      .write_en_next(read_stage[3].valid && read_stage[3].last &&
-                     !halt_write_next[read_stage[3].slot]),
-      .write_addr_next({read_stage[3].slot, read_stage[3].row}),
+      .read_en(issue_next.valid && issue_next.first),
+      .read_addr({issue_next.slot, issue_next.row}),
+      .write_en(read_stage[3].valid && read_stage[3].last && !halt_write_next[read_stage[3].slot]),
+      .write_addr({read_stage[3].slot, read_stage[3].row}),
       .write_data(min_wdata),
       .read_data(min_rdata)
   );
@@ -251,17 +252,18 @@ module tvn_ms
     return QAddrWidth'(bank) * QAddrWidth'(MaxDegree) + QAddrWidth'(position);
   endfunction
 
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width(Z * QWidth),
       .Depth(QDepth),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_q (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(q_read_ahead.valid),
-      .read_addr_next(q_address(q_read_ahead.q_bank, q_read_ahead.position)),
-      .write_en_next(read_stage[2].valid),
-      .write_addr_next(q_address(read_stage[2].q_bank, read_stage[2].position)),
+      .read_en(q_read_ahead.valid),
+      .read_addr(q_address(q_read_ahead.q_bank, q_read_ahead.position)),
+      .write_en(read_stage[2].valid),
+      .write_addr(q_address(read_stage[2].q_bank, read_stage[2].position)),
       .write_data(q_wdata),
       .read_data(q_rdata)
   );

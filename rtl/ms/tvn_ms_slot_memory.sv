@@ -52,17 +52,18 @@ module tvn_ms_slot_memory
   // The APP store has one read and one write port. Decode reads and the readout share
   // the read port and decode writes and loads the write port, and neither pair meets
   // in one slot.
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width(Z * AppWidth),
       .Depth(Columns),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_app (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(read_en || out_en),
-      .read_addr_next(read_en ? read_col : out_col),
-      .write_en_next(write_en || load_en),
-      .write_addr_next(write_en ? write_col : load_col),
+      .read_en(read_en || out_en),
+      .read_addr(read_en ? read_col : out_col),
+      .write_en(write_en || load_en),
+      .write_addr(write_en ? write_col : load_col),
       .write_data(app_wdata_q),
       .read_data(app_rdata)
   );
@@ -128,16 +129,17 @@ module tvn_ms_slot_memory
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    tvn_ms_ram_sp #(
+    tvn_ram_sp #(
         .Width(Z),
         .Depth(EdgeBankDepth),
+        .RegisteredInputs(1'b1),
         .TilesPerCopy(TilesPerCopy)
     ) u_edge (
         .clk(clk),
         .rst_n(rst_n),
-        .en_next(edge_en[b]),
-        .we_next(edge_we[b]),
-        .addr_next(edge_addr[b]),
+        .en(edge_en[b]),
+        .we(edge_we[b]),
+        .addr(edge_addr[b]),
         .wdata(edge_wdata),
         .rdata(edge_rdata_bank[b])
     );
@@ -147,16 +149,17 @@ module tvn_ms_slot_memory
     load_sign_q <= load_sign;
   end
 
-  tvn_ms_ram_sp #(
+  tvn_ram_sp #(
       .Width(Z),
       .Depth(Columns),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_channel (
       .clk(clk),
       .rst_n(rst_n),
-      .en_next(load_en || out_en),
-      .we_next(load_en),
-      .addr_next(load_en ? load_col : out_col),
+      .en(load_en || out_en),
+      .we(load_en),
+      .addr(load_en ? load_col : out_col),
       .wdata(load_sign_q),
       .rdata(channel_sign)
   );
