@@ -1,6 +1,10 @@
 module tvn_fifo #(
     parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4
+    parameter int unsigned Depth = 4,
+    // With BitsPerHeadCopy set, the read select of each slice of that many bits of
+    // pop_data takes its own kept copy of the head pointer, so that no pointer flop
+    // drives the select of a wide entry alone. Zero keeps one head.
+    parameter int unsigned BitsPerHeadCopy = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,7 +30,6 @@ module tvn_fifo #(
   // both sides stay closed during reset
   assign push_ready = rst_n && count != CountWidth'(Depth);
   assign pop_valid = rst_n && count != '0;
-  assign pop_data = entries[head];
 
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
@@ -55,6 +58,33 @@ module tvn_fifo #(
   always_ff @(posedge clk) begin
     if (push) begin
       entries[tail] <= push_data;
+    end
+  end
+
+  // read select
+  if (BitsPerHeadCopy == 0 || BitsPerHeadCopy >= Width) begin : g_one_head
+    assign pop_data = entries[head];
+  end else begin : g_head_copies
+    localparam int unsigned Copies = (Width + BitsPerHeadCopy - 1) / BitsPerHeadCopy;
+
+    for (genvar k = 0; k < Copies; k++) begin : g_copy
+      localparam int unsigned First = k * BitsPerHeadCopy;
+      localparam int unsigned Bits =
+          First + BitsPerHeadCopy > Width ? Width - First : BitsPerHeadCopy;
+
+      logic [IndexWidth-1:0] head_copy;
+
+      // kept apart, or synthesis merges the copies, which count alike, back into the head
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          head_copy <= '0;
+        end else if (pop) begin
+          head_copy <= head_copy == LastIndex ? '0 : head_copy + 1'b1;
+        end
+      end
+
+      assign pop_data[First+:Bits] = entries[head_copy][First+:Bits];
     end
   end
 

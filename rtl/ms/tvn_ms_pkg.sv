@@ -23,6 +23,7 @@ package tvn_ms_pkg;
   localparam int unsigned LanesPerPositionCopy = 16;
   localparam int unsigned LanesPerShiftCopy = 8;
   localparam int unsigned TilesPerCopy = 8;
+  localparam int unsigned BitsPerHeadCopy = 32;
 
   // cycles from the APP read of a block to its APP and edge-sign write
   localparam int unsigned QReadToAppWrite = 4;

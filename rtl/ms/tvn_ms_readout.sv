@@ -204,7 +204,8 @@ module tvn_ms_readout
 
   tvn_fifo #(
       .Width($bits(beat_t)),
-      .Depth(FifoDepth)
+      .Depth(FifoDepth),
+      .BitsPerHeadCopy(BitsPerHeadCopy)
   ) u_beats (
       .clk(clk),
       .rst_n(rst_n),
