@@ -29,6 +29,7 @@ module tvn_ms
   end
 
   localparam int unsigned Copies = Z / LanesPerCopy;
+  localparam int unsigned SourceCopies = (Copies + CopiesPerSource - 1) / CopiesPerSource;
 
   block_t issue;
   // the stores and the datapath each take only some fields of a block
@@ -224,6 +225,19 @@ module tvn_ms
   logic [Z*AppWidth-1:0] app_read;
   logic [Z-1:0] edge_read;
 
+  logic [SourceCopies-1:0] read_slot_source;
+
+  for (genvar k = 0; k < SourceCopies; k++) begin : g_read_slot_source
+    logic slot;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      slot <= issue_next.slot;
+    end
+
+    assign read_slot_source[k] = slot;
+  end
+
   for (genvar g = 0; g < Copies; g++) begin : g_read_slot
     localparam int unsigned First = g * LanesPerCopy;
 
@@ -231,7 +245,7 @@ module tvn_ms
 
     (* keep *)
     always_ff @(posedge clk) begin
-      slot <= issue.slot;
+      slot <= read_slot_source[g/CopiesPerSource];
     end
 
     assign app_read[First*AppWidth+:LanesPerCopy*AppWidth] =

@@ -66,6 +66,7 @@ module tvn_ms_control
   logic running;
   logic current;
   logic [ScheduleIndexWidth-1:0] index;
+  logic [ScheduleIndexWidth-1:0] index_next;
   logic [1:0] q_bank;
   logic layer_parity;
   logic issuing;
@@ -101,7 +102,32 @@ module tvn_ms_control
     end
   end
 
-  assign entry = Schedule[index];
+  // The ROM is read through two kept copies of the index, one for the block's place in
+  // the layer and its column and one for its shift and edge address, which halves the
+  // loads on each index flop.
+  schedule_entry_t lookup[2];
+
+  for (genvar k = 0; k < 2; k++) begin : g_lookup
+    logic [ScheduleIndexWidth-1:0] lookup_index;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lookup_index <= '0;
+      end else begin
+        lookup_index <= index_next;
+      end
+    end
+
+    assign lookup[k] = Schedule[lookup_index];
+  end
+
+  always_comb begin
+    entry = lookup[0];
+    entry.shift = lookup[1].shift;
+    entry.edge_addr = lookup[1].edge_addr;
+  end
+
   assign issuing = running && !halt[current] && !kill_hit[current];
   assign entry_iteration = index == '0 ? iter_issued[current] + 1'b1 : iter_issued[current];
   assign boundary = issuing && index == LastIndex;
@@ -121,6 +147,9 @@ module tvn_ms_control
     end
   end
 
+  // the index starts again at every iteration and whenever the core stops issuing
+  assign index_next = issuing && !boundary ? index + 1'b1 : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running <= 1'b0;
@@ -129,17 +158,14 @@ module tvn_ms_control
       q_bank <= '0;
       layer_parity <= 1'b0;
     end else begin
-      if (issuing) begin
-        index <= boundary ? '0 : index + 1'b1;
-        if (entry.valid && entry.first) begin
-          q_bank <= q_bank == 2'd2 ? 2'd0 : q_bank + 1'b1;
-          layer_parity <= !layer_parity;
-        end
+      index <= index_next;
+      if (issuing && entry.valid && entry.first) begin
+        q_bank <= q_bank == 2'd2 ? 2'd0 : q_bank + 1'b1;
+        layer_parity <= !layer_parity;
       end
       if (!issuing || boundary) begin
         running <= pick_valid;
         current <= pick;
-        index   <= '0;
       end
     end
   end

@@ -39,6 +39,7 @@ module tvn_ms_datapath
   localparam int unsigned LaneShiftWidth = $clog2(Z);
   localparam int unsigned Copies = Z / LanesPerCopy;
   localparam int unsigned PositionCopies = Z / LanesPerPositionCopy;
+  localparam int unsigned FirstCopies = Z / LanesPerFirstCopy;
 
   typedef logic signed [AppWidth-1:0] app_t;
   typedef logic signed [AppWidth:0] wide_t;
@@ -47,7 +48,6 @@ module tvn_ms_datapath
     logic read_first;
     logic read_fresh;
     logic update_valid;
-    logic update_first;
     logic [1:0] layer_write;
     logic message_parity;
   } lane_control_t;
@@ -68,7 +68,6 @@ module tvn_ms_datapath
     control_next.read_first   = read_ahead.first;
     control_next.read_fresh   = read_ahead.fresh;
     control_next.update_valid = update_ahead.valid;
-    control_next.update_first = update_ahead.first;
     for (int p = 0; p < 2; p++) begin
       control_next.layer_write[p] = update_ahead.valid && update_ahead.last &&
           update_ahead.parity == p[0];
@@ -93,6 +92,25 @@ module tvn_ms_datapath
     end
 
     assign control[g] = copy;
+  end
+
+  // the first block of a layer selects every bit of the running minimum, so its flag
+  // has copies of its own over fewer lanes
+  logic [FirstCopies-1:0] update_first;
+
+  for (genvar g = 0; g < FirstCopies; g++) begin : g_update_first
+    logic copy;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        copy <= 1'b0;
+      end else begin
+        copy <= update_ahead.first;
+      end
+    end
+
+    assign update_first[g] = copy;
   end
 
   for (genvar g = 0; g < PositionCopies; g++) begin : g_position
@@ -187,7 +205,7 @@ module tvn_ms_datapath
       negative = q_q[i].value[AppWidth-1];
       update_position = position[i/LanesPerPositionCopy].update;
       update_valid[i] = control[i/LanesPerCopy].update_valid;
-      if (control[i/LanesPerCopy].update_first) begin
+      if (update_first[i/LanesPerFirstCopy]) begin
         next_mag1[i] = magnitude;
         next_mag2[i] = '1;
         next_position[i] = update_position;

@@ -21,9 +21,14 @@ package tvn_ms_pkg;
   // copy per group of tiles.
   localparam int unsigned LanesPerCopy = 4;
   localparam int unsigned LanesPerPositionCopy = 16;
+  localparam int unsigned LanesPerFirstCopy = 2;
   localparam int unsigned LanesPerShiftCopy = 8;
   localparam int unsigned TilesPerCopy = 8;
   localparam int unsigned BitsPerHeadCopy = 32;
+
+  // A register that feeds lane copies is itself copied, each copy serving at most this
+  // many of them.
+  localparam int unsigned CopiesPerSource = 32;
 
   // cycles from the APP read of a block to its APP and edge-sign write
   localparam int unsigned QReadToAppWrite = 4;

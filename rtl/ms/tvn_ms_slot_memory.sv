@@ -39,6 +39,7 @@ module tvn_ms_slot_memory
 );
 
   localparam int unsigned Copies = Z / LanesPerCopy;
+  localparam int unsigned SourceCopies = (Copies + CopiesPerSource - 1) / CopiesPerSource;
 
   logic [1:0] edge_en;
   logic [1:0] edge_we;
@@ -46,8 +47,8 @@ module tvn_ms_slot_memory
   logic [Z-1:0] edge_rdata_bank[2];
   logic [Z*AppWidth-1:0] app_wdata_q;
   logic [Z-1:0] load_sign_q;
-  logic edge_read;
-  logic edge_read_bank;
+  logic [SourceCopies-1:0] edge_read;
+  logic [SourceCopies-1:0] edge_read_bank;
 
   // The APP store has one read and one write port. Decode reads and the readout share
   // the read port and decode writes and loads the write port, and neither pair meets
@@ -103,25 +104,36 @@ module tvn_ms_slot_memory
     end
   end
 
-  // edge bank select, a cycle behind the registered access and a copy per group of lanes
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      edge_read <= 1'b0;
-    end else begin
-      edge_read <= read_en;
+  // edge bank select, a cycle behind the registered access and a copy per group of lanes,
+  // fed from copies of the access
+  for (genvar k = 0; k < SourceCopies; k++) begin : g_bank_source
+    logic read;
+    logic bank;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read <= 1'b0;
+      end else begin
+        read <= read_en;
+      end
+      bank <= read_col[0];
     end
-    edge_read_bank <= read_col[0];
+
+    assign edge_read[k] = read;
+    assign edge_read_bank[k] = bank;
   end
 
   for (genvar g = 0; g < Copies; g++) begin : g_read_bank
     localparam int unsigned First = g * LanesPerCopy;
+    localparam int unsigned Source = g / CopiesPerSource;
 
     logic edge_bank;
 
     (* keep *)
     always_ff @(posedge clk) begin
-      if (edge_read) begin
-        edge_bank <= edge_read_bank;
+      if (edge_read[Source]) begin
+        edge_bank <= edge_read_bank[Source];
       end
     end
 
