@@ -63,6 +63,7 @@ module tvn_ms_datapath
   lane_position_t position_next;
   lane_control_t control[Copies];
   lane_position_t position[PositionCopies];
+  logic [Copies-1:0] take_latest;
 
   always_comb begin
     control_next.read_first   = read_ahead.first;
@@ -81,6 +82,7 @@ module tvn_ms_datapath
   // each copy kept apart, or synthesis merges them into one register of full fanout
   for (genvar g = 0; g < Copies; g++) begin : g_control
     lane_control_t copy;
+    logic latest_odd;
 
     (* keep *)
     always_ff @(posedge clk) begin
@@ -91,7 +93,18 @@ module tvn_ms_datapath
       end
     end
 
+    // parity of the layer result held in the latest buffer
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        latest_odd <= 1'b0;
+      end else if (copy.layer_write != '0) begin
+        latest_odd <= copy.layer_write[1];
+      end
+    end
+
     assign control[g] = copy;
+    assign take_latest[g] = copy.message_parity == latest_odd;
   end
 
   // the first block of a layer selects every bit of the running minimum, so its flag
@@ -241,36 +254,39 @@ module tvn_ms_datapath
     end
   end
 
-  // Layer result, offset applied, two buffers by layer parity. The buffers are kept as
-  // two arrays, because Yosys makes a memory of an array read with a variable index and
-  // then merges the parity copies that address it.
+  // Layer result, offset applied. The latest result of a layer is held in the register
+  // that writes the layer-minimum store, so that the macros see no select, and the one
+  // before it moves to a second register. Layers end in turn of parity, so the block in
+  // W1 finds its layer in the latest buffer when the parities match and in the previous
+  // one otherwise. A layer cut short by a kill or a halt writes neither, and its blocks'
+  // writes are dropped.
   min_word_t layer_result[Z];
-  min_word_t layer_min_even[Z];
-  min_word_t layer_min_odd[Z];
-  logic [Z-1:0] layer_sign_even;
-  logic [Z-1:0] layer_sign_odd;
-  logic [Z*MinWordWidth-1:0] min_wdata_d;
+  min_word_t layer_min_latest[Z];
+  min_word_t layer_min_previous[Z];
+  logic [Z-1:0] layer_sign_latest;
+  logic [Z-1:0] layer_sign_previous;
 
   always_comb begin
     for (int i = 0; i < Z; i++) begin
       layer_result[i].mag1 = offset_magnitude(next_mag1[i], beta);
       layer_result[i].mag2 = offset_magnitude(next_mag2[i], beta);
       layer_result[i].position = next_position[i];
-      min_wdata_d[i*MinWordWidth+:MinWordWidth] = layer_result[i];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Z; i++) begin
-      if (control[i/LanesPerCopy].layer_write[0]) begin
-        layer_min_even[i]  <= layer_result[i];
-        layer_sign_even[i] <= next_sign[i];
-      end
-      if (control[i/LanesPerCopy].layer_write[1]) begin
-        layer_min_odd[i]  <= layer_result[i];
-        layer_sign_odd[i] <= next_sign[i];
+      if (control[i/LanesPerCopy].layer_write != '0) begin
+        layer_min_latest[i] <= layer_result[i];
+        layer_min_previous[i] <= layer_min_latest[i];
+        layer_sign_latest[i] <= next_sign[i];
+        layer_sign_previous[i] <= layer_sign_latest[i];
       end
     end
+  end
+
+  for (genvar i = 0; i < Z; i++) begin : g_min_pack
+    assign min_wdata[i*MinWordWidth+:MinWordWidth] = layer_min_latest[i];
   end
 
   always_ff @(posedge clk) begin
@@ -279,12 +295,6 @@ module tvn_ms_datapath
         layer_satisfied[p] <= ~|next_parity;
       end
     end
-  end
-
-  // The store write in R4 takes its own register of the layer result, so that the
-  // macros see no parity select.
-  always_ff @(posedge clk) begin
-    min_wdata <= min_wdata_d;
   end
 
   // new message and APP in W1
@@ -299,16 +309,16 @@ module tvn_ms_datapath
     for (int i = 0; i < Z; i++) begin
       q_word_t q;
       min_word_t layer;
-      logic parity;
+      logic latest;
       logic [MsgMagWidth-1:0] magnitude;
       logic negative;
       logic signed [MsgMagWidth:0] message;
       q = q_rdata[i*QWidth+:QWidth];
-      parity = control[i/LanesPerCopy].message_parity;
-      layer = parity ? layer_min_odd[i] : layer_min_even[i];
+      latest = take_latest[i/LanesPerCopy];
+      layer = latest ? layer_min_latest[i] : layer_min_previous[i];
       magnitude = position[i/LanesPerPositionCopy].message == layer.position ?
           layer.mag2 : layer.mag1;
-      negative = (parity ? layer_sign_odd[i] : layer_sign_even[i]) ^ q.value[AppWidth-1];
+      negative = (latest ? layer_sign_latest[i] : layer_sign_previous[i]) ^ q.value[AppWidth-1];
       message = signed_message(negative, magnitude);
       app_new_d[i] = saturate(wide_t'(q.value) + wide_t'(message));
       message_sign_d[i] = negative;
