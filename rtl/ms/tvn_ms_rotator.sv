@@ -13,47 +13,78 @@ module tvn_ms_rotator
 
   localparam int unsigned ShiftWidth = $clog2(Z);
   localparam int unsigned LowBits = ShiftWidth / 2;
+  localparam int unsigned LowLevels = (LowBits + 1) / 2;
+  localparam int unsigned Levels = LowLevels + (ShiftWidth - LowBits + 1) / 2;
   localparam int unsigned Copies = Z / LanesPerShiftCopy;
 
   typedef logic [LaneWidth-1:0] lane_t;
 
-  lane_t stage[ShiftWidth+1][Z]  /* verilator split_var */;
+  lane_t stage[Levels+1][Z]  /* verilator split_var */;
   lane_t middle[Z];
+
+  // Each level takes two shift bits, or the last bit of a half, and picks one of four
+  // lanes by a one-hot select, which maps to two AND-OR gates a bit.
+  function automatic int unsigned level_bit(input int unsigned level);
+    return level < LowLevels ? 2 * level : LowBits + 2 * (level - LowLevels);
+  endfunction
+
+  function automatic logic [3:0] level_select(input logic [ShiftWidth-1:0] shift,
+                                              input int unsigned level);
+    logic [1:0] pair;
+    pair = 2'(shift >> level_bit(level));
+    if (level_bit(level) + 1 == (level < LowLevels ? LowBits : ShiftWidth)) begin
+      pair[1] = 1'b0;
+    end
+    return 4'b0001 << pair;
+  endfunction
 
   // shift copies, kept apart so that synthesis does not merge them
   for (genvar g = 0; g < Copies; g++) begin : g_shift
-    logic [ShiftWidth-1:0] shift;
     logic [ShiftWidth-1:LowBits] high_shift;
+    logic [Levels-1:0][3:0] select;
 
     (* keep *)
     always_ff @(posedge clk) begin
-      shift <= shift_next;
-      high_shift <= shift[ShiftWidth-1:LowBits];
+      for (int level = 0; level < LowLevels; level++) begin
+        select[level] <= level_select(shift_next, level);
+      end
+      high_shift <= shift_next[ShiftWidth-1:LowBits];
+      for (int level = LowLevels; level < Levels; level++) begin
+        select[level] <= level_select({high_shift, LowBits'(0)}, level);
+      end
     end
   end
 
   for (genvar i = 0; i < Z; i++) begin : g_unpack
     assign stage[0][i] = data_in[i*LaneWidth+:LaneWidth];
-    assign data_out[i*LaneWidth+:LaneWidth] = stage[ShiftWidth][i];
+    assign data_out[i*LaneWidth+:LaneWidth] = stage[Levels][i];
   end
 
   always_ff @(posedge clk) begin
-    middle <= stage[LowBits];
+    middle <= stage[LowLevels];
   end
 
-  // output lane i takes input lane (i + shift) mod Z, one shift bit a level, low bits first
-  for (genvar k = 0; k < ShiftWidth; k++) begin : g_level
-    for (genvar i = 0; i < Z; i++) begin : g_lane
-      localparam int unsigned Copy = i / LanesPerShiftCopy;
-      localparam int unsigned From = (i + (1 << k)) % Z;
+  // output lane i takes input lane (i + shift) mod Z, low bits first
+  for (genvar level = 0; level < Levels; level++) begin : g_level
+    localparam int unsigned Step = 1 << level_bit(level);
 
-      if (k < LowBits) begin : g_low
-        assign stage[k+1][i] = g_shift[Copy].shift[k] ? stage[k][From] : stage[k][i];
-      end else if (k == LowBits) begin : g_middle
-        assign stage[k+1][i] = g_shift[Copy].high_shift[k] ? middle[From] : middle[i];
-      end else begin : g_high
-        assign stage[k+1][i] = g_shift[Copy].high_shift[k] ? stage[k][From] : stage[k][i];
+    for (genvar i = 0; i < Z; i++) begin : g_lane
+      logic [3:0] select;
+      lane_t from[4];
+
+      assign select = g_shift[i/LanesPerShiftCopy].select[level];
+
+      for (genvar k = 0; k < 4; k++) begin : g_from
+        if (level == LowLevels) begin : g_middle
+          assign from[k] = middle[(i+k*Step)%Z];
+        end else begin : g_stage
+          assign from[k] = stage[level][(i+k*Step)%Z];
+        end
       end
+
+      assign stage[level+1][i] = ({LaneWidth{select[0]}} & from[0]) |
+          ({LaneWidth{select[1]}} & from[1]) | ({LaneWidth{select[2]}} & from[2]) |
+          ({LaneWidth{select[3]}} & from[3]);
     end
   end
 
