@@ -79,3 +79,21 @@ test-ms_z512: $(MS_BUILD)/z512/Vtvn_ms_tb
 test-ms_long: $(MS_BUILD)/z64/Vtvn_ms_tb $(MS_BUILD)/z512/Vtvn_ms_tb
 	$(call ms_run,64,101,+rounds=4,ms_long_z64)
 	$(call ms_run,512,102,+rounds=3,ms_long_z512)
+
+# Outside CI: the loads of every flop of the core synthesized alone, macros as black
+# boxes, counted as cell inputs and ports on the flop's output. The flat-port top comes
+# from the layout rule at the size asked for.
+MS_LOADS_Z ?= 128
+MS_LOADS_DIR := $(MS_BUILD)/loads_z$(MS_LOADS_Z)
+MS_MACROS := $(basename $(notdir $(wildcard rtl/macros/*.sv)))
+
+.PHONY: ms-loads
+ms-loads: dv/ms/flop_loads.py
+	@$(MAKE) --no-print-directory PNR_Z=$(MS_LOADS_Z) $(BUILD)/flow_z$(MS_LOADS_Z)_tvn_ms/top.sv
+	@mkdir -p $(MS_LOADS_DIR)
+	@yosys -q -l $(MS_LOADS_DIR)/yosys.log -p "read_slang -D SYNTHESIS --ignore-assertions \
+		$(foreach macro,$(MS_MACROS),--blackboxed-module $(macro)) --top tvn_ms_flat \
+		$(PNR_RTL) $(wildcard rtl/macros/*.sv) $(BUILD)/flow_z$(MS_LOADS_Z)_tvn_ms/top.sv; \
+		synth -flatten -top tvn_ms_flat; \
+		tee -q -o $(MS_LOADS_DIR)/stat.txt stat; write_json $(MS_LOADS_DIR)/netlist.json"
+	@$(PYTHON) dv/ms/flop_loads.py $(MS_LOADS_DIR)/netlist.json --top tvn_ms_flat | tee $(MS_LOADS_DIR)/loads.txt

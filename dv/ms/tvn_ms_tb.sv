@@ -531,6 +531,7 @@ module tvn_ms_tb;
   initial trace = $test$plusargs("trace");
 
   int traced_state[2];
+  logic [tvn_pkg::TagCount-1:0] traced_busy;
 
   always @(posedge clk) begin
     if (trace && rst_n) begin
@@ -545,6 +546,20 @@ module tvn_ms_tb;
       if (ctrl.result_valid && ctrl.result_ready)
         $display("trace %0d: result slot %0d", cycle, ctrl.result_slot);
       if (kill.valid) $display("trace %0d: kill %0d %0d", cycle, kill.tag, kill.gen);
+      if (kill.busy != traced_busy) begin
+        $display("trace %0d: busy %h", cycle, kill.busy);
+        traced_busy = kill.busy;
+      end
+      if (load.valid && load.ready)
+        $display("trace %0d: load slot %0d column %0d", cycle, load.slot, load.col);
+      if (hard_out.header_valid && hard_out.header_ready) $display("trace %0d: hard header", cycle);
+      if (soft_out.header_valid && soft_out.header_ready) $display("trace %0d: soft header", cycle);
+      if (hard_out.data_valid && hard_out.data_ready)
+        $display("trace %0d: hard beat %h %0d %0d", cycle, hard_out.data, hard_out.data_last,
+                 hard_out.corrected);
+      if (soft_out.data_valid && soft_out.data_ready)
+        $display("trace %0d: soft beat %h %0d %0d", cycle, soft_out.data, soft_out.data_last,
+                 soft_out.corrected);
       if (dut.u_control.issuing && dut.u_control.index == '0)
         $display(
             "trace %0d: slot %0d iteration %0d",
