@@ -39,7 +39,7 @@ module tvn_ms_datapath
   localparam int unsigned LaneShiftWidth = $clog2(Z);
   localparam int unsigned Copies = Z / LanesPerCopy;
   localparam int unsigned PositionCopies = Z / LanesPerPositionCopy;
-  localparam int unsigned FirstCopies = Z / LanesPerFirstCopy;
+  localparam int unsigned RunCopies = Z / LanesPerRunCopy;
 
   typedef logic signed [AppWidth-1:0] app_t;
   typedef logic signed [AppWidth:0] wide_t;
@@ -47,7 +47,6 @@ module tvn_ms_datapath
   typedef struct packed {
     logic read_first;
     logic read_fresh;
-    logic update_valid;
     logic [1:0] layer_write;
     logic message_parity;
   } lane_control_t;
@@ -66,9 +65,8 @@ module tvn_ms_datapath
   logic [Copies-1:0] take_latest;
 
   always_comb begin
-    control_next.read_first   = read_ahead.first;
-    control_next.read_fresh   = read_ahead.fresh;
-    control_next.update_valid = update_ahead.valid;
+    control_next.read_first = read_ahead.first;
+    control_next.read_fresh = read_ahead.fresh;
     for (int p = 0; p < 2; p++) begin
       control_next.layer_write[p] = update_ahead.valid && update_ahead.last &&
           update_ahead.parity == p[0];
@@ -107,23 +105,29 @@ module tvn_ms_datapath
     assign take_latest[g] = copy.message_parity == latest_odd;
   end
 
-  // the first block of a layer selects every bit of the running minimum, so its flag
-  // has copies of its own over fewer lanes
-  logic [FirstCopies-1:0] update_first;
+  // The running minimum takes its enable and its first-block select, each of which drives
+  // every bit of the minimum, from copies of their own over fewer lanes.
+  typedef struct packed {
+    logic valid;
+    logic first;
+  } run_control_t;
 
-  for (genvar g = 0; g < FirstCopies; g++) begin : g_update_first
-    logic copy;
+  run_control_t run_control[RunCopies];
+
+  for (genvar g = 0; g < RunCopies; g++) begin : g_run_control
+    run_control_t copy;
 
     (* keep *)
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        copy <= 1'b0;
+        copy <= '0;
       end else begin
-        copy <= update_ahead.first;
+        copy.valid <= update_ahead.valid;
+        copy.first <= update_ahead.first;
       end
     end
 
-    assign update_first[g] = copy;
+    assign run_control[g] = copy;
   end
 
   for (genvar g = 0; g < PositionCopies; g++) begin : g_position
@@ -217,8 +221,8 @@ module tvn_ms_datapath
       magnitude = magnitude_of(q_q[i].value);
       negative = q_q[i].value[AppWidth-1];
       update_position = position[i/LanesPerPositionCopy].update;
-      update_valid[i] = control[i/LanesPerCopy].update_valid;
-      if (update_first[i/LanesPerFirstCopy]) begin
+      update_valid[i] = run_control[i/LanesPerRunCopy].valid;
+      if (run_control[i/LanesPerRunCopy].first) begin
         next_mag1[i] = magnitude;
         next_mag2[i] = '1;
         next_position[i] = update_position;

@@ -21,7 +21,7 @@ package tvn_ms_pkg;
   // copy per group of tiles.
   localparam int unsigned LanesPerCopy = 4;
   localparam int unsigned LanesPerPositionCopy = 16;
-  localparam int unsigned LanesPerFirstCopy = 2;
+  localparam int unsigned LanesPerRunCopy = 2;
   localparam int unsigned LanesPerShiftCopy = 8;
   localparam int unsigned TilesPerCopy = 8;
   localparam int unsigned BitsPerHeadCopy = 32;
