@@ -776,14 +776,25 @@ from the ROM's. Only the edge-sign banks depend on the bank rule, because
 the APP store and the Q buffer each have a read and a write port. The
 longest register-to-register path of a lane is the two-minimum update after
 the Q subtraction, 1.06 ns in the slow RVT corner for the datapath synthesized
-alone at Z = 8 (ideal clock, no wires). Each rotator is a shifter with one 2:1
-level per shift bit, the low half of the bits before its middle register and
-the high half after it, so at Z = 512 five levels lie in front of the Q
-subtraction.
+alone at Z = 8 (ideal clock, no wires). Each rotator is a shifter whose levels
+take two shift bits each and pick one of four lanes by a one-hot select, and
+the last bit of a half that has an odd count takes a 2:1 level. The selects
+are decoded into the shift copies, so a 4:1 level maps to two AND-OR cells a
+bit. The low half of the shift bits lies before the rotator's middle register
+and the high half after it, so at Z = 512 three levels (two 4:1 and one 2:1)
+lie in front of the Q subtraction.
 
-The two layer-minimum buffers are read in full every cycle, so they are
-double-buffered registers. The readout sends parity columns 64 to 71 first so
-that the corrected-bit count is complete with column 63. Once the output unit
+The layer minima of the two layers in flight are read in full every cycle, so
+they are held in two registers (latest and previous) instead of the store.
+When the last block of a layer leaves R3, the latest result moves into the
+previous register and the new one is loaded. Layers end in alternating
+parity, so the block in W1 finds its layer in the latest register when its
+parity equals that of the last layer written, which every control copy keeps
+in a flag, and in the previous register otherwise. A layer cut short by a
+kill or a halt writes no result, and every write of its blocks is dropped.
+
+The readout sends parity columns 64 to 71 first so that the corrected-bit
+count is complete with column 63. Once the output unit
 has taken a readout's header, the readout runs to its last column even after
 a kill.
 
@@ -800,14 +811,17 @@ the kill interface until then.
 Stores
 ^^^^^^
 
-Every store of the core is placed behind the core's own wrappers
-(``tvn_ms_ram_sp`` and ``tvn_ms_ram_1r1w``). A wrapper takes each access one
-cycle before the macros see it and registers the enables and addresses in
-front of the macros, with one copy of these registers for every eight tiles.
-Write data must come straight from a register. No macro pin of the core is
-therefore driven through logic, and no flop drives more than eight macros.
-Read data arrives one cycle after the registered access, which is the cycle
-in which the block pipeline expects it.
+Every store of the core is placed behind the common wrappers (``tvn_ram_sp``
+and ``tvn_ram_1r1w``) with their ``RegisteredInputs`` option set. A wrapper
+then takes each access one cycle before the macros see it and registers the
+enables and addresses in front of the macros, with one copy of these
+registers for every ``TilesPerCopy`` (eight) tiles, and a store deeper than
+one tile keeps its row select in a copy per tile. Write data must come
+straight from a register. No macro pin of the core is therefore driven
+through logic, and no flop drives more than eight macros. Read data arrives
+one cycle after the registered access, which is the cycle in which the block
+pipeline expects it. The option is off by default, and the other units'
+stores are built as before.
 
 .. list-table::
    :header-rows: 1
@@ -863,9 +877,8 @@ block reads the store (the first block of a layer, in R0) and only the block
 in R4 writes it (the last block of a layer), and the block pipeline carries at
 most one block a cycle, of either slot. The store therefore sees at most one
 read and one write in a cycle, which a one-read one-write tile takes. The
-write data comes from a register of its own that holds the layer result,
-apart from the two parity buffers, so that no parity select lies in front of
-the macros.
+write data is the latest layer-minimum register, which holds the layer result
+in R4, so no select lies in front of the macros.
 
 The APP store has one read and one write port instead of two single-port
 banks. Decode reads and the readout share the read port, and decode writes
@@ -884,7 +897,11 @@ serving a group of lanes. Every copy is an ``always_ff`` block of its own
 with the ``keep`` attribute, because Yosys merges identical flops otherwise.
 Without it the R1 to R3 block registers, which equal the first stages of a
 flop delay line, merge into them, and single bits drive the controls of every
-lane.
+lane. Copies that would be loaded straight from one register, the slot and
+edge bank selects, take it from sources instead, one for every 32 copies
+(``CopiesPerSource``), each loaded from the access one cycle earlier so that
+the copies keep their timing. The other copies are loaded through their
+reset gate or a select decoder, whose output the layout buffers.
 
 .. list-table::
    :header-rows: 1
@@ -893,48 +910,74 @@ lane.
      - Lanes a copy
      - Copies at Z = 512
      - Taken from
-   * - Lane controls (``read_first``, ``read_fresh``, ``update_valid``,
-       ``update_first``, ``layer_write``, ``message_parity``)
+   * - Lane controls (``read_first``, ``read_fresh``, ``layer_write``,
+       ``message_parity``) and the parity of the latest layer-minimum
+       register
      - 4
      - 128
      - block in R0, R2 and the delay-line output
+   * - Enable and first-block select of the running minimum in R3
+       (``valid``, ``first``)
+     - 2
+     - 256
+     - block in R2
    * - Block positions in R1, R3 and W1
      - 16
      - 32
      - the same blocks
-   * - Rotator shifts, low and high halves
+   * - Rotator selects, low and high levels
      - 8
      - 64 per rotator
      - block in R0, shift of the block in W1
    * - Slot select of the APP and edge reads
      - 4
      - 128
-     - block in R0
-   * - Edge bank select, APP write-data select
+     - 4 sources, from the block issued next
+   * - Edge bank select
      - 4
      - 128 per slot
-     - per slot
+     - 4 sources a slot, from the access of the next cycle
+   * - APP write-data select
+     - 4
+     - 128 per slot
+     - block in W2
    * - Macro enables and addresses
      - 8 tiles
      - 1 per 8 tiles
      - the wrappers
 
-The load of each flop was counted on a Yosys synthesis of the core alone at
-Z = 128 (``read_slang``, ``synth -flatten``, macros as black boxes), as the
-number of cell inputs and ports on its output. A copy drives at most 88 loads
-(``update_first``, 22 in each of four lanes), and this does not grow with Z.
-Three kinds of flop still drive more than 64 loads at Z = 512: the registers
-that feed the copies (the issued block, the block in R2 and the delay-line
-output, about 260 loads at Z = 512), the schedule ROM index (441 loads at any
-Z) and the head pointer of each readout's beat FIFO (``tvn_fifo``, about
-1,160 loads at Z = 512).
+Two other registers are copied for the logic that they select. The schedule
+ROM is read through two copies of its index, one for the valid, first, last,
+row, column and position fields and one for the shift and edge address, so
+each copy decodes about half of the ROM. Each readout's beat FIFO
+(``tvn_fifo`` with ``BitsPerHeadCopy`` set to 32) keeps a copy of its head
+pointer for every 32 bits of a beat, 17 copies at Z = 512, and each copy
+selects its own slice of the entry.
+
+The load of each flop is counted by ``make ms-loads`` (``MS_LOADS_Z``, 128 by
+default), a Yosys synthesis of the core alone (``read_slang``,
+``synth -flatten``, macros as black boxes), as the number of cell inputs and
+ports on its output. At Z = 128 the core has 21,015
+flops, of which 35 drive more than 64 loads: the 32 copies of
+``update_valid`` (88 loads each, the enables of the 22 running-minimum bits
+of four lanes, at any Z), the ROM index copy that also serves as the index
+(68) and two of the per-tile row selects of the edge banks (128, the
+others 64). The row selects exist only while an edge bank is more than one
+tile deep, as at Z = 64 and 128, and at Z = 512 a bank is one row of
+``fakeram7_256x256`` tiles. No other load grows with Z, because a source serves at most 32
+copies (33 loads) and a head copy of a beat FIFO selects 32 bits (64
+loads). The count has not been run at Z = 512. Before the copies of this
+section were added, the count at Z = 128 gave 22,732 flops, 138 of them over
+64 loads, the most 290 on the head pointer of each beat FIFO.
 
 Synthesized alone at Z = 64 (the unit flow of ``make pnr``, synthesis step
-only), the core has 82,085 standard cells and 59 macros, against 95,830 cells
-and 91 macros for the previous core by the same flow. In the block run of the
-Synthesis section it has 82,540. In the unit netlist every enable pin of a macro is driven by a flop,
-no enable or address flop drives more than eight macros, and all copies of
-the lane controls, positions and shifts are present.
+only), the core has 71,663 standard cells and 59 macros, against 82,085
+cells before the rotators took 4:1 levels, the layer minima moved into the
+latest and previous registers and the copies above were added, and 95,830 cells and 91 macros for the core before the
+registered stores, all by the same flow. In the unit netlist every enable pin
+of a macro is driven by a flop, no enable or address flop drives more than
+eight macros, and all copies of the lane controls, positions and selects are
+present.
 
 
 Read-level tracker
@@ -1151,8 +1194,8 @@ Memories
    * - Min-sum APP, edge signs, channel signs, layer minima, Q buffer and
        phase-two delay
      - as in the min-sum core's store table
-     - the core's own wrappers, with registered inputs
-   * - Min-sum layer minimum buffers
+     - RAM wrappers with registered inputs
+   * - Min-sum latest and previous layer minima
      - 2 x 8,704 bits
      - flops, read in full every cycle
    * - LLR tables
@@ -1196,8 +1239,10 @@ and the register block fall into the top level. The table gives standard
 cells (macros not counted) from the synthesis step of the OpenROAD flow at
 the slow corner. The Z = 64 run (``make pnr-block-synth``) is of this release
 before the statistics read was given its forwarded event (a few cells in
-``tvn_stats``). The Z = 512 run (``make synth``, four hours on a shared
-machine) is of the design before the min-sum core's stores took registered
+``tvn_stats``) and before the min-sum core was reduced, so the min-sum row
+gives the core of this release synthesized alone by the unit flow of
+``make pnr`` at Z = 64, synthesis step only. The Z = 512 run
+(``make synth``, four hours on a shared machine) is of the design before the min-sum core's stores took registered
 inputs and before the sequencer's records and retry table moved into
 register files.
 
@@ -1210,7 +1255,7 @@ register files.
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 82,540
+     - 71,663 alone (82,540 in the block run of the earlier core)
      - 757,198
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
@@ -1256,16 +1301,24 @@ register files.
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history are register files.
    * - Total
-     - 221,969
+     - 221,969 in the block run
      - 1,315,267
      - 262,000
      -
 
 The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
 ``fakeregfile_128x64``, 35 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64``) and 29,259 flops. The min-sum core is 2,540 cells
-over its budget. Its largest parts are the two rotators, the layer buffers
-and the fanout buffers that ABC inserts.
+``fakeregfile_64x64``) and 29,259 flops. It is of the min-sum core before
+its rotators took 4:1 levels and its layer minima moved into the latest and
+previous registers, when the core was 2,540 cells over its budget. The block
+run has not been repeated since. By the unit flow the core went from 82,085
+to 71,663 cells and from 11,976 to 11,123 flops, with its 59 macros
+unchanged. The datapath with both rotators went from 66,420 to 55,761
+cells, the control unit from 3,029 to 3,119, each slot memory from
+2,429 to 2,430 and the rest of the core, with both readouts, from 7,623 to
+7,772. Most of the saving is in the rotators. Synthesized as a top of its own
+at Z = 64 by the synthesis step of the OpenROAD flow with the block's SDC, a
+rotator of 2:1 levels had 7,008 cells and one of 4:1 levels has 4,936.
 
 At Z = 512 the run has 626 macros (48 ``fakeram7_128x64``, 8
 ``fakeram7_256x256``, 118 ``fakeram7_64x256``, 78 ``fakeregfile_128x64`` and

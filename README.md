@@ -169,8 +169,11 @@ weakness found in review or by a test.
   would take many hours each on this machine. Before clock-tree synthesis
   the whole block at Z = 64 has -52.3 ps of hold from a flop into a macro
   pin, which only the layouts of the units repair.
-- The min-sum core is over its budget at Z = 64: 82,540 cells in the block
-  run against 80,000 (*Microarchitecture*, Synthesis).
+- The block run at Z = 64 (`make pnr-block-synth`) is of the min-sum core
+  before its reduction, which had 82,540 cells against its budget of
+  80,000. The core of this release has 71,663 cells synthesized alone by
+  the synthesis step of `make pnr UNITS=tvn_ms` (82,085 before), and the
+  block run has not been repeated (*Microarchitecture*, Synthesis).
 - The design of this release has not been synthesized or timed at Z = 512.
   The Z = 512 results are of the design before the min-sum core's
   registered stores and the sequencer's record file, whose worst data path
@@ -179,8 +182,10 @@ weakness found in review or by a test.
   synthesis had merged with the lane controls. The min-sum core now drives
   every macro pin from a register copy per eight tiles, keeps its lane
   controls in copies and holds its delay line in a register file, so neither
-  net exists, but no Z = 512 timing shows it. Three kinds of flop still drive
-  more than 64 loads at Z = 512 (*Microarchitecture*, Min-sum core).
+  net exists, but no Z = 512 timing shows it. The flop loads of the core
+  were counted at Z = 128 by `make ms-loads`, not at Z = 512, and the
+  figures at Z = 512 are worked out from the copies
+  (*Microarchitecture*, Min-sum core).
 - `make gls` passed (reset from unknown state in Icarus, `tb clean` on the
   netlist) on the Z = 64 netlist of the design before the min-sum core's
   registered stores, the sequencer's record file and the statistics read
