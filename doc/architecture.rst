@@ -957,15 +957,14 @@ selects its own slice of the entry.
 The load of each flop is counted by ``make ms-loads`` (``MS_LOADS_Z``, 128 by
 default), a Yosys synthesis of the core alone (``read_slang``,
 ``synth -flatten``, macros as black boxes), as the number of cell inputs and
-ports on its output. At Z = 128 the core has 21,015
-flops, of which 35 drive more than 64 loads: the 32 copies of
-``update_valid`` (88 loads each, the enables of the 22 running-minimum bits
-of four lanes, at any Z), the ROM index copy that also serves as the index
-(68) and two of the per-tile row selects of the edge banks (128, the
-others 64). The row selects exist only while an edge bank is more than one
-tile deep, as at Z = 64 and 128, and at Z = 512 a bank is one row of
-``fakeram7_256x256`` tiles. No other load grows with Z, because a source serves at most 32
-copies (33 loads) and a head copy of a beat FIFO selects 32 bits (64
+ports on its output. At Z = 128 the core has 21,047 flops, of which three
+drive more than 64 loads: the ROM index copy that also serves as the index
+(66) and two of the per-tile row selects of the edge banks (128, the others
+64). The row selects exist only while an edge bank is more than one tile
+deep, as at Z = 64 and 128, and at Z = 512 a bank is one row of
+``fakeram7_256x256`` tiles. A lane control copy drives at most 64 loads and
+a running-minimum copy 44. No load grows with Z, because a source serves at
+most 32 copies (33 loads) and a head copy of a beat FIFO selects 32 bits (64
 loads). The count has not been run at Z = 512. Before the copies of this
 section were added, the count at Z = 128 gave 22,732 flops, 138 of them over
 64 loads, the most 290 on the head pointer of each beat FIFO.
