@@ -103,8 +103,8 @@ module tvn_ms_control
   end
 
   // The ROM is read through two kept copies of the index, one for the block's place in
-  // the layer and its column and one for its shift and edge address, which halves the
-  // loads on each index flop.
+  // the layer and its column and one for its shift and edge address, so that no index
+  // flop decodes the whole ROM.
   schedule_entry_t lookup[2];
 
   for (genvar k = 0; k < 2; k++) begin : g_lookup

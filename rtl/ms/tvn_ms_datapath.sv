@@ -258,12 +258,10 @@ module tvn_ms_datapath
     end
   end
 
-  // Layer result, offset applied. The latest result of a layer is held in the register
-  // that writes the layer-minimum store, so that the macros see no select, and the one
-  // before it moves to a second register. Layers end in turn of parity, so the block in
-  // W1 finds its layer in the latest buffer when the parities match and in the previous
-  // one otherwise. A layer cut short by a kill or a halt writes neither, and its blocks'
-  // writes are dropped.
+  // Layer result, offset applied. The latest result also writes the layer-minimum store,
+  // and the one before it moves to a second register. Layers end in alternating parity,
+  // so a block in W1 whose parity matches the latest write reads the latest register. A
+  // layer cut short by a kill or a halt writes no result, and its writes are dropped.
   min_word_t layer_result[Z];
   min_word_t layer_min_latest[Z];
   min_word_t layer_min_previous[Z];
