@@ -29,6 +29,7 @@ module tvn_ms
   end
 
   localparam int unsigned Copies = Z / LanesPerCopy;
+  localparam int unsigned SourceCopies = (Copies + CopiesPerSource - 1) / CopiesPerSource;
 
   block_t issue;
   // the stores and the datapath each take only some fields of a block
@@ -137,18 +138,19 @@ module tvn_ms
     end
   end
 
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width($bits(block_t)),
       .Depth(DelayDepth),
-      .TilesPerCopy(TilesPerCopy),
-      .ForceMacro(1'b1)
+      .ForceMacro(1'b1),
+      .RegisteredInputs(1'b1),
+      .TilesPerCopy(TilesPerCopy)
   ) u_delay (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(1'b1),
-      .read_addr_next(delay_pointer - DelayReadOffset),
-      .write_en_next(1'b1),
-      .write_addr_next(delay_pointer + 1'b1),
+      .read_en(1'b1),
+      .read_addr(delay_pointer - DelayReadOffset),
+      .write_en(1'b1),
+      .write_addr(delay_pointer + 1'b1),
       .write_data(issue),
       .read_data(delay_rdata)
   );
@@ -203,18 +205,18 @@ module tvn_ms
   logic [Z*MinWordWidth-1:0] min_rdata;
   logic [Z*MinWordWidth-1:0] min_wdata;
 
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width(Z * MinWordWidth),
       .Depth(2 * Rows),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_min (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(issue_next.valid && issue_next.first),
-      .read_addr_next({issue_next.slot, issue_next.row}),
-      .write_en_next(read_stage[3].valid && read_stage[3].last &&
-                     !halt_write_next[read_stage[3].slot]),
-      .write_addr_next({read_stage[3].slot, read_stage[3].row}),
+      .read_en(issue_next.valid && issue_next.first),
+      .read_addr({issue_next.slot, issue_next.row}),
+      .write_en(read_stage[3].valid && read_stage[3].last && !halt_write_next[read_stage[3].slot]),
+      .write_addr({read_stage[3].slot, read_stage[3].row}),
       .write_data(min_wdata),
       .read_data(min_rdata)
   );
@@ -223,6 +225,19 @@ module tvn_ms
   logic [Z*AppWidth-1:0] app_read;
   logic [Z-1:0] edge_read;
 
+  logic [SourceCopies-1:0] read_slot_source;
+
+  for (genvar k = 0; k < SourceCopies; k++) begin : g_read_slot_source
+    logic slot;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      slot <= issue_next.slot;
+    end
+
+    assign read_slot_source[k] = slot;
+  end
+
   for (genvar g = 0; g < Copies; g++) begin : g_read_slot
     localparam int unsigned First = g * LanesPerCopy;
 
@@ -230,7 +245,7 @@ module tvn_ms
 
     (* keep *)
     always_ff @(posedge clk) begin
-      slot <= issue.slot;
+      slot <= read_slot_source[g/CopiesPerSource];
     end
 
     assign app_read[First*AppWidth+:LanesPerCopy*AppWidth] =
@@ -251,17 +266,18 @@ module tvn_ms
     return QAddrWidth'(bank) * QAddrWidth'(MaxDegree) + QAddrWidth'(position);
   endfunction
 
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width(Z * QWidth),
       .Depth(QDepth),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_q (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(q_read_ahead.valid),
-      .read_addr_next(q_address(q_read_ahead.q_bank, q_read_ahead.position)),
-      .write_en_next(read_stage[2].valid),
-      .write_addr_next(q_address(read_stage[2].q_bank, read_stage[2].position)),
+      .read_en(q_read_ahead.valid),
+      .read_addr(q_address(q_read_ahead.q_bank, q_read_ahead.position)),
+      .write_en(read_stage[2].valid),
+      .write_addr(q_address(read_stage[2].q_bank, read_stage[2].position)),
       .write_data(q_wdata),
       .read_data(q_rdata)
   );

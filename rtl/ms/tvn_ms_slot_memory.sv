@@ -39,6 +39,7 @@ module tvn_ms_slot_memory
 );
 
   localparam int unsigned Copies = Z / LanesPerCopy;
+  localparam int unsigned SourceCopies = (Copies + CopiesPerSource - 1) / CopiesPerSource;
 
   logic [1:0] edge_en;
   logic [1:0] edge_we;
@@ -46,23 +47,24 @@ module tvn_ms_slot_memory
   logic [Z-1:0] edge_rdata_bank[2];
   logic [Z*AppWidth-1:0] app_wdata_q;
   logic [Z-1:0] load_sign_q;
-  logic edge_read;
-  logic edge_read_bank;
+  logic [SourceCopies-1:0] edge_read;
+  logic [SourceCopies-1:0] edge_read_bank;
 
   // The APP store has one read and one write port. Decode reads and the readout share
   // the read port and decode writes and loads the write port, and neither pair meets
   // in one slot.
-  tvn_ms_ram_1r1w #(
+  tvn_ram_1r1w #(
       .Width(Z * AppWidth),
       .Depth(Columns),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_app (
       .clk(clk),
       .rst_n(rst_n),
-      .read_en_next(read_en || out_en),
-      .read_addr_next(read_en ? read_col : out_col),
-      .write_en_next(write_en || load_en),
-      .write_addr_next(write_en ? write_col : load_col),
+      .read_en(read_en || out_en),
+      .read_addr(read_en ? read_col : out_col),
+      .write_en(write_en || load_en),
+      .write_addr(write_en ? write_col : load_col),
       .write_data(app_wdata_q),
       .read_data(app_rdata)
   );
@@ -102,25 +104,36 @@ module tvn_ms_slot_memory
     end
   end
 
-  // edge bank select, a cycle behind the registered access and a copy per group of lanes
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      edge_read <= 1'b0;
-    end else begin
-      edge_read <= read_en;
+  // edge bank select, a cycle behind the registered access and a copy per group of lanes,
+  // fed from copies of the access
+  for (genvar k = 0; k < SourceCopies; k++) begin : g_bank_source
+    logic read;
+    logic bank;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read <= 1'b0;
+      end else begin
+        read <= read_en;
+      end
+      bank <= read_col[0];
     end
-    edge_read_bank <= read_col[0];
+
+    assign edge_read[k] = read;
+    assign edge_read_bank[k] = bank;
   end
 
   for (genvar g = 0; g < Copies; g++) begin : g_read_bank
     localparam int unsigned First = g * LanesPerCopy;
+    localparam int unsigned Source = g / CopiesPerSource;
 
     logic edge_bank;
 
     (* keep *)
     always_ff @(posedge clk) begin
-      if (edge_read) begin
-        edge_bank <= edge_read_bank;
+      if (edge_read[Source]) begin
+        edge_bank <= edge_read_bank[Source];
       end
     end
 
@@ -128,16 +141,17 @@ module tvn_ms_slot_memory
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    tvn_ms_ram_sp #(
+    tvn_ram_sp #(
         .Width(Z),
         .Depth(EdgeBankDepth),
+        .RegisteredInputs(1'b1),
         .TilesPerCopy(TilesPerCopy)
     ) u_edge (
         .clk(clk),
         .rst_n(rst_n),
-        .en_next(edge_en[b]),
-        .we_next(edge_we[b]),
-        .addr_next(edge_addr[b]),
+        .en(edge_en[b]),
+        .we(edge_we[b]),
+        .addr(edge_addr[b]),
         .wdata(edge_wdata),
         .rdata(edge_rdata_bank[b])
     );
@@ -147,16 +161,17 @@ module tvn_ms_slot_memory
     load_sign_q <= load_sign;
   end
 
-  tvn_ms_ram_sp #(
+  tvn_ram_sp #(
       .Width(Z),
       .Depth(Columns),
+      .RegisteredInputs(1'b1),
       .TilesPerCopy(TilesPerCopy)
   ) u_channel (
       .clk(clk),
       .rst_n(rst_n),
-      .en_next(load_en || out_en),
-      .we_next(load_en),
-      .addr_next(load_en ? load_col : out_col),
+      .en(load_en || out_en),
+      .we(load_en),
+      .addr(load_en ? load_col : out_col),
       .wdata(load_sign_q),
       .rdata(channel_sign)
   );
