@@ -99,7 +99,7 @@ def draw(args):
         picked.append(dict(id=f"m{max(numbers, default=0) + len(picked) + 1:02d}", unit=unit, kind=kind, file=file,
                            line=line, old=old.strip(), new=new.strip(), test=tests[unit]))
     with open(TABLE, "w", newline="") as f:
-        writer = csv.DictWriter(f, FIELDS, delimiter="\t")
+        writer = csv.DictWriter(f, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(existing + picked)
     print(f"{len(picked)} rows added to {TABLE}")
@@ -262,7 +262,7 @@ def read_table(path):
 
 def write_table(path, fields, rows):
     with open(path, "w", newline="") as f:
-        writer = csv.DictWriter(f, fields, delimiter="\t")
+        writer = csv.DictWriter(f, fields, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
