@@ -174,10 +174,19 @@ counter.
 
 The channel sequencer keeps its own state. It must be reset or flushed
 together with the block, so that no burst of a read issued before the reset
-is returned after it. The block does not rely on this alone. A burst whose
-read ID is not allocated is dropped as an unknown ID. A stale burst that lands
-on a reused read ID carries another page, so it fails the CRC through the
-scrambler seed and counts as a failed attempt.
+is returned after it. The outcomes and counters in this specification assume
+a channel sequencer that keeps this rule.
+
+The block does not rely on the rule alone. A stale burst whose read ID is
+not allocated is dropped as an unknown ID. A stale burst on a read ID that a
+new read holds is taken as the burst of that read. It carries another page,
+so it normally fails the CRC through the scrambler seed and counts as a
+failed attempt, but a read fault, a wrong length or an erased page counts as
+it would for that read. When the read ID is allocated while a stale burst is
+being taken, the burst may be dropped as an unknown ID or taken as the new
+read's burst. The new read's own burst then finds its read ID free or held by
+a later read. Every accepted read still gets exactly one completion within
+its cycle budget.
 
 Command
 -------

@@ -635,7 +635,7 @@ class tvn_tb_scoreboard;
     end else if (read.tier_index + 1 >= request.tier_size) request.tier_failed = 1;
   endfunction
 
-  // the burst is charged to whichever read held its ID when the burst started
+  // the burst is charged to the read that holds its ID at the last beat
   function void on_burst(int read_id, tvn_tb_read sent, bits_t bits, bit fault, int length_delta,
                          longint cycle);
     tvn_tb_read read;

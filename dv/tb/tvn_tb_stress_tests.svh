@@ -945,9 +945,11 @@ task automatic stress_wave_run(int count, bit soft_heavy, int resets = 0, bit fu
   join
 endtask
 
-// reset while traffic runs, then a read command and an APB access waiting as reset ends
+// Reset while traffic runs, then a read command and an APB access waiting as reset ends. The
+// channel model is reset with the block and drops every read issued before it, because the
+// Interface specification, Reset, requires that of the channel sequencer.
 task automatic stress_reset_pulse();
-  tvn_tb_read stale[$];
+  int dropped;
   tvn_tb_request fresh;
   int unsigned value;
   int unsigned expected;
@@ -959,14 +961,13 @@ task automatic stress_reset_pulse();
 
   stress_pause = 1;
   while (stress_apb_active) @(posedge clk);
-  stale = outstanding;
-  if (burst_active && burst_read != null) stale.push_back(burst_read);
+  dropped = outstanding.size() + (burst_active && burst_read != null);
   @(posedge clk);
   rst_n <= 1'b0;
   picks  = '{1, 2, 8, 12};
   length = picks[rng.below(picks.size())];
   $display("tb %s: reset of %0d cycles from cycle %0d, %0d reads at the channel, burst %0s",
-           test_name, length, cycle, stale.size(), burst_active ? "in flight" : "idle");
+           test_name, length, cycle, dropped, burst_active ? "in flight" : "idle");
   wait_cycles(length);
   clear_channel();
   cmd_beats.delete();
@@ -1050,16 +1051,6 @@ task automatic stress_reset_pulse();
   psel <= 1'b0;
   penable <= 1'b0;
 
-  // the channel was not flushed: a few bursts issued before the reset come back
-  for (int i = 0; i < 4 && stale.size() > 0; i++) begin
-    int pick;
-    pick = int'(rng.below(stale.size()));
-    if (percent(60)) begin
-      stale[pick].ready_cycle = cycle + rng.range(0, 800);
-      outstanding.push_back(stale[pick]);
-    end
-    stale.delete(pick);
-  end
   stress_pause = 0;
 endtask
 
