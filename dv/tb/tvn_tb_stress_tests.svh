@@ -23,6 +23,7 @@ typedef enum int {
   CancelDecode,
   CancelCommitted,
   CancelAnyTime,
+  CancelCompletion,
   CancelPlans
 } cancel_plan_e;
 
@@ -38,6 +39,14 @@ localparam int FireSlack = 2;
 
 int stress_weight[StressKinds];
 int stress_plan_weight[CancelPlans];
+
+// longer and harder runs than make test, set by plusargs
+int stress_wave_count;
+int stress_wave_size;
+bit stress_aggressive;
+int stress_soft_fault_rate;
+int stress_soft_delay_rate;
+int stress_soft_reset_rate;
 int stress_concurrency;
 int stress_issue_permille;
 int stress_cancel_rate;
@@ -68,6 +77,8 @@ int stress_bad_commands;
 int stress_mid_reads;
 int stress_refused_writes;
 int stress_resets;
+int stress_soft_resets;
+int stress_soft_rules;
 int stress_unknown_bursts;
 int stress_waves;
 int stress_busy_max;
@@ -213,6 +224,22 @@ task automatic stress_plan(tvn_tb_request request);
   plan_at.push_back(-1);
 endtask
 
+// a faulted or late read in a soft tier the request may reach
+function automatic void stress_soft_trouble(tvn_tb_request request);
+  int tier;
+  if (!stress_aggressive) return;
+  tier = percent(60) ? TierSoft2 : TierSoft3;
+  if (percent(stress_soft_fault_rate)) begin
+    add_rule(request, tier, int'(rng.below(tier == TierSoft2 ? Soft2Reads : Soft3Reads)), 0, 1);
+    stress_soft_rules++;
+  end
+  if (percent(stress_soft_delay_rate)) begin
+    add_rule(request, tier, int'(rng.below(tier == TierSoft2 ? Soft2Reads : Soft3Reads)), rng.range(
+             500, 4000));
+    stress_soft_rules++;
+  end
+endfunction
+
 task automatic stress_issue(int tag);
   tvn_tb_request request;
   request = stress_request(tag);
@@ -221,6 +248,7 @@ task automatic stress_issue(int tag);
   stress_wave.push_back(request);
   stress_last_on_tag[tag] = request;
   stress_issued++;
+  stress_soft_trouble(request);
   stress_plan(request);
 endtask
 
@@ -230,7 +258,10 @@ task automatic stress_cancel_step();
   tvn_tb_read last;
   for (int i = plan_request.size() - 1; i >= 0; i--) begin
     request = plan_request[i];
-    if (request.done || (request.accept_cycle < 0 && !queued(request))) begin
+    if ((request.done && !(plan_kind[i] == CancelCompletion && plan_at[i] >= 0)) ||
+        (request.accept_cycle < 0 && !queued(
+            request
+        ))) begin
       plan_request.delete(i);
       plan_kind.delete(i);
       plan_at.delete(i);
@@ -258,10 +289,17 @@ task automatic stress_cancel_step();
         end
         CancelCommitted:
         if (out_tvalid && int'(out_tid) == request.tag) plan_at[i] = cycle + rng.below(3);
+        CancelCompletion:
+        if ((out_tvalid && out_tlast && int'(out_tid) == request.tag) ||
+            (cpl_tvalid && int'(cpl_tdata[4:0]) == request.tag))
+          plan_at[i] = cycle + rng.below(4);
         default: plan_at[i] = request.accept_cycle + rng.below(6000);
       endcase
+    // a cancel aimed at the completion is sent even when the tag is idle or reused by then
     if (plan_at[i] >= 0 && cycle >= plan_at[i]) begin
-      if (sb.busy.exists(request.tag) && sb.busy[request.tag] == request) begin
+      if (plan_kind[i] == CancelCompletion || (sb.busy.exists(
+              request.tag
+          ) && sb.busy[request.tag] == request)) begin
         send_beat(cancel_command(request.tag));
         stress_plans_sent[plan_kind[i]]++;
       end
@@ -1054,15 +1092,35 @@ task automatic stress_reset_pulse();
   stress_pause = 0;
 endtask
 
+// A busy request whose soft tier has every read merged, so its decode is running or about to
+// start. The scoreboard decides the tier at the last merge, so neither its outcome nor its
+// failure is looked at here.
+function automatic bit stress_soft_decoding();
+  foreach (sb.busy[tag])
+  if (!sb.busy[tag].loose && sb.busy[tag].tier_now >= TierSoft2 && sb.busy[tag].merged > 0 &&
+      sb.busy[tag].merged == sb.busy[tag].tier_size)
+    return 1;
+  return 0;
+endfunction
+
 task automatic stress_resets_during(int resets, int count);
   int start;
   int target;
+  bit aimed;
   start = stress_issued;
   for (int r = 0; r < resets; r++) begin
     target = start + int'(rng.below(count));
     while (stress_issued < target && !stress_traffic_done) @(posedge clk);
-    wait_cycles(rng.range(0, 3000));
+    aimed = 0;
+    if (percent(stress_soft_reset_rate)) begin
+      for (int waited = 0; waited < 60000 && !stress_traffic_done && !aimed; waited++) begin
+        @(posedge clk);
+        aimed = stress_soft_decoding();
+      end
+      wait_cycles(rng.range(0, 1200));
+    end else wait_cycles(rng.range(0, 3000));
     if (stress_traffic_done) break;
+    if (aimed) stress_soft_resets++;
     stress_reset_pulse();
   end
 endtask
@@ -1101,40 +1159,71 @@ function automatic void stress_report();
       "tb %s: %0d APB accesses beside traffic, %0d refused idle writes, %0d resets, %0d unknown-ID bursts",
       test_name, stress_mid_reads, stress_refused_writes, stress_resets, stress_unknown_bursts);
   $display(
+      "tb %s: %0d cancels at a completion, %0d resets aimed at a soft decode, %0d faulted or late soft reads planned",
+      test_name, stress_plans_sent[CancelCompletion], stress_soft_resets, stress_soft_rules);
+  $display(
       "tb %s: %0d OK after a cancel taken before the first beat, at most %0d cycles before it; latest first beat after the watchdog %0d cycles",
       test_name, stress_ok_after_cancel, stress_cancel_lead_max, stress_fire_to_present_max);
 endfunction
 
+// +stress_waves and +stress_requests lengthen a run, and +stress_aggressive=1 adds cancels
+// at completions, faulted and late soft reads and, in the reset test, soft waves with resets
+// aimed at soft decodes
+function automatic void stress_options(int waves);
+  int value;
+  stress_wave_count = waves;
+  stress_wave_size  = 0;
+  void'($value$plusargs("stress_waves=%d", stress_wave_count));
+  void'($value$plusargs("stress_requests=%d", stress_wave_size));
+  value = 0;
+  void'($value$plusargs("stress_aggressive=%d", value));
+  stress_aggressive = value != 0;
+  stress_soft_fault_rate = stress_aggressive ? 25 : 0;
+  stress_soft_delay_rate = stress_aggressive ? 25 : 0;
+  stress_soft_reset_rate = stress_aggressive ? 60 : 0;
+  if (stress_aggressive) stress_plan_weight[CancelCompletion] = 4;
+endfunction
+
+function automatic int stress_size(int size);
+  return stress_wave_size > 0 ? stress_wave_size : size;
+endfunction
+
 task automatic test_stress();
-  stress_plan_weight = '{2, 2, 1, 1, 4, 2, 2};
-  for (int wave = 0; wave < 4; wave++) begin
+  stress_plan_weight = '{2, 2, 1, 1, 4, 2, 2, 0};
+  stress_options(4);
+  for (int wave = 0; wave < stress_wave_count; wave++) begin
     case (wave % 3)
       0: stress_mix(30, 4, 30, 10, 3, 10, 4, 2, 3, 1, 1);
       1: stress_mix(15, 3, 20, 10, 4, 15, 8, 4, 6, 3, 1);
       default: stress_mix(40, 6, 20, 10, 2, 10, 2, 2, 2, 1, 0);
     endcase
-    stress_wave_run(wave == 0 ? 31 : 24, 0, 0, wave == 0);
+    stress_wave_run(stress_size(wave == 0 ? 31 : 24), 0, 0, wave == 0);
     stress_wave_end();
   end
   stress_report();
 endtask
 
 task automatic test_stress_soft();
-  stress_plan_weight = '{1, 1, 3, 4, 2, 1, 2};
-  for (int wave = 0; wave < 3; wave++) begin
+  stress_plan_weight = '{1, 1, 3, 4, 2, 1, 2, 0};
+  stress_options(3);
+  for (int wave = 0; wave < stress_wave_count; wave++) begin
     stress_mix(10, 2, 10, 4, 2, 4, 10, 6, 20, 12, 2);
-    stress_wave_run(10, 1);
+    stress_wave_run(stress_size(10), 1);
     stress_wave_end();
   end
   stress_report();
 endtask
 
 task automatic test_stress_reset();
-  stress_plan_weight = '{2, 2, 1, 1, 4, 2, 2};
-  for (int wave = 0; wave < 4; wave++) begin
-    stress_mix(30, 4, 30, 10, 3, 10, 4, 2, 3, 1, 1);
+  bit soft_wave;
+  stress_plan_weight = '{2, 2, 1, 1, 4, 2, 2, 0};
+  stress_options(4);
+  for (int wave = 0; wave < stress_wave_count; wave++) begin
+    soft_wave = stress_aggressive && wave % 2 == 1;
+    if (soft_wave) stress_mix(10, 2, 10, 4, 2, 4, 10, 6, 20, 12, 2);
+    else stress_mix(30, 4, 30, 10, 3, 10, 4, 2, 3, 1, 1);
     sb.counts_exact = wave == 0;
-    stress_wave_run(20, 0, wave == 0 ? 0 : rng.range(1, 2));
+    stress_wave_run(stress_size(20), soft_wave, wave == 0 ? 0 : rng.range(1, 2));
     stress_wave_end();
   end
   stress_report();
