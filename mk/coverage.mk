@@ -39,7 +39,10 @@ $(COV_RUN)/%.result: $(COV_Z64)/Vtvn_tb_top
 	 if [ $$status -eq 0 ] && grep -q "tb $*: PASS" $(COV_RUN)/$*.log; then echo pass; \
 	 else rm -f $(COV_RUN)/$*.dat; echo fail; fi >$@
 
-COV_RESULTS = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(TB_Z64_TESTS)))
+# a test in KNOWN_FAILS fails for a listed known issue, so it gives no data and is left out
+COV_KNOWN = $(filter $(patsubst tb_%,%,$(KNOWN_FAILS)),$(TB_Z64_TESTS))
+COV_TESTS = $(filter-out $(COV_KNOWN),$(TB_Z64_TESTS))
+COV_RESULTS = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(COV_TESTS)))
 
 .PHONY: coverage
 
@@ -48,10 +51,11 @@ COV_RESULTS = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(TB_Z64_TESTS)))
 coverage:
 	@$(MAKE) -s --no-print-directory -j$(COV_JOBS) $(COV_RESULTS)
 	@missing=""; \
-	 for test in $(TB_Z64_TESTS); do \
+	 for test in $(COV_TESTS); do \
 		if grep -qx pass $(COV_RUN)/$$test.result; then echo "tb $$test: PASS"; \
 		else echo "tb $$test: FAIL"; missing="$$missing --missing $$test"; fi; \
 	 done; \
+	 for test in $(COV_KNOWN); do echo "tb $$test: known failure, left out"; done; \
 	 verilator_coverage --write $(COV_Z64)/merged.dat $(COV_RUN)/*.dat && \
 	 rm -rf $(COV_Z64)/annotated && \
 	 verilator_coverage --annotate $(COV_Z64)/annotated --annotate-min 1 $(COV_Z64)/merged.dat >/dev/null && \
