@@ -1228,3 +1228,58 @@ task automatic test_stress_reset();
   end
   stress_report();
 endtask
+
+// reset as the stress test pulses it, rst_n low for length + 1 sampled edges
+task automatic stress_short_reset(int length);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  wait_cycles(length);
+  clear_channel();
+  cmd_beats.delete();
+  cmd_requests.delete();
+  clear_rules();
+  sb.on_reset();
+  cfg.reset();
+  @(posedge clk);
+  rst_n <= 1'b1;
+endtask
+
+// The shortest reset of the stress test at a spread of points after the last soft read of a
+// 2-bit soft tier has arrived, every other step with a min-sum hard read beside it. After each
+// reset a clean read must complete OK, and a soft read at the end must decode in its tier.
+task automatic test_stress_reset_pulse();
+  tvn_tb_request request;
+  tvn_tb_request hard;
+  tvn_tb_request fresh;
+  int delays[$];
+  delays = '{0, 1, 2, 3, 5, 13, 55, 233, 987};
+  foreach (delays[i]) begin
+    soft_only_ladder();
+    request = soft2_request(1, 1.3e-2, 3);
+    send(request);
+    wait_soft_merged(request, TierSoft2);
+    if (i % 2 == 1) begin
+      hard = min_sum_request(2, 1.0e-2);
+      send(hard);
+    end
+    wait_cycles(delays[i]);
+    $display("tb %s: reset %0d cycles after the last soft read, %0s, soft request %0s", test_name,
+             delays[i], i % 2 == 1 ? "hard read beside it" : "alone",
+             request.done ? "done" : "busy");
+    stress_short_reset(1);
+    fresh = clean_request(3);
+    send(fresh);
+    wait_done(fresh);
+    expect_that(fresh.status == StatusOk, $sformatf(
+                "a clean read completes OK after a reset %0d cycles into a soft decode", delays[i]
+                ));
+    drain();
+  end
+  soft_only_ladder();
+  request = soft2_request(4, Soft2Ber, 3);
+  send(request);
+  wait_done(request, 400000);
+  expect_that(request.status == StatusOk && request.tier == TierSoft2,
+              "a soft read decodes in its tier after the resets");
+  expect_idle("resets in soft decodes");
+endtask

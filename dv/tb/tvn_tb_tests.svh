@@ -1226,8 +1226,9 @@ int started_index = -1;
 `TVN_TB_TEST(meet_reset, 45)
 `TVN_TB_TEST(meet_id_reuse, 46)
 `TVN_TB_TEST(meet_reserved, 47)
+`TVN_TB_TEST(stress_reset_pulse, 54)
 
-localparam string TestNames[48] = '{
+localparam string TestNames[58] = '{
     "clean",
     "erased",
     "hard",
@@ -1275,7 +1276,17 @@ localparam string TestNames[48] = '{
     "meet_soft_wait",
     "meet_reset",
     "meet_id_reuse",
-    "meet_reserved"
+    "meet_reserved",
+    "",
+    "",
+    "",
+    "",
+    "",
+    "",
+    "stress_reset_pulse",
+    "",
+    "",
+    ""
 };
 
 task automatic run_test();
