@@ -194,13 +194,25 @@ weakness found in review or by a test.
   which is at least 93 minutes on two.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
-- `tb_stress_reset` fails on seed 109, one of ten seeds outside `make test`
-  run by hand (`build/cov_z64/Vtvn_tb_top +test=stress_reset +seed=109`; the
-  other 29 runs of the three stress tests on seeds 101 to 110 pass). After a
-  reset, a stale burst with a read fault on a read ID that a new read holds
-  is taken as that read's answer, and `READ_FAULT_COUNT` reads 2 where the
-  scoreboard allows at most 1. Whether the scoreboard or the design is wrong
-  has not been decided.
+- The stress tests return no stale burst after a reset. Seed 109 of
+  `tb_stress_reset` failed because its channel model returned bursts of reads
+  issued before a reset, which the *Interface specification*, Reset, forbids
+  of the channel sequencer. The test now resets its channel model with the
+  block and passes on that seed. What the block does with a stale burst when
+  the channel breaks the rule is checked only by `tb_reset` and
+  `tb_meet_reset`.
+- Outside `make test`, at Z = 64 on `build/cov_z64/Vtvn_tb_top`,
+  `tb_stress`, `tb_stress_soft` and `tb_stress_reset` passed on seeds 111 to
+  140 (90 runs), and `tb_stress_reset` on seed 109. With
+  `+stress_aggressive=1` (cancels at completions, faulted and late soft reads,
+  resets aimed at soft decodes) `tb_stress` and `tb_stress_soft` passed on
+  seed 201 and `tb_stress_reset` on 10 of seeds 201 to 211. Seed 203 stopped
+  on the scheduler checker's soft response latency just after a short reset,
+  a checker fault that is now fixed and that `tb_stress_reset_pulse` covers.
+  These runs were made before that fix. After it, `tb_stress_reset` passed on
+  seeds 203, 212 and 213 in that mode, `tb_stress_soft` on seed 202 with
+  `+stress_requests=20` and `tb_stress` on seed 202 with `+stress_waves=6`.
+  The other seeds were not run again.
 - The *Interface specification* leaves open points that the tests check as
   bounds or avoid: the delay from a burst's fault or wrong length to its
   counter and interrupt bit (about 27 cycles seen), the delay from a
