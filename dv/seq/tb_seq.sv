@@ -14,6 +14,9 @@ module tb_seq #(
   localparam int DrainLimit = 40000;
   localparam int DiscardLatency = 3;
   localparam int SoftReleaseDelay = 8;
+  localparam int MeetIdleLimit = 20;
+  localparam int MeetResultIdleLimit = 400;
+  localparam int HeldFreeLimit = 64;
 
   // phases of a request as the reference sees it
   typedef enum int {
@@ -75,6 +78,9 @@ module tb_seq #(
     CaseDeadGrant,
     CaseSaturated,
     CaseSoftJobKilled,
+    CaseMeetStart,
+    CaseMeetRetry,
+    CaseMeetSweepResult,
     CaseKinds
   } case_e;
 
@@ -274,6 +280,15 @@ module tb_seq #(
   longint release_cycle = -1;
   longint job_first_offer = -1;
   bit [Tags-1:0] offered_now;
+
+  // meetings of a held start or sweep result with the grant of a tier 0 or tier 1 read
+  bit meet_on = 1'b0;
+  bit meet_now;
+  int meet_wait = 0;
+  int meet_idle = 0;
+  int start_held_free = -1;
+  int sweep_held_free = -1;
+  int held_longest = 0;
 
   function automatic int unsigned next_random();
     rng_state ^= rng_state << 13;
@@ -601,6 +616,10 @@ module tb_seq #(
     soft_refused = '0;
     sweep_refused = '0;
     job_first_offer = -1;
+    meet_wait = 0;
+    meet_idle = 0;
+    start_held_free = -1;
+    sweep_held_free = -1;
   endtask
 
   task automatic record_kill_coverage(input int tag);
@@ -1355,11 +1374,117 @@ module tb_seq #(
     end
   endtask
 
+  function automatic bit record_claimed_now();
+    return read_alloc.valid && read_alloc.kind == ReadKindHard &&
+        (read_alloc.tier == TierHard || read_alloc.tier == TierRetry);
+  endfunction
+
+  // A start or sweep result must wait while a tier 0 or tier 1 read is on offer, and go
+  // through once it is granted. Cycles of a later read on offer do not count against it.
+  task automatic observe_meet();
+    bit claimed;
+    claimed = record_claimed_now();
+    if (claimed && start.valid && start.ready)
+      fail($sformatf(
+           "start of tag %0d taken while a tier %0d read of tag %0d was on offer",
+           start.req.tag,
+           read_alloc.tier,
+           read_alloc.tag
+           ));
+    if (claimed && sweep.result_valid && sweep.result_ready)
+      fail($sformatf(
+           "sweep result of tag %0d taken while a tier %0d read of tag %0d was on offer",
+           sweep.result_tag,
+           read_alloc.tier,
+           read_alloc.tag
+           ));
+
+    if (start_held_free >= 0) begin
+      if (start.valid && start.ready) begin
+        if (start_held_free > held_longest) held_longest = start_held_free;
+        start_held_free = -1;
+      end else if (!start.valid) begin
+        fail("held start withdrawn");
+        start_held_free = -1;
+      end else if (!claimed && ++start_held_free > HeldFreeLimit) begin
+        fail($sformatf(
+             "start of tag %0d still held %0d cycles after the read's grant",
+             start.req.tag,
+             HeldFreeLimit
+             ));
+        start_held_free = -1;
+      end
+    end
+    if (sweep_held_free >= 0) begin
+      if (sweep.result_valid && sweep.result_ready) begin
+        if (sweep_held_free > held_longest) held_longest = sweep_held_free;
+        sweep_held_free = -1;
+      end else if (!sweep.result_valid) begin
+        fail("held sweep result withdrawn");
+        sweep_held_free = -1;
+      end else if (!claimed && ++sweep_held_free > HeldFreeLimit) begin
+        fail($sformatf(
+             "sweep result of tag %0d still held %0d cycles after the read's grant",
+             sweep.result_tag,
+             HeldFreeLimit
+             ));
+        sweep_held_free = -1;
+      end
+    end
+
+    // the grant of the read meets the events offered in its cycle
+    if (claimed && read_alloc.ready) begin
+      if (start.valid && !start.ready && start_held_free < 0) begin
+        start_held_free = 0;
+        case_hits[CaseMeetStart]++;
+        if (read_alloc.tier == TierRetry) case_hits[CaseMeetRetry]++;
+      end
+      if (sweep.result_valid && !sweep.result_ready && sweep_held_free < 0) begin
+        sweep_held_free = 0;
+        case_hits[CaseMeetSweepResult]++;
+        if (read_alloc.tier == TierRetry) case_hits[CaseMeetRetry]++;
+      end
+    end
+  endtask
+
+  // In the meeting phase a tier 0 or tier 1 read is held on offer for a few cycles, and then
+  // granted in the cycle that a new start and any due sweep result are first offered. Starts
+  // and results wait for such a cycle unless no read has been on offer for a while, results
+  // longer, because new starts bring the reads.
+  task automatic plan_meet();
+    bit candidate;
+    bit free_id;
+    meet_now = 1'b0;
+    if (!meet_on) return;
+    free_id = 1'b0;
+    for (int id = 0; id < ReadIds; id++) if (ids[id].state == IdFree) free_id = 1'b1;
+    candidate = record_claimed_now() && !read_alloc.ready &&
+        !(kill.valid && kill.tag == read_alloc.tag && kill.gen == read_alloc.gen);
+    if (!candidate) begin
+      meet_wait = 0;
+      meet_idle++;
+    end else begin
+      meet_idle = 0;
+      if (meet_wait == 0) begin
+        meet_wait = 1 + pick(3);
+      end else begin
+        meet_wait--;
+        meet_now = meet_wait == 0 && free_id;
+      end
+    end
+  endtask
+
+  function automatic bit meet_gate(input int idle_limit);
+    return !meet_on || meet_now || meet_idle > idle_limit;
+  endfunction
+
   task automatic environment_step();
     if (cycle == release_cycle && start_at_release) begin
       if (!(start.valid && start.ready)) fail("start not taken in the first cycle after reset");
       first_cycle_checked = 1'b1;
     end
+
+    observe_meet();
 
     // a kill applies before the transfers of its own cycle
     observe_kill();
@@ -1443,9 +1568,10 @@ module tb_seq #(
     tag_t offer_tag;
     gen_t offer_gen;
     offered_now = '0;
-    offer_kill  = 1'b0;
-    offer_tag   = '0;
-    offer_gen   = '0;
+    plan_meet();
+    offer_kill = 1'b0;
+    offer_tag  = '0;
+    offer_gen  = '0;
 
     // flash side: bursts come back as read done events
     if (!read_done.valid || (read_done.valid && read_done.ready)) begin
@@ -1574,7 +1700,7 @@ module tb_seq #(
       end
     end
     // valley result once every figure of the slot is in, random offsets on the page levels
-    if (!sweep.result_valid || sweep.result_ready) begin
+    if ((!sweep.result_valid || sweep.result_ready) && meet_gate(MeetResultIdleLimit)) begin
       sweep.result_valid <= 1'b0;
       for (int s = 0; s < Slots; s++) begin
         if (slots[s].held && slots[s].result_due >= 0 && cycle >= slots[s].result_due) begin
@@ -1681,7 +1807,10 @@ module tb_seq #(
     int free_soft;
     int free_slot;
     for (int id = 0; id < ReadIds; id++) if (ids[id].state == IdFree) free_ids.push_back(id);
-    if (free_ids.size() > 0 && (force_alloc || chance(alloc_ready_pct))) begin
+    if (meet_on && record_claimed_now() && !read_alloc.ready && !meet_now && !force_alloc) begin
+      read_alloc.ready   <= 1'b0;
+      read_alloc.read_id <= read_id_t'(pick(ReadIds));
+    end else if (free_ids.size() > 0 && (force_alloc || meet_now || chance(alloc_ready_pct))) begin
       read_alloc.ready   <= 1'b1;
       read_alloc.read_id <= read_id_t'(free_ids[pick(free_ids.size())]);
     end else begin
@@ -1706,16 +1835,26 @@ module tb_seq #(
   task automatic drive_start();
     if (start.valid && !start.ready) return;
     start.valid <= 1'b0;
-    if (traffic_on && starts_left > 0 && chance(30)) begin
-      int tag;
-      tag = pick(Tags);
-      if ((!requests[tag].started || requests[tag].killed || requests[tag].phase == PhDone) &&
-          tag_drained(
-              tag
-          ) && !(start.valid && start.req.tag == tag_t'(tag))) begin
-        start.valid <= 1'b1;
-        start.req   <= new_request(tag);
-        starts_left--;
+    if (traffic_on && starts_left > 0 && meet_gate(
+            MeetIdleLimit
+        ) && chance(
+            meet_now ? 100 : 30
+        )) begin
+      int first;
+      // a meeting looks for any free tag, other starts try one
+      first = pick(Tags);
+      for (int offset = 0; offset < (meet_now ? Tags : 1); offset++) begin
+        int tag;
+        tag = (first + offset) % Tags;
+        if ((!requests[tag].started || requests[tag].killed || requests[tag].phase == PhDone) &&
+            tag_drained(
+                tag
+            ) && !(start.valid && start.req.tag == tag_t'(tag))) begin
+          start.valid <= 1'b1;
+          start.req   <= new_request(tag);
+          starts_left--;
+          break;
+        end
       end
     end
   endtask
@@ -1832,6 +1971,8 @@ module tb_seq #(
   initial begin
     int seed;
     int entries[7];
+    int meet_starts;
+    int meet_results;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
     rng_state = 32'(seed) * 32'h9E3779B9 + 1;
@@ -1957,6 +2098,23 @@ module tb_seq #(
     set_config(entries, 12, 3, 4, 4, 2);
     run_phase("after mid-traffic reset", 200, 0, 30);
 
+    // starts and sweep results offered in the grant cycle of tier 0 and tier 1 reads
+    meet_starts  = case_hits[CaseMeetStart];
+    meet_results = case_hits[CaseMeetSweepResult];
+    history_fill();
+    entries = '{1, 0, 2, 1, 0, 1, 3};
+    hard_pass_pct = 25;
+    set_config(entries, 12, 3, 4, 4, 2);
+    meet_on = 1'b1;
+    run_phase("starts and sweep results at read grants", 400, 3, 40);
+    meet_on = 1'b0;
+    meet_starts = case_hits[CaseMeetStart] - meet_starts;
+    meet_results = case_hits[CaseMeetSweepResult] - meet_results;
+    $display("  %0d starts and %0d sweep results offered at a read grant in that phase",
+             meet_starts, meet_results);
+    if (meet_starts < 100 || (EnableTracker && meet_results < 5))
+      fail("too few starts or sweep results met a read grant");
+
     // summary
     $display("  starts %0d, reads %0d, OK %0d, erased %0d, uncorrectable %0d, killed %0d",
              starts_total, reads_total, ok_total, outcome_count[StatusErased],
@@ -1967,6 +2125,8 @@ module tb_seq #(
         "  jobs: release %0d, bypass %0d, hard %0d, soft %0d; discards %0d; crc before decode result %0d; longest ladder %0d reads; most in flight %0d",
         job_count[JobRelease], job_count[JobBypass], job_count[JobHard], job_count[JobSoft],
         discards_total, crc_first, max_reads_seen, max_in_flight);
+    $display("  longest hold of a start or sweep result after a read grant: %0d cycles",
+             held_longest);
     $write("  kills by state:");
     for (int kind = 0; kind < KillKinds; kind++) $write(" %0d", kill_hits[kind]);
     $write("\n  cases:");
@@ -1980,7 +2140,8 @@ module tb_seq #(
       bit tracker_case;
       bit needs_sweep;
       tracker_case = kind == CaseOkValley || kind == CaseSkipValley || kind == CaseSweepFault ||
-          kind == CaseSweepRefused || kind == CaseResultFirst || kind == CaseHistoryWrite;
+          kind == CaseSweepRefused || kind == CaseResultFirst || kind == CaseHistoryWrite ||
+          kind == CaseMeetSweepResult;
       // only a sweep has more than 7 reads, and only history offsets reach saturation
       needs_sweep = kind == CaseInFlightCap || kind == CaseSaturated;
       if ((EnableTracker || !(tracker_case || needs_sweep)) && case_hits[kind] == 0)
