@@ -1123,6 +1123,18 @@ source is admitted only while the two-entry verdict queue has room, and never
 in a cycle with a kill pulse. A kill while a commit request is outstanding is
 left to the grant or refusal.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``tvn_out``
+     - Admission of the three sources, descrambler, CRC stages, verdict
+       queue, buffer states and the buffer memory.
+   * - ``tvn_out_stream``
+     - The commit request, the buffer read, the two-beat skid buffer toward
+       the output stream and ``done_valid``.
+
 Registers
 ~~~~~~~~~
 

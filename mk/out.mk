@@ -1,7 +1,7 @@
 # output unit and register block
 OUT_BUILD := $(BUILD)/out
 
-LINT_FILES_OUT := rtl/out/tvn_out.sv rtl/out/tvn_out_checker.sv
+LINT_FILES_OUT := rtl/out/tvn_out_stream.sv rtl/out/tvn_out.sv rtl/out/tvn_out_checker.sv
 LINT_FILES_REGS := rtl/regs/tvn_regs.sv rtl/regs/tvn_regs_checker.sv
 
 OUT_COMMON_FILES := rtl/common/tvn_pkg.sv rtl/common/tvn_code_pkg.sv rtl/common/tvn_macro_pkg.sv \

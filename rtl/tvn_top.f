@@ -69,6 +69,7 @@ rtl/ms/tvn_ms_datapath.sv
 rtl/ms/tvn_ms_readout.sv
 rtl/ms/tvn_ms_control.sv
 rtl/ms/tvn_ms.sv
+rtl/out/tvn_out_stream.sv
 rtl/out/tvn_out.sv
 rtl/regs/tvn_regs.sv
 rtl/trk/tvn_trk_history.sv

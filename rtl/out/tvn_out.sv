@@ -30,11 +30,6 @@ module tvn_out
   localparam int unsigned PackShift = $clog2(ColumnsPerRow);
   localparam int unsigned Rows = InfoColumns / ColumnsPerRow;
   localparam int unsigned RowAddrWidth = $clog2(Rows);
-  localparam int unsigned BeatsPerRow = RowBits / StreamWidth;
-  localparam int unsigned BeatShift = $clog2(BeatsPerRow);
-  localparam int unsigned BeatSelectWidth = BeatShift > 0 ? BeatShift : 1;
-  localparam int unsigned Beats = InfoColumns * Z / StreamWidth;
-  localparam int unsigned BeatCountWidth = $clog2(Beats + 1);
 
   // sources
   localparam int unsigned SourceCount = 3;
@@ -69,11 +64,6 @@ module tvn_out
     gen_t gen;
     logic pass;
   } verdict_t;
-
-  typedef struct packed {
-    logic [StreamWidth-1:0] data;
-    logic last;
-  } beat_t;
 
   // scrambler output of each lane as a mask over the column's starting state
   function automatic key_masks_t scrambler_key_masks();
@@ -505,132 +495,45 @@ module tvn_out
     events.events.miscorrection = miscorrection;
   end
 
-  // stream state
-  logic streaming;
-  logic stream_buffer;
-  tag_t stream_tag;
-  logic [BeatCountWidth-1:0] issue_count;
-  logic read_issue;
-  logic read_valid;
-  logic read_last;
-  logic [BeatSelectWidth-1:0] read_select;
-  logic stream_start;
-  logic stream_end;
-  logic done_pulse;
-  tag_t done_tag;
-
-  beat_t skid[2];
-  logic skid_head;
-  logic [1:0] skid_count;
-  logic skid_push;
-  logic skid_pop;
-  logic [RowBits-1:0] buffer_rdata;
-
-  // commit request
-  logic request_pending;
-  logic request_waiting;
-  logic request_buffer;
+  // commit and stream
   logic request_start;
   logic request_candidate;
   logic response_seen;
-  logic port_free;
+  logic response_grant;
+  logic stream_end;
+  logic read_issue;
+  logic stream_buffer;
+  logic [RowAddrWidth-1:0] read_row;
+  logic [RowBits-1:0] buffer_rdata;
 
-  assign port_free = !request_pending && !request_waiting && !streaming;
-  assign request_candidate = &buffer_ready ? older_buffer : buffer_ready[1];
-  assign request_start = port_free && |buffer_ready && !kill_hit[request_candidate];
-  assign response_seen = commit.rsp_valid && (request_waiting || (request_pending && commit.req_ready));
-
-  assign commit.req_valid = request_pending;
-  assign commit.req_tag = buffer_tag[request_buffer];
-  assign commit.req_gen = buffer_gen[request_buffer];
-  assign commit.req_corrected = buffer_corrected[request_buffer];
-  assign commit.req_iterations = buffer_iterations[request_buffer];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      request_pending <= 1'b0;
-      request_waiting <= 1'b0;
-      request_buffer  <= 1'b0;
-    end else begin
-      if (request_start) begin
-        request_pending <= 1'b1;
-        request_buffer  <= request_candidate;
-      end else if (request_pending && commit.req_ready) begin
-        request_pending <= 1'b0;
-        request_waiting <= !commit.rsp_valid;
-      end else if (commit.rsp_valid) begin
-        request_waiting <= 1'b0;
-      end
-    end
-  end
-
-  assign stream_start = response_seen && commit.rsp_grant;
-  assign skid_pop = out_tvalid && out_tready;
-  assign stream_end = skid_pop && out_tlast;
-  assign read_issue = streaming && issue_count != BeatCountWidth'(Beats) &&
-      (2'(skid_count) + 2'(read_valid) - 2'(skid_pop)) < 2'd2;
-  assign skid_push = read_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      streaming <= 1'b0;
-      stream_buffer <= 1'b0;
-      stream_tag <= '0;
-      issue_count <= '0;
-      read_valid <= 1'b0;
-      skid_head <= 1'b0;
-      skid_count <= '0;
-      done_pulse <= 1'b0;
-      done_tag <= '0;
-    end else begin
-      if (stream_start) begin
-        streaming <= 1'b1;
-        stream_buffer <= request_buffer;
-        stream_tag <= buffer_tag[request_buffer];
-        issue_count <= '0;
-      end else if (stream_end) begin
-        streaming <= 1'b0;
-      end else if (read_issue) begin
-        issue_count <= issue_count + 1'b1;
-      end
-
-      read_valid <= read_issue;
-
-      if (skid_pop) begin
-        skid_head <= !skid_head;
-      end
-      skid_count <= skid_count + 2'(skid_push) - 2'(skid_pop);
-
-      done_pulse <= stream_end;
-      if (stream_end) begin
-        done_tag <= stream_tag;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_issue) begin
-      read_last   <= issue_count == BeatCountWidth'(Beats - 1);
-      read_select <= BeatSelectWidth'(issue_count & BeatCountWidth'(BeatsPerRow - 1));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (skid_push) begin
-      skid[skid_head^(skid_count==2'd1)] <= '{
-          data: buffer_rdata[read_select*StreamWidth+:StreamWidth],
-          last: read_last
-      };
-    end
-  end
-
-  assign out_tvalid = rst_n && skid_count != '0;
-  assign out_tdata = skid[skid_head].data;
-  assign out_tlast = skid[skid_head].last;
-  assign out_tid = stream_tag;
-
-  assign commit.done_valid = done_pulse;
-  assign commit.done_tag = done_tag;
+  tvn_out_stream #(
+      .Z(Z)
+  ) u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .buffer_ready(buffer_ready),
+      .older_buffer(older_buffer),
+      .kill_hit(kill_hit),
+      .buffer_tag(buffer_tag),
+      .buffer_gen(buffer_gen),
+      .buffer_corrected(buffer_corrected),
+      .buffer_iterations(buffer_iterations),
+      .request_start(request_start),
+      .request_candidate(request_candidate),
+      .response_seen(response_seen),
+      .response_grant(response_grant),
+      .stream_end(stream_end),
+      .read_issue(read_issue),
+      .stream_buffer(stream_buffer),
+      .read_row(read_row),
+      .read_data(buffer_rdata),
+      .commit(commit),
+      .out_tvalid(out_tvalid),
+      .out_tready(out_tready),
+      .out_tdata(out_tdata),
+      .out_tid(out_tid),
+      .out_tlast(out_tlast)
+  );
 
   // buffer memory, one buffer in each half
   tvn_ram_1r1w #(
@@ -639,7 +542,7 @@ module tvn_out
   ) u_buffers (
       .clk(clk),
       .read_en(read_issue),
-      .read_addr({stream_buffer, RowAddrWidth'(issue_count >> BeatShift)}),
+      .read_addr({stream_buffer, read_row}),
       .read_data(buffer_rdata),
       .write_en(row_write),
       .write_addr({column_buffer, row_addr}),
@@ -676,7 +579,7 @@ module tvn_out
           end
           BufRequest: begin
             if (response_seen) begin
-              buffer_state[b] <= commit.rsp_grant ? BufStream : BufFree;
+              buffer_state[b] <= response_grant ? BufStream : BufFree;
             end
           end
           BufStream: begin
