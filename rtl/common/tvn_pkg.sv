@@ -224,16 +224,22 @@ package tvn_pkg;
   // Found flag above the index of the lowest set bit, all zero when no bit is
   // set. The width is fixed, because Yosys with read_slang fails an internal
   // assertion on a design that holds two widths of a class-parameterized one.
+  // The search is a tree, so its depth grows with the log of the width, and
+  // the leaves above a caller's own width fold away in synthesis.
   function automatic logic [BitSearchIndexWidth:0] lowest_set_bit(
       input logic [BitSearchWidth-1:0] bits);
-    logic [BitSearchIndexWidth:0] found;
-    found = '0;
-    for (int i = BitSearchWidth - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        found = {1'b1, BitSearchIndexWidth'(i)};
+    logic [2*BitSearchWidth-1:1] any;
+    logic [BitSearchIndexWidth-1:0] index[2*BitSearchWidth];
+    for (int node = 2 * BitSearchWidth - 1; node >= 1; node--) begin
+      if (node >= BitSearchWidth) begin
+        any[node]   = bits[node-BitSearchWidth];
+        index[node] = BitSearchIndexWidth'(node - BitSearchWidth);
+      end else begin
+        any[node]   = any[2*node] || any[2*node+1];
+        index[node] = any[2*node] ? index[2*node] : index[2*node+1];
       end
     end
-    return found;
+    return any[1] ? {1'b1, index[1]} : '0;
   endfunction
 
   // guard before the cycle budget ends

@@ -174,28 +174,14 @@ package tvn_seq_pkg;
     return offset_t'(sum);
   endfunction
 
-  // lowest set bit, as a tree of depth log2 of the width
-  function automatic tag_t lowest_set(input logic [TagCount-1:0] bits);
-    logic [2*TagCount-1:1] any;
-    tag_t index[2*TagCount];
-    for (int node = 2 * TagCount - 1; node >= 1; node--) begin
-      if (node >= TagCount) begin
-        any[node]   = bits[node-TagCount];
-        index[node] = TagWidth'(node - TagCount);
-      end else begin
-        any[node]   = any[2*node] || any[2*node+1];
-        index[node] = any[2*node] ? index[2*node] : index[2*node+1];
-      end
-    end
-    return index[1];
-  endfunction
-
-  // first set bit at or above the pointer, wrapping
+  // First set bit at or above the pointer, wrapping. One search runs over the
+  // requests at or above the pointer followed by all of them, and the top bit of
+  // its index is dropped.
   function automatic tag_t round_robin_pick(input logic [TagCount-1:0] requests,
                                             input logic [TagWidth-1:0] pointer);
     logic [TagCount-1:0] upper;
     upper = requests & ({TagCount{1'b1}} << pointer);
-    return upper != '0 ? lowest_set(upper) : lowest_set(requests);
+    return tag_t'(lowest_set_bit(BitSearchWidth'({requests, upper})));
   endfunction
 
 endpackage
