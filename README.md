@@ -213,7 +213,3 @@ weakness found in review or by a test.
 - `tb_meet_reset` is not run on the build without options, because its
   table-retry search relies on the bit-flipping decoder. The 32-bit counter
   wrap and the statistics saturation are not tested at the top level.
-- The sequencer's event arbiter holds start and sweep-result events while a
-  tier 0 or tier 1 read is on offer. No test aims at that case, and
-  `tvn_seq_pkg` keeps a lowest-set-bit search of its own beside the shared
-  one in `tvn_pkg`.
