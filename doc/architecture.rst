@@ -932,7 +932,7 @@ Z) and the head pointer of each readout's beat FIFO (``tvn_fifo``, about
 Synthesized alone at Z = 64 (the unit flow of ``make pnr``, synthesis step
 only), the core has 82,085 standard cells and 59 macros, against 95,830 cells
 and 91 macros for the previous core by the same flow. In the block run of the
-Synthesis section it has 82,540. In the unit netlist every enable pin of a macro is driven by a flop,
+Synthesis section it has 82,348. In the unit netlist every enable pin of a macro is driven by a flop,
 no enable or address flop drives more than eight macros, and all copies of
 the lane controls, positions and shifts are present.
 
@@ -1194,12 +1194,11 @@ so the report gives cells by unit. Smaller modules are counted in their
 parent, and the output unit, the syndrome unit, the assembler, the tracker
 and the register block fall into the top level. The table gives standard
 cells (macros not counted) from the synthesis step of the OpenROAD flow at
-the slow corner. The Z = 64 run (``make pnr-block-synth``) is of this release
-before the statistics read was given its forwarded event (a few cells in
-``tvn_stats``). The Z = 512 run (``make synth``, four hours on a shared
-machine) is of the design before the min-sum core's stores took registered
-inputs and before the sequencer's records and retry table moved into
-register files.
+the slow corner. The Z = 64 run (``make pnr-block-synth``, 111 minutes to the
+end of the floorplan on a shared machine) is of this release. The Z = 512 run
+(``make synth``, four hours on a shared machine) is of the design before the
+min-sum core's stores took registered inputs and before the sequencer's
+records and retry table moved into register files.
 
 .. list-table::
    :header-rows: 1
@@ -1210,60 +1209,60 @@ register files.
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 82,540
+     - 82,348
      - 757,198
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Scheduler with the bit-flipping decoder
-     - 39,355
+     - 39,348
      - 245,130
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 26,128
+     - 26,325
      - 67,127
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
-     - 24,809
+     - 24,700
      - 24,598
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
-     - 6,687
+     - 6,683
      - 42,325
      - 7,000
      - Z table lookups a column.
    * - Statistics (``tvn_stats``)
-     - 8,433
+     - 8,840
      - 8,669
      - within the row below
      - The low 10 bits of each counter, its flags and the carry engine are
        flops, the high 22 bits a register file.
    * - Output unit, syndrome unit, assembler, tracker, registers and the
        top level
-     - 34,017
+     - 34,025
      - 170,220
      - 75,000 with the statistics
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history are register files.
    * - Total
-     - 221,969
+     - 222,269
      - 1,315,267
      - 262,000
      -
 
 The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
 ``fakeregfile_128x64``, 35 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64``) and 29,259 flops. The min-sum core is 2,540 cells
+``fakeregfile_64x64``) and 29,259 flops. The min-sum core is 2,348 cells
 over its budget. Its largest parts are the two rotators, the layer buffers
 and the fanout buffers that ABC inserts.
 
@@ -1274,7 +1273,7 @@ stores, 8 words deep and 8,192 bits wide, took 358 of the
 ``fakeregfile_32x46``. They are now one 16-word store of 179 tiles (Min-sum
 core).
 
-After synthesis at Z = 64 the worst setup slack at the slow corner is +314.8
+After synthesis at Z = 64 the worst setup slack at the slow corner is +340.7
 ps with an ideal clock. The worst path runs from ``fdata_tid`` through the
 read-ID lookup, the compare with the read ID freed in the cycle before and
 the buffer check to ``fdata_tready``, an input-to-output path that the port

@@ -141,8 +141,8 @@ product's, and the conditions are those of the test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures` |
 | Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule` |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit` |
-| Synthesis at Z = 64 | | 221,969 cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis; run before the statistics read took its forwarded event | `make pnr-block-synth` |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +314.8 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
+| Synthesis at Z = 64 | | 222,269 standard cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis | `make pnr-block-synth` |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +340.7 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
 | Synthesis at Z = 512 | | 1,315,267 cells, 626 macros and 128,061 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's registered stores and the sequencer's record file | `make synth` |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +449.5 ps; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
@@ -169,7 +169,7 @@ weakness found in review or by a test.
   would take many hours each on this machine. Before clock-tree synthesis
   the whole block at Z = 64 has -52.3 ps of hold from a flop into a macro
   pin, which only the layouts of the units repair.
-- The min-sum core is over its budget at Z = 64: 82,540 cells in the block
+- The min-sum core is over its budget at Z = 64: 82,348 cells in the block
   run against 80,000 (*Microarchitecture*, Synthesis).
 - The design of this release has not been synthesized or timed at Z = 512.
   The Z = 512 results are of the design before the min-sum core's
