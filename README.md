@@ -131,7 +131,7 @@ product's, and the conditions are those of the test.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time, measured on the design before the sequencer's record file | `make test-tb_latency_z512` |
+| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | `make test-tb_latency_z512` |
 | Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512` |
 | Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512` |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber` |
