@@ -146,7 +146,7 @@ product's, and the conditions are those of the test.
 | Synthesis at Z = 512 | | 1,315,267 cells, 626 macros and 128,061 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's registered stores and the sequencer's record file | `make synth` |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +449.5 ps; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` passes on the netlist; run on the netlist of the design before the min-sum core's registered stores, the sequencer's record file and the statistics read fix | `make gls` |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset; `tb clean` passes on the netlist (48 requests in 14,079 cycles), and so does `tb hard` (48 requests, 45 decodes, 43 finished by the bit-flipping decoder and two passed on to the min-sum core) | `make gls`, `make gls-tb GLS_TB_TEST=hard` |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after the listed exclusions, over the 48 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
@@ -181,10 +181,11 @@ weakness found in review or by a test.
   controls in copies and holds its delay line in a register file, so neither
   net exists, but no Z = 512 timing shows it. Three kinds of flop still drive
   more than 64 loads at Z = 512 (*Microarchitecture*, Min-sum core).
-- `make gls` passed (reset from unknown state in Icarus, `tb clean` on the
-  netlist) on the Z = 64 netlist of the design before the min-sum core's
-  registered stores, the sequencer's record file and the statistics read
-  fix; the netlist of this release has not been simulated.
+- `make gls` passes on the Z = 64 netlist of this release but took 1 hour
+  53 minutes on the shared machine, 27 minutes of it in the Yosys flattening
+  and 48 minutes in the Verilator build. Every page of its `tb clean` takes
+  the zero-syndrome bypass, so neither decoder is simulated at gate level
+  unless `tb hard` is run by hand.
 - On two cores shared with other builds, CI of an earlier commit took
   8,068 s, over its two-hour limit. It used 8,847 s of processor time,
   5,385 s of them in the test stage, whose 30 model builds the compiler
