@@ -1248,97 +1248,87 @@ so the report gives cells by unit. Smaller modules are counted in their
 parent, and the output unit, the syndrome unit, the assembler, the tracker
 and the register block fall into the top level. The table gives standard
 cells (macros not counted) from the synthesis step of the OpenROAD flow at
-the slow corner. The Z = 64 run (``make pnr-block-synth``) is of this release
-before the statistics read was given its forwarded event (a few cells in
-``tvn_stats``) and before the min-sum core was reduced, so the min-sum row
-gives the core of this release synthesized alone by the unit flow of
-``make pnr`` at Z = 64, synthesis step only. The Z = 512 run
-(``make synth``, four hours on a shared machine) is of the design before the min-sum core's stores took registered
-inputs and before the sequencer's records and retry table moved into
-register files.
+the slow corner. The Z = 64 run (``make pnr-block-synth``, 111 minutes to the
+end of the floorplan on a shared machine) and the Z = 512 run (``make synth``,
+107 minutes of synthesis and 5.4 GB) are both of the design before the
+min-sum core was reduced (Min-sum core), so the min-sum row also gives the
+reduced core synthesized alone by the unit flow of ``make pnr`` at Z = 64,
+synthesis step only. At Z = 512 the output unit, the syndrome unit and the
+assembler pass the size limit and become modules of their own, and they are
+counted in the last unit row as at Z = 64.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells at Z = 64
-     - Cells at Z = 512 (earlier design)
+     - Cells at Z = 512
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 71,663 alone (82,540 in the block run of the earlier core)
-     - 757,198
+     - 82,348 (71,663 for the reduced core alone)
+     - 625,740
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Scheduler with the bit-flipping decoder
-     - 39,355
-     - 245,130
+     - 39,348
+     - 245,494
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 26,128
-     - 67,127
+     - 26,325
+     - 26,031
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
-     - 24,809
-     - 24,598
+     - 24,700
+     - 24,849
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
-     - 6,687
-     - 42,325
+     - 6,683
+     - 43,546
      - 7,000
      - Z table lookups a column.
    * - Statistics (``tvn_stats``)
-     - 8,433
-     - 8,669
+     - 8,840
+     - 8,707
      - within the row below
      - The low 10 bits of each counter, its flags and the carry engine are
        flops, the high 22 bits a register file.
    * - Output unit, syndrome unit, assembler, tracker, registers and the
        top level
-     - 34,017
-     - 170,220
+     - 34,025
+     - 170,194
      - 75,000 with the statistics
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history are register files.
    * - Total
-     - 221,969 in the block run
-     - 1,315,267
+     - 222,269
+     - 1,144,561
      - 262,000
      -
 
 The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
 ``fakeregfile_128x64``, 35 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64``) and 29,259 flops. It is of the min-sum core before
-its rotators took 4:1 levels and its layer minima moved into the latest and
-previous registers, when the core was 2,540 cells over its budget. The block
-run has not been repeated since. By the unit flow the core went from 82,085
-to 71,663 cells and from 11,976 to 11,123 flops, with its 59 macros
-unchanged. The datapath with both rotators went from 66,420 to 55,761
-cells, the control unit from 3,029 to 3,119, each slot memory from
-2,429 to 2,430 and the rest of the core, with both readouts, from 7,623 to
-7,772. Most of the saving is in the rotators. Synthesized as a top of its own
-at Z = 64 by the synthesis step of the OpenROAD flow with the block's SDC, a
-rotator of 2:1 levels had 7,008 cells and one of 4:1 levels has 4,936.
+``fakeregfile_64x64``) and 29,259 flops. The min-sum core of that run is
+2,348 cells over its budget, and the reduced core is 8,337 under it.
 
-At Z = 512 the run has 626 macros (48 ``fakeram7_128x64``, 8
-``fakeram7_256x256``, 118 ``fakeram7_64x256``, 78 ``fakeregfile_128x64`` and
-374 ``fakeregfile_32x46``) and 128,061 flops. The two slots' layer-minimum
-stores, 8 words deep and 8,192 bits wide, took 358 of the
-``fakeregfile_32x46``. They are now one 16-word store of 179 tiles (Min-sum
-core).
+At Z = 512 the run has 540 macros (48 ``fakeram7_128x64``, 8
+``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 203 ``fakeregfile_32x46``
+and 3 ``fakeregfile_64x64``) and 139,193 flops. The min-sum core holds 404 of
+the macros, among them the 179 tiles of the layer-minimum store that both
+slots share.
 
-After synthesis at Z = 64 the worst setup slack at the slow corner is +314.8
+After synthesis at Z = 64 the worst setup slack at the slow corner is +340.7
 ps with an ideal clock. The worst path runs from ``fdata_tid`` through the
 read-ID lookup, the compare with the read ID freed in the cycle before and
 the buffer check to ``fdata_tready``, an input-to-output path that the port
@@ -1350,21 +1340,16 @@ macro pin. The floorplan of the whole block at Z = 64 runs to the end of its
 power grid.
 
 At Z = 512 the data-path timing after synthesis (``syn/timing.tcl``, run on
-the synthesized netlist with an ideal clock and no buffering) has a worst
-setup slack of -2,845 ps. A list of the worst 3,000 endpoints has 722 that
-fail. Of these, 716 are the read and write enables of the layer-minimum
-stores of the two slots in the min-sum core, where one gate decodes each
-enable and drives 179 ``fakeregfile_32x46`` macros, 5.8 ns on that net
-alone. The other six are bits of the min-sum core's phase-two delay line
-(``delay_line``), flop to flop at -626 ps, because synthesis had merged the
-first delay-line stages with the read-stage registers that drive every
-lane's controls. The core has since been changed so that every macro input
-comes from a register copy per eight tiles, the lane controls come from
-kept copies and the delay line is a register file (Min-sum core), which has
-not been timed at Z = 512. The reset paths, reported apart because ``rst_n``
-reaches every flop through one net that placement buffers, have +449.5 ps.
-The worst hold slack is -52.3 ps, from a tracker flop into the write data of
-the sweep-figure macro before clock-tree synthesis, as at Z = 64.
+the synthesized netlist with an ideal clock and no buffering) meets 320 MHz.
+The worst setup slack is +322.7 ps, on the same input-to-output path as at
+Z = 64, and the worst path between flops has +736.4 ps, into the syndrome
+engine. No endpoint among the worst 3,000 fails. The reset paths, reported
+apart because ``rst_n`` reaches every flop through one net that placement
+buffers, have +753.9 ps. The worst hold slack is -52.3 ps, from the tracker
+flop into the sweep-figure macro as at Z = 64. An earlier run, before every
+macro input of the min-sum core came from a register copy per eight tiles,
+failed by 2,845 ps on the enables of the layer-minimum store, which one gate
+drove into 179 macros.
 
 The whole block at Z = 64 is more than five times the 40,000 cells that one
 layout can take, and the min-sum core alone is twice that, so ``make pnr`` lays out the

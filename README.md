@@ -96,7 +96,7 @@ of which `.ci/run` installs.
 | `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about four hours and 11 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
 | `make pnr` | OpenROAD flow to the final report at Z = 64, unit by unit (`UNITS=tvn_llr` lays out one), from the same `syn/config.mk` and SDC |
-| `make gls` | Reset check in Icarus from unknown state and `tb clean` in Verilator on the Z = 64 netlist of `make pnr-block-synth` (outside CI, about 50 minutes) |
+| `make gls` | Reset check in Icarus from unknown state and `tb clean` in Verilator on the Z = 64 netlist of `make pnr-block-synth` (outside CI, about two hours on a shared machine) |
 
 CI runs `bash .ci/run`, which installs galois and ccache and runs lint,
 elab, formal, test, coverage and the mutants, one after the other. It prints
@@ -131,7 +131,7 @@ product's, and the conditions are those of the test.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 765 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 102 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time, measured on the design before the sequencer's record file | `make test-tb_latency_z512` |
+| Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | `make test-tb_latency_z512` |
 | Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512` |
 | Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512` |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber` |
@@ -141,12 +141,12 @@ product's, and the conditions are those of the test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures` |
 | Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule` |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit` |
-| Synthesis at Z = 64 | | 221,969 cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis; run before the statistics read took its forwarded event | `make pnr-block-synth` |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +314.8 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
-| Synthesis at Z = 512 | | 1,315,267 cells, 626 macros and 128,061 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's registered stores and the sequencer's record file | `make synth` |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +449.5 ps; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin | `make synth` |
+| Synthesis at Z = 64 | | 222,269 standard cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis | `make pnr-block-synth` |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +340.7 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
+| Synthesis at Z = 512 | | 1,144,561 standard cells, 540 macros and 139,193 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's reduction; 1 hour 47 minutes of synthesis at 5.4 GB on a shared machine | `make synth` |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: +322.7 ps with an ideal clock and no buffering, before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; the worst path between flops +736.4 ps, in the syndrome engine; no failing endpoint; the reset paths, reported apart, have +753.9 ps; worst hold before clock-tree synthesis -52.3 ps, from a tracker flop into a macro pin | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` passes on the netlist; run on the netlist of the design before the min-sum core's registered stores, the sequencer's record file and the statistics read fix | `make gls` |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset; `tb clean` passes on the netlist (48 requests in 14,079 cycles), and so does `tb hard` (48 requests, 45 decodes, 43 finished by the bit-flipping decoder and two passed on to the min-sum core) | `make gls`, `make gls-tb GLS_TB_TEST=hard` |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after the listed exclusions, over the 48 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
@@ -170,26 +170,23 @@ weakness found in review or by a test.
   the whole block at Z = 64 has -52.3 ps of hold from a flop into a macro
   pin, which only the layouts of the units repair.
 - The block run at Z = 64 (`make pnr-block-synth`) is of the min-sum core
-  before its reduction, which had 82,540 cells against its budget of
-  80,000. The core of this release has 71,663 cells synthesized alone by
-  the synthesis step of `make pnr UNITS=tvn_ms` (82,085 before), and the
-  block run has not been repeated (*Microarchitecture*, Synthesis).
-- The design of this release has not been synthesized or timed at Z = 512.
-  The Z = 512 results are of the design before the min-sum core's
-  registered stores and the sequencer's record file, whose worst data path
-  (-2,845 ps) is the enable net from one gate into 179 layer-minimum
-  macros and whose six other failing endpoints are delay-line bits that
-  synthesis had merged with the lane controls. The min-sum core now drives
-  every macro pin from a register copy per eight tiles, keeps its lane
-  controls in copies and holds its delay line in a register file, so neither
-  net exists, but no Z = 512 timing shows it. The flop loads of the core
-  were counted at Z = 128 by `make ms-loads`, not at Z = 512, and the
-  figures at Z = 512 are worked out from the copies
-  (*Microarchitecture*, Min-sum core).
-- `make gls` passed (reset from unknown state in Icarus, `tb clean` on the
-  netlist) on the Z = 64 netlist of the design before the min-sum core's
-  registered stores, the sequencer's record file and the statistics read
-  fix; the netlist of this release has not been simulated.
+  before its reduction, with 82,348 cells against its budget of 80,000. The
+  core of this release has 71,663 cells synthesized alone by the synthesis
+  step of `make pnr UNITS=tvn_ms` (82,085 before), and the block run has not
+  been repeated (*Microarchitecture*, Synthesis).
+- The Z = 512 synthesis (`make synth`), which meets setup, is of the design
+  before the min-sum core's reduction (rotators of 4:1 levels, the latest and
+  previous layer-minimum registers, the copies of the ROM index and of the
+  beat FIFO head). The logic depth of that core at Z = 512 has not been
+  timed. Its flop loads were counted at Z = 128 by `make ms-loads`, and the
+  figures at Z = 512 are worked out from the copies (*Microarchitecture*,
+  Min-sum core).
+- `make gls` passes on the Z = 64 netlist of the design before the min-sum
+  core's reduction, but took 1 hour 53 minutes on the shared machine, 27
+  minutes of it in the Yosys flattening and 48 minutes in the Verilator
+  build. Every page of its `tb clean` takes the zero-syndrome bypass, so
+  neither decoder is simulated at gate level unless `tb hard` is run by hand
+  (`make gls-tb GLS_TB_TEST=hard`, which passed on the same netlist).
 - On two cores shared with other builds, CI of an earlier commit took
   8,068 s, over its two-hour limit. It used 8,847 s of processor time,
   5,385 s of them in the test stage, whose 30 model builds the compiler
