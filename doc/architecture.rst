@@ -1507,42 +1507,37 @@ which behaves as the platform's ``DFFHQx4`` does with known inputs. The
 macros stay instances of their models. The copy leaves out the 5,297 cells
 whose outputs drive nothing.
 
-The table gives the runs on a Z = 64 netlist of the design before the
-storage moves of the Synthesis section (393,069 cells), on the shared build
-machine. The netlist of this release has not been simulated. Loading the compiled netlist takes about 60 s of each Icarus
-run.
+The table gives the runs on the Z = 64 netlist of the block run in the
+Synthesis section, on the shared build machine under load. Icarus took 386 s
+to compile the netlist, Yosys 1,648 s to write the flat copy and Verilator
+with its C++ compile 2,904 s.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Build
      - Run time
      - Result
    * - Reset, one cycle
-     - 62 to 122 s (Icarus)
-     - 226 s
+     - 607 s
      - Pass. No control output unknown in 508 cycles, and the four
        registers read their reset values.
    * - Reset, eight cycles
-     - (same build)
-     - 276 s
+     - 600 s
      - Pass, as above.
    * - Without reset
-     - (same build)
-     - 243 s
+     - 630 s
      - Control outputs unknown in all 508 cycles, as required.
    * - ``tb clean``
-     - Yosys 283 to 380 s (8.6 GB), Verilator 7.5 min, C++ 33 min
-     - 35 s
+     - 12 s
      - Pass. 48 requests complete OK at tier 0 in 14,079 cycles, with output
        data, completions and counters checked.
    * - ``tb hard``
      - (same build)
-     - 17 s
-     - Pass. 48 requests complete OK at tier 0 in 15,574 cycles. 45 are
-       decoded, 44 by the bit-flipping decoder and one by the min-sum core
-       in up to 5 iterations.
+     - Pass. 48 requests complete OK in 16,595 cycles, 47 at tier 0 and one
+       at tier 1 after the CRC miscorrection that the test plants. Of 45
+       decodes, 43 end in the bit-flipping decoder and 2 in the min-sum core
+       in up to 6 iterations.
 
 Every page of ``tb clean`` takes the zero-syndrome bypass, so that run
 covers the syndrome unit, the descrambler, the CRC and the output path of the
