@@ -201,7 +201,7 @@ A command is one 128-bit beat. Reserved bits are ignored.
      - Die, 0 to 31 (read only).
    * - 26:24
      - ``page_type``
-     - Page type (read only). Value 7 is treated as an unknown opcode.
+     - Page type (read only). A read with value 7 is an unknown opcode.
    * - 30:28
      - ``wl_group``
      - Wordline group, selects the LLR table (read only).
@@ -219,7 +219,9 @@ A command is one 128-bit beat. Reserved bits are ignored.
      - Cycle budget code C (read only). The budget is B = 64 (C + 1) cycles.
 
 ``cmd_tready`` is high whenever the block is out of reset. Commands are taken
-one per cycle and are never held for lack of a context.
+one per cycle and are never held for lack of a context. A cancel uses its
+opcode and tag only. Every other bit of a cancel is ignored, page type 7
+included.
 
 Page types and read levels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -309,6 +311,11 @@ return bursts in any order. A burst is wrong-length when ``fdata_tlast`` comes
 before beat N/128 - 1, or does not come on it. In the second case the block
 consumes beats up to and including the next ``fdata_tlast``.
 
+The read ID of a burst is looked up when its first beat is taken, and the
+whole burst belongs to what it found there. A burst whose first beat finds
+its read ID free is an unknown-ID burst to its last beat, even when a read
+takes that ID before then, and that read is answered by a later burst.
+
 ``fdata_tready`` may be low while a hard codeword buffer is needed and none is
 free. It never waits on the output stream directly.
 
@@ -359,9 +366,13 @@ tags. For a request with status OK the completion follows the last data beat.
      - Zero.
 
 For timeout and cancelled completions, ``tier`` and ``reads_used`` report the
-progress made up to the completion. A flash command allocated in the cycle of
-the cancel or timeout is still sent but is not counted. Neither figure exceeds
-what the same request would reach without the timeout or cancel.
+progress made up to the completion. A flash command allocated in the cycle
+the cancel or timeout takes effect is still sent but is not counted. A tier
+is entered when its first read is allocated, so ``tier`` is the tier of the
+last read counted in ``reads_used``. A request that is waiting for a soft
+buffer or a sweep slot when it is cancelled or times out has not entered
+that tier. Neither figure exceeds what the same request would reach without
+the timeout or cancel.
 
 Requests
 --------
@@ -505,6 +516,13 @@ Every completion beat is presented no later than B cycles after its command
 was taken, provided ``out_tready`` and ``cpl_tready`` are high throughout.
 Cycles in which either is low may add to that bound one for one.
 
+A watchdog takes effect on its request in the cycle it fires. A cancel of a
+busy tag takes effect on its request at least one and at most 8 cycles after
+its command beat is taken. A cancel taken at least 9 cycles before the
+watchdog fires therefore completes the request as cancelled (unless it was
+committed), and a cancel taken in the cycle the watchdog fires or later finds
+it timed out.
+
 Meeting requests
 ----------------
 
@@ -519,7 +537,7 @@ resource.
    * - Read command on a busy tag
      - Dropped, ``BUSY_TAG_COUNT`` incremented, interrupt event 0, no
        completion. The request in flight is not affected.
-   * - Unknown opcode, or page type 7
+   * - Unknown opcode, or a read with page type 7
      - Dropped, ``BAD_OPCODE_COUNT`` incremented, interrupt event 1.
    * - Cancel on an idle tag
      - Dropped, ``IDLE_CANCEL_COUNT`` incremented.
@@ -536,7 +554,8 @@ resource.
      - The order is free, with the same two outcomes as above. A committed
        request is never timed out.
    * - Cancel and timeout together
-     - The first to reach the context wins. The completion is cancelled or
+     - The first to take effect wins (see *Cycle budget*). When both take
+       effect in one cycle, either may win. The completion is cancelled or
        timeout, never both.
    * - Tag reused after its completion
      - Accepted. Reads of the previous request still outstanding are dropped
@@ -545,7 +564,8 @@ resource.
        acceptance all the same.
    * - Burst with an unknown or free read ID
      - Consumed and dropped, ``UNKNOWN_ID_COUNT`` incremented, interrupt
-       event 2.
+       event 2. A read fault or wrong length on it counts nothing more, and
+       a wrong-length one is consumed up to its ``fdata_tlast``.
    * - Burst of a cancelled or timed-out request
      - Consumed and dropped. Its read ID is freed at the last beat.
    * - Burst of the wrong length
@@ -587,9 +607,10 @@ resource.
    * - Idle register write in the cycle a read command is taken
      - The write is accepted, and the new request uses the new value.
    * - Read fault or wrong length on a burst that is dropped
-     - A burst of a read marked discard, or of a cancelled or timed-out
-       request, counts no read fault and no wrong length. When the cancel or
-       timeout falls within the burst, whether it counts is free.
+     - A burst of a read marked discard, of a cancelled or timed-out
+       request, or with an unknown read ID, counts no read fault and no wrong
+       length. When the cancel or timeout falls within the burst, whether it
+       counts is free.
 
 Registers
 ---------
@@ -744,6 +765,11 @@ for two cycles. Every other access completes without wait states.
 The counters at 0x040 to 0x05C are 32 bits and wrap. A write that clears one
 of them in the cycle of a new event leaves the counter at 1. Interrupt events 0 to 5 are those of the
 table of meeting requests, and event 6 is a timeout completion.
+
+An unknown read ID, a wrong length or a read fault of a burst is counted,
+and sets its interrupt bit, after the burst's first beat is taken and no
+later than 64 cycles after its last beat is taken. The last beat is the one
+that carries ``fdata_tlast``.
 
 The reset value of retry-table entry e is the offset -4, 4, -8, 8, -12, 12,
 -16, 16 for e = 0 to 7 in every byte. The reset LLR tables are the same for
