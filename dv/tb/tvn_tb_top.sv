@@ -162,6 +162,7 @@ module tvn_tb_top;
   tvn_tb_read outstanding[$];
   tvn_tb_read presented_read;
   int unknown_bursts[$];
+  int unknown_errors[$];
   int forced_errors[$];
   bit burst_active;
   tvn_tb_read burst_read;
@@ -192,6 +193,7 @@ module tvn_tb_top;
   function automatic void clear_channel();
     outstanding.delete();
     unknown_bursts.delete();
+    unknown_errors.delete();
     presented_read = null;
     burst_active = 0;
     burst_read = null;
@@ -212,13 +214,17 @@ module tvn_tb_top;
     int pick;
     int ready[$];
 
+    // an unknown burst takes its error, coded as in forced_errors, from unknown_errors
     if (unknown_bursts.size() > 0) begin
       burst_read = null;
       burst_id   = unknown_bursts.pop_front();
       burst_bits = new[N];
       foreach (burst_bits[i]) burst_bits[i] = byte'(rng.below(2));
+      forced = unknown_errors.size() > 0 ? unknown_errors.pop_front() : 0;
       burst_total = BurstBeats;
-      burst_fault_beat = -1;
+      if (forced == 2) burst_total -= rng.range(1, BurstBeats - 1);
+      if (forced == 3) burst_total += rng.range(1, 4);
+      burst_fault_beat = forced == 1 ? rng.range(0, burst_total - 1) : -1;
       burst_beat = 0;
       burst_active = 1;
       return;
@@ -455,6 +461,7 @@ module tvn_tb_top;
   `include "tvn_tb_kill_tests.svh"
   `include "tvn_tb_stress_tests.svh"
   `include "tvn_tb_meet_tests.svh"
+  `include "tvn_tb_spec_tests.svh"
 
   initial begin
     rst_n = 1'b0;
