@@ -24,9 +24,10 @@ TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout
 	soft valley valley_flat history soft_cancel sweep_cancel soft_fault llr_saturate soft_preempt \
 	soft_iter_limit soft_backpressure soft_reset stats random_soft idle_write soft_kill \
 	stress stress_soft stress_reset meet_commands meet_cancel meet_bursts meet_irq meet_registers meet_stats \
-	meet_soft_wait meet_reset meet_id_reuse meet_reserved
+	meet_soft_wait meet_reset meet_id_reuse meet_reserved \
+	spec_counter_delay spec_cancel_delay spec_wait_tier spec_unknown_errors spec_id_lookup
 TB_Z512_TESTS := end_to_end throughput latency_short
-TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats
+TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats meet_reset
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))
@@ -87,6 +88,11 @@ TB_SEED_meet_soft_wait := 76
 TB_SEED_meet_reset := 77
 TB_SEED_meet_id_reuse := 78
 TB_SEED_meet_reserved := 79
+TB_SEED_spec_counter_delay := 80
+TB_SEED_spec_cancel_delay := 81
+TB_SEED_spec_wait_tier := 82
+TB_SEED_spec_unknown_errors := 83
+TB_SEED_spec_id_lookup := 84
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

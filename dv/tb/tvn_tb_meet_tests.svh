@@ -4,6 +4,7 @@ bit meet_log;
 longint meet_edge;
 longint meet_cmd_edges[$];
 longint meet_beat0_edges[$];
+longint meet_last_edges[$];
 longint meet_irq_rises[$];
 longint meet_irq_falls[$];
 bit meet_irq_level;
@@ -20,6 +21,7 @@ always @(posedge clk) begin
     if (meet_log && cmd_tvalid && cmd_tready) meet_cmd_edges.push_back(meet_edge);
     if (fdata_tvalid && fdata_tready) begin
       if (meet_log && !meet_burst_open) meet_beat0_edges.push_back(meet_edge);
+      if (meet_log && fdata_tlast) meet_last_edges.push_back(meet_edge);
       meet_burst_open = !fdata_tlast;
     end
     if (meet_log && irq && !meet_irq_level) meet_irq_rises.push_back(meet_edge);
@@ -31,6 +33,7 @@ end
 function automatic void meet_clear_log();
   meet_cmd_edges.delete();
   meet_beat0_edges.delete();
+  meet_last_edges.delete();
   meet_irq_rises.delete();
   meet_irq_falls.delete();
 endfunction
@@ -236,11 +239,6 @@ task automatic test_meet_commands();
   tvn_tb_request request;
   bit [127:0] beat;
   bit [7:0] opcodes[6] = '{8'h00, 8'h03, 8'h04, 8'h7F, 8'h81, 8'hFF};
-  int unsigned idle_cancels;
-  int unsigned bad_opcodes;
-  int unsigned status;
-  bit as_cancel;
-  bit as_unknown;
 
   configure(RegIrqEnable, 32'h7F);
   meet_log = 1;
@@ -308,25 +306,27 @@ task automatic test_meet_commands();
   meet_expect_counts("a cancel on an idle tag", CountIdleCancel, 1);
   meet_settle();
 
-  // A cancel with 7 in the read-only page-type field: the specification reads it either as a
-  // cancel with ignored bits or as an unknown opcode, so either is taken, but exactly one.
+  // a cancel ignores its page-type field, 7 included, on an idle tag and on a busy one
   beat = cancel_command(9);
   beat[26:24] = 3'd7;
   send_beat(beat);
   wait_cycles(30);
-  apb_read(RegCounters + 4 * CountIdleCancel, idle_cancels);
-  apb_read(RegCounters + 4 * CountBadOpcode, bad_opcodes);
-  apb_read(RegIrqStatus, status);
-  as_cancel  = idle_cancels == 1 && bad_opcodes == 0 && status == 0;
-  as_unknown = idle_cancels == 0 && bad_opcodes == 1 && status == 32'h2;
-  $display("tb meet_commands: a cancel with page type 7 counts %0d idle cancels, %0d unknown opcodes, IRQ_STATUS 0x%02h",
-           idle_cancels, bad_opcodes, status);
-  expect_that(as_cancel != as_unknown,
-              "a cancel with page type 7 counts as exactly one of an idle cancel and an unknown opcode");
-  sb.count_low[CountIdleCancel] = int'(idle_cancels);
-  sb.count_high[CountIdleCancel] = int'(idle_cancels);
-  sb.count_low[CountBadOpcode] = int'(bad_opcodes);
-  sb.count_high[CountBadOpcode] = int'(bad_opcodes);
+  meet_expect_irq(0, "a cancel with page type 7 on an idle tag");
+  meet_expect_counts("a cancel with page type 7 on an idle tag", CountIdleCancel, 1);
+  fcmd_ready_rate = 0;
+  holder = make_request(10, CellsClean);
+  send(holder);
+  wait_accepted(holder);
+  beat = cancel_command(10);
+  beat[26:24] = 3'd7;
+  send_beat(beat);
+  wait_done(holder, 20000);
+  fcmd_ready_rate = 100;
+  expect_that(holder.done && holder.status == StatusCancelled, $sformatf(
+              "a cancel with page type 7 cancels its busy tag (status %0d)", holder.status));
+  drain();
+  meet_expect_irq(0, "a cancel with page type 7 on a busy tag");
+  meet_expect_counts("a cancel with page type 7 on a busy tag", CountIdleCancel, 1);
   meet_settle();
 
   // read and cancel on a tag from two cycles before its completion is taken to two after
@@ -1174,8 +1174,8 @@ task automatic test_meet_soft_wait();
   $display("tb meet_soft_wait: waiting request status %0d tier %0d reads %0d, completion %0d cycles after its watchdog",
            waiting.status, waiting.tier, waiting.reads_used, waiting.complete_cycle - fire);
   expect_that(waiting.status == StatusTimeout && waiting.reads_used == 1 &&
-              read_at(waiting, TierSoft2, 0) == null,
-              "a request waiting for a soft buffer sends no soft read and times out");
+              waiting.tier == TierHard && read_at(waiting, TierSoft2, 0) == null,
+              "a request waiting for a soft buffer sends no soft read and times out in tier 0");
   meet_expect_irq(32'h40, "a timeout while waiting for a soft buffer");
   meet_expect_counts("a timeout while waiting for a soft buffer", CountTimeout, 1);
 
@@ -1213,6 +1213,9 @@ task automatic test_meet_soft_wait();
     wait_done(waiting);
     expect_that(waiting.status == StatusTimeout && read_at(waiting, TierValley, 0) == null,
                 "a request waiting for a sweep slot sends no sweep read and times out");
+    expect_that(waiting.tier == TierHard && waiting.reads_used == 1, $sformatf(
+                "a request that times out waiting for a sweep slot reports tier 0 and one read (tier %0d, reads %0d)",
+                waiting.tier, waiting.reads_used));
     meet_expect_irq(32'h40, "a timeout while waiting for a sweep slot");
     meet_expect_counts("a timeout while waiting for a sweep slot", CountTimeout, 1);
     foreach (holders[i]) send_beat(cancel_command(holders[i].tag));
@@ -1379,9 +1382,10 @@ task automatic test_meet_reset();
   end
   meet_expect_reset_values("after a reset of an idle block");
 
-  // alone: the offset history of a die written by a table-retry success, with hard decodes
-  // cut to two iterations so that the reads that fail do so quickly
-  configure(RegIterLimits, 32'h0014_1402);
+  // Alone: the offset history of a die written by a table-retry success. Hard decodes are cut
+  // to two iterations so that the reads that fail do so quickly, except without the
+  // bit-flipping decoder, where two min-sum iterations would fail every read.
+  configure(RegIterLimits, EnableBitFlip ? 32'h0014_1402 : 32'h0014_1410);
   found = 0;
   for (int attempt = 0; attempt < 12 && !found; attempt++) begin
     recovered = make_request(1, CellsNormal, 1.0e-3, 32.0, 8, 16'hFFFF, 3, 5);
@@ -1396,6 +1400,10 @@ task automatic test_meet_reset();
   levels = page_levels(3);
   if (EnableTracker)
     expect_that(probe.reads[0].offsets[levels[0]-1] != 0, "die 5 history is written before the reset");
+  else
+    for (int i = 0; i < ReadLevelCount; i++)
+      expect_that(probe.reads.size() > 0 && probe.reads[0].offsets[i] == 0,
+                  "the history of die 5 stays zero without the tracker");
   fresh = make_request(3, CellsClean, 1.0e-3, 0.0, 8, 16'hFFFF, 3, 5);
   meet_reset(2, fresh, 0, RegStatus, 0, value, slave_error, ready);
   expect_that(ready && value == 32'h100, $sformatf(

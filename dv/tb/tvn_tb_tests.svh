@@ -1226,8 +1226,13 @@ int started_index = -1;
 `TVN_TB_TEST(meet_reset, 45)
 `TVN_TB_TEST(meet_id_reuse, 46)
 `TVN_TB_TEST(meet_reserved, 47)
+`TVN_TB_TEST(spec_counter_delay, 48)
+`TVN_TB_TEST(spec_cancel_delay, 49)
+`TVN_TB_TEST(spec_wait_tier, 50)
+`TVN_TB_TEST(spec_unknown_errors, 51)
+`TVN_TB_TEST(spec_id_lookup, 52)
 
-localparam string TestNames[48] = '{
+localparam string TestNames[53] = '{
     "clean",
     "erased",
     "hard",
@@ -1275,7 +1280,12 @@ localparam string TestNames[48] = '{
     "meet_soft_wait",
     "meet_reset",
     "meet_id_reuse",
-    "meet_reserved"
+    "meet_reserved",
+    "spec_counter_delay",
+    "spec_cancel_delay",
+    "spec_wait_tier",
+    "spec_unknown_errors",
+    "spec_id_lookup"
 };
 
 task automatic run_test();

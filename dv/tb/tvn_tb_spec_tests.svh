@@ -1,0 +1,357 @@
+// bounds of the interface specification
+localparam int BurstCountBound = 64;
+localparam int CancelReach = 8;
+
+function automatic tvn_tb_read spec_waiting_read(tvn_tb_request request);
+  foreach (outstanding[i]) if (outstanding[i].request == request) return outstanding[i];
+  return null;
+endfunction
+
+task automatic spec_wait_last_beat(int count, string what);
+  for (int waited = 0; waited < 20000 && meet_last_edges.size() < count; waited++) @(posedge clk);
+  expect_that(meet_last_edges.size() >= count, {what, ": the burst ends"});
+endtask
+
+// counter and interrupt bit of one burst event
+
+// kind 0 is a clean burst on a free read ID, kinds 1 to 3 a read fault, a short and a long
+// burst of a read with no retry
+task automatic spec_burst_count(int kind, bit [4:0] event_bits, count_e counter, string what);
+  tvn_tb_request request;
+  longint first;
+  longint last;
+  longint rise;
+  int unsigned value;
+  bit slave_error;
+
+  configure(RegIrqEnable, event_bits);
+  meet_clear_log();
+  if (kind == 0) unknown_bursts.push_back(int'(rng.below(32)));
+  else begin
+    request = make_request(free_tag(), CellsClean, 1.0e-3, 0.0, 0);
+    forced_errors.push_back(kind);
+    send(request);
+  end
+  spec_wait_last_beat(1, what);
+  first = meet_beat0_edges.size() > 0 ? meet_beat0_edges[0] : -1;
+  last  = meet_last(meet_last_edges);
+
+  // The read's setup phase comes after the bound, so that its data is taken after it
+  // whether the read path registers the counter in the setup or the access phase.
+  meet_apb(0, RegCounters + 4 * counter, 0, value, slave_error, last + BurstCountBound + 2);
+  wait_cycles(4);
+  rise = meet_irq_rises.size() > 0 ? meet_irq_rises[0] : -1;
+  $display("tb %s: %s, beats %0d to %0d, irq %0d edges after the last beat, counter %0d",
+           test_name, what, first, last, rise - last, value);
+  expect_that(
+      rise > first && rise <= last + BurstCountBound && meet_irq_rises.size() == 1, $sformatf(
+      "%s: irq rises %0d edges after the last beat, bound %0d", what, rise - last, BurstCountBound
+      ));
+  expect_that(
+      value == 1 && !slave_error, $sformatf(
+      "%s: counter reads %0d %0d edges after the last beat", what, value, BurstCountBound + 1));
+  if (request != null) begin
+    wait_done(request);
+    expect_that(request.status == StatusUncorrectable && request.reads_used == 1, $sformatf(
+                "%s: the request fails with its one read (status %0d)", what, request.status));
+  end
+  forced_errors.delete();
+  drain();
+  meet_expect_irq(32'(event_bits), what);
+  meet_expect_counts(what, counter, 1);
+  meet_settle();
+endtask
+
+task automatic test_spec_counter_delay();
+  meet_log = 1;
+  for (int round = 0; round < 3; round++) begin
+    fdata_gap_rate = round == 0 ? 0 : 20;
+    spec_burst_count(0, 5'h04, CountUnknownId, "a burst on a free read ID");
+    spec_burst_count(1, 5'h10, CountReadFault, "a read fault");
+    spec_burst_count(2, 5'h08, CountBadLength, "a short burst");
+    spec_burst_count(3, 5'h08, CountBadLength, "a long burst");
+  end
+  fdata_gap_rate = 0;
+  meet_log = 0;
+endtask
+
+// cancel against watchdog
+
+task automatic test_spec_cancel_delay();
+  tvn_tb_request request;
+  longint fire;
+  longint taken;
+  int wins;
+  bit lost;
+
+  configure(RegIrqEnable, 32'h7F);
+  meet_log = 1;
+  wins = 0;
+
+  // the read is held at the flash command port, so the request cannot commit
+  for (int round = 0; round < 2; round++) begin
+    lost = 0;
+    for (int offset = -CancelReach - 6; offset <= 3; offset++) begin
+      fcmd_ready_rate = 0;
+      request = make_request(6, CellsClean, 1.0e-3, 0.0, 8, budget_for_fire(100 + 300 * round));
+      send(request);
+      wait_accepted(request);
+      fire = request.accept_cycle + cfg.fire_delay(request.budget_code);
+      meet_clear_log();
+      meet_command_at(cancel_command(6), null, fire + offset);
+      wait_done(request);
+      wait_cycles(20);
+      taken = meet_last(meet_cmd_edges);
+      $display("tb spec_cancel_delay: cancel %0d edges from the watchdog, status %0d",
+               taken - fire, request.status);
+      expect_that(
+          taken == fire + offset, $sformatf(
+          "the cancel is taken %0d edges from the watchdog, planned %0d", taken - fire, offset));
+      if (taken <= fire - CancelReach - 1)
+        expect_that(request.status == StatusCancelled, $sformatf(
+                    "a cancel taken %0d cycles before the watchdog fires wins (status %0d)",
+                    fire - taken,
+                    request.status
+                    ));
+      else if (taken >= fire)
+        expect_that(request.status == StatusTimeout, $sformatf(
+                    "a cancel taken %0d cycles after the watchdog fires loses (status %0d)",
+                    taken - fire,
+                    request.status
+                    ));
+      else
+        expect_that(request.status inside {StatusCancelled, StatusTimeout},
+                    "a cancel close to the watchdog completes cancelled or timed out");
+      if (request.status == StatusCancelled) begin
+        wins++;
+        expect_that(!lost, "no cancel wins after an earlier cancel has lost");
+      end else lost = 1;
+      fcmd_ready_rate = 100;
+      drain();
+      meet_expect_irq(request.status == StatusTimeout ? 32'h40 : 0, $sformatf(
+                      "a cancel %0d edges from the watchdog", offset));
+      meet_expect_counts($sformatf("a cancel %0d edges from the watchdog", offset), CountTimeout,
+                         request.status == StatusTimeout ? 1 : 0, CountIdleCancel,
+                         taken > cpl_take_cycle ? 1 : 0);
+      meet_settle();
+    end
+  end
+  expect_that(wins > 0, "some cancels win");
+  meet_log = 0;
+endtask
+
+// tier reported by a request waiting for a soft buffer
+
+// a page whose hard read and table-retry reads fail, with too few reads left for tier 2
+function automatic tvn_tb_request spec_failing_request(int tag, int retry_budget,
+                                                       int budget_code = 16'hFFFF);
+  tvn_tb_request request;
+  request = make_request(tag, CellsClean, 1.0e-3, 0.0, retry_budget, budget_code, 0);
+  flash.strong_errors(request.page, 140);
+  return request;
+endfunction
+
+// two requests hold both soft buffers with their soft reads kept at the channel
+task automatic spec_hold_soft_buffers(int first_tag, int retry_budget,
+                                      output tvn_tb_request holders[2]);
+  foreach (holders[i]) begin
+    holders[i] = spec_failing_request(first_tag + i, retry_budget);
+    for (int r = 0; r < Soft2Reads; r++) add_rule(holders[i], TierSoft2, r, HeldReadDelay);
+    send(holders[i]);
+  end
+  foreach (holders[i]) wait_soft_reads_waiting(holders[i]);
+endtask
+
+task automatic spec_free_soft_buffers(tvn_tb_request holders[2]);
+  foreach (holders[i]) send_beat(cancel_command(holders[i].tag));
+  foreach (holders[i]) wait_done(holders[i]);
+  foreach (outstanding[i]) outstanding[i].ready_cycle = cycle;
+  foreach (holders[i])
+    expect_that(holders[i].status == StatusCancelled && holders[i].tier == TierSoft2, $sformatf(
+                "%s is cancelled in tier 3 (status %0d tier %0d)",
+                holders[i].name(),
+                holders[i].status,
+                holders[i].tier
+                ));
+  clear_rules();
+  drain();
+endtask
+
+task automatic spec_expect_waited(tvn_tb_request request, int status, int tier, int reads,
+                                  string what);
+  $display("tb spec_wait_tier: %s, status %0d tier %0d reads %0d", what, request.status,
+           request.tier, request.reads_used);
+  expect_that(read_at(request, TierSoft2, 0) == null, {
+              what, ": no soft read while both buffers are held"});
+  expect_that(request.status == status && request.tier == tier && request.reads_used == reads,
+              $sformatf(
+              "%s: status %0d tier %0d reads %0d, expected %0d, %0d and %0d",
+              what,
+              request.status,
+              request.tier,
+              request.reads_used,
+              status,
+              tier,
+              reads
+              ));
+endtask
+
+task automatic test_spec_wait_tier();
+  tvn_tb_request holders [2];
+  tvn_tb_request waiting;
+
+  configure(RegIrqEnable, 32'h7F);
+  configure(RegIterLimits, 32'h0014_1404);
+
+  // tier 0 then a wait for tier 3, ended by the watchdog and by a cancel
+  soft_only_ladder();
+  spec_hold_soft_buffers(1, 3, holders);
+  waiting = spec_failing_request(3, 3, budget_for_fire(3000));
+  send(waiting);
+  wait_done(waiting);
+  spec_expect_waited(waiting, StatusTimeout, TierHard, 1,
+                     "timeout while waiting for a soft buffer");
+  waiting = spec_failing_request(4, 3);
+  send(waiting);
+  wait_read_returned(waiting);
+  wait_cycles(3000);
+  expect_that(!waiting.done, "the second request waits for a soft buffer");
+  send_beat(cancel_command(4));
+  wait_done(waiting);
+  spec_expect_waited(waiting, StatusCancelled, TierHard, 1,
+                     "cancel while waiting for a soft buffer");
+  spec_free_soft_buffers(holders);
+  meet_expect_counts("waits for a soft buffer after tier 0", CountTimeout, 1);
+  meet_settle();
+
+  // one table-retry entry, then a wait for tier 3
+  configure(RegRetryEntries, 32'h111_1111);
+  spec_hold_soft_buffers(1, 4, holders);
+  waiting = spec_failing_request(3, 4, budget_for_fire(4000));
+  send(waiting);
+  wait_done(waiting);
+  spec_expect_waited(waiting, StatusTimeout, TierRetry, 2,
+                     "timeout while waiting for a soft buffer after table retry");
+  spec_free_soft_buffers(holders);
+  meet_expect_counts("a wait for a soft buffer after table retry", CountTimeout, 1);
+  meet_settle();
+  configure(RegRetryEntries, 32'h444_4444);
+endtask
+
+// read faults and wrong lengths on unknown read IDs
+
+task automatic test_spec_unknown_errors();
+  tvn_tb_request request;
+  tvn_tb_read read;
+  string kinds[4] = '{"", "read fault", "short burst", "long burst"};
+  longint stray_last;
+
+  configure(RegIrqEnable, 32'h7F);
+  meet_log = 1;
+  for (int round = 0; round < 2; round++) begin
+    for (int kind = 1; kind <= 3; kind++) begin
+      // alone on an idle block
+      meet_clear_log();
+      unknown_bursts.push_back(int'(rng.below(32)));
+      unknown_errors.push_back(kind);
+      drain();
+      meet_expect_irq(32'h4, {kinds[kind], " on a free read ID"});
+      meet_expect_counts({kinds[kind], " on a free read ID"}, CountUnknownId, 1);
+
+      // right in front of a read's burst, which must decode
+      request = make_request(free_tag(), CellsClean, 1.0e-3, 0.0, 0);
+      add_rule(request, TierHard, 0, HeldReadDelay);
+      send(request);
+      read = null;
+      for (int waited = 0; waited < 20000 && read == null; waited++) begin
+        @(posedge clk);
+        read = spec_waiting_read(request);
+      end
+      meet_clear_log();
+      unknown_bursts.push_back(read != null ? (read.read_id + 1 + int'(rng.below(31))) % 32 : 0);
+      unknown_errors.push_back(kind);
+      for (int waited = 0; waited < 20000 && !(burst_active && burst_read == null); waited++)
+      @(posedge clk);
+      if (read != null) read.ready_cycle = cycle;
+      wait_done(request);
+      stray_last = meet_last_edges.size() > 0 ? meet_last_edges[0] : -1;
+      $display(
+          "tb spec_unknown_errors: %s on a free read ID, then a read whose burst starts %0d edges later, status %0d",
+          kinds[kind], meet_beat0_edges.size() > 1 ? meet_beat0_edges[1] - stray_last : -1,
+          request.status);
+      expect_that(meet_beat0_edges.size() > 1 && meet_beat0_edges[1] == stray_last + 1, {
+                  kinds[kind], ": the read's burst follows the stray burst at once"});
+      expect_that(request.status == StatusOk && request.reads_used == 1, $sformatf(
+                  "a read right after a %s on a free read ID completes OK with one read (status %0d)",
+                  kinds[kind],
+                  request.status
+                  ));
+      clear_rules();
+      drain();
+      meet_expect_irq(32'h4, {kinds[kind], " on a free read ID before a read"});
+      meet_expect_counts({kinds[kind], " on a free read ID before a read"}, CountUnknownId, 2);
+      meet_settle();
+    end
+  end
+  meet_log = 0;
+endtask
+
+// a read takes the read ID of a burst that started on it while it was free
+
+task automatic test_spec_id_lookup();
+  tvn_tb_request holders[$];
+  tvn_tb_request late;
+  bit used[32];
+  int free_id;
+  bit taken_during;
+
+  configure(RegIrqEnable, 32'h7F);
+  for (int round = 0; round < 2; round++) begin
+    // every read ID but one held at the channel
+    holders.delete();
+    for (int tag = 0; tag < 31; tag++) begin
+      holders.push_back(make_request(tag, CellsClean, 1.0e-3, 0.0, 0));
+      add_rule(holders[$], TierHard, 0, HeldReadDelay);
+      send(holders[$]);
+    end
+    for (int waited = 0; waited < 20000 && outstanding.size() < 31; waited++) @(posedge clk);
+    expect_that(outstanding.size() == 31, $sformatf(
+                "31 reads at the channel (%0d)", outstanding.size()));
+    foreach (used[i]) used[i] = 0;
+    foreach (outstanding[i]) used[outstanding[i].read_id] = 1;
+    free_id = -1;
+    foreach (used[i]) if (!used[i] && free_id < 0) free_id = i;
+
+    // a burst on the free ID stops at its middle beat, or at its first on the second round
+    pause_at_beat = round == 0 ? BurstBeats / 2 : 1;
+    unknown_bursts.push_back(free_id);
+    for (int waited = 0; waited < 20000 && !(burst_paused && burst_read == null); waited++)
+    @(posedge clk);
+    expect_that(burst_paused && burst_id == free_id, "the burst on the free read ID is paused");
+
+    late = make_request(31, CellsClean, 1.0e-3, 0.0, 0);
+    send(late);
+    for (int waited = 0; waited < 3000 && spec_waiting_read(late) == null; waited++) @(posedge clk);
+    taken_during = spec_waiting_read(late) != null && spec_waiting_read(late).read_id == free_id;
+    $display(
+        "tb spec_id_lookup: burst on read ID %0d paused at beat %0d, %s", free_id, pause_at_beat,
+        taken_during ? "a read takes that ID and is sent" : "no read takes that ID while the burst lasts");
+    wait_cycles(20);
+    pause_at_beat = -1;
+    wait_done(late);
+    expect_that(late.status == StatusOk && late.reads_used == 1, $sformatf(
+                "a read that takes the ID of a burst begun while it was free completes OK with one read (status %0d, reads %0d)",
+                late.status,
+                late.reads_used
+                ));
+    foreach (outstanding[i]) outstanding[i].ready_cycle = cycle;
+    clear_rules();
+    foreach (holders[i]) wait_done(holders[i]);
+    foreach (holders[i])
+    expect_that(holders[i].status == StatusOk, $sformatf("%s completes OK", holders[i].name()));
+    drain();
+    meet_expect_irq(32'h4, "a burst begun on a free read ID");
+    meet_expect_counts("a burst begun on a free read ID", CountUnknownId, 1);
+    meet_settle();
+  end
+endtask
