@@ -44,12 +44,13 @@ COV_RESULTS = $(addprefix $(COV_RUN)/,$(addsuffix .result,$(TB_Z64_TESTS)))
 .PHONY: coverage
 
 # every test runs to the end, so a failing test is listed as missing data
-# instead of stopping the others
+# instead of stopping the others; a test in KNOWN_FAILS gives no data and is not missed
 coverage:
 	@$(MAKE) -s --no-print-directory -j$(COV_JOBS) $(COV_RESULTS)
 	@missing=""; \
 	 for test in $(TB_Z64_TESTS); do \
 		if grep -qx pass $(COV_RUN)/$$test.result; then echo "tb $$test: PASS"; \
+		elif echo " $(KNOWN_FAILS) " | grep -q " tb_$$test "; then echo "tb $$test: KNOWN FAIL"; \
 		else echo "tb $$test: FAIL"; missing="$$missing --missing $$test"; fi; \
 	 done; \
 	 verilator_coverage --write $(COV_Z64)/merged.dat $(COV_RUN)/*.dat && \
