@@ -201,18 +201,8 @@ weakness found in review or by a test.
   is taken as that read's answer, and `READ_FAULT_COUNT` reads 2 where the
   scoreboard allows at most 1. Whether the scoreboard or the design is wrong
   has not been decided.
-- The *Interface specification* leaves open points that the tests check as
-  bounds or avoid: the delay from a burst's fault or wrong length to its
-  counter and interrupt bit (about 27 cycles seen), the delay from a
-  cancel's command beat to its context, whether a cancel with page type 7
-  is an unknown opcode (the design counts it as a cancel), whether a request
-  that times out while it waits for a soft buffer has entered tier 3 (it
-  reports tier 0), what a faulted or wrong-length burst on an unknown read
-  ID counts, and at which beat a burst's read ID is looked up when a read
-  takes that ID during the burst.
-- `tb_meet_reset` is not run on the build without options, because its
-  table-retry search relies on the bit-flipping decoder. The 32-bit counter
-  wrap and the statistics saturation are not tested at the top level.
+- The 32-bit counter wrap and the statistics saturation are not tested at
+  the top level.
 - The sequencer's event arbiter holds start and sweep-result events while a
   tier 0 or tier 1 read is on offer. No test aims at that case, and
   `tvn_seq_pkg` keeps a lowest-set-bit search of its own beside the shared
