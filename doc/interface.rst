@@ -517,11 +517,10 @@ was taken, provided ``out_tready`` and ``cpl_tready`` are high throughout.
 Cycles in which either is low may add to that bound one for one.
 
 A watchdog takes effect on its request in the cycle it fires. A cancel of a
-busy tag takes effect on its request at least one and at most 8 cycles after
-its command beat is taken. A cancel taken at least 9 cycles before the
-watchdog fires therefore completes the request as cancelled (unless it was
-committed), and a cancel taken in the cycle the watchdog fires or later finds
-it timed out.
+busy tag takes effect on its request 1 to 8 cycles after its command beat is
+taken. A cancel taken at least 9 cycles before the watchdog fires therefore
+wins over it, and a cancel taken in the cycle the watchdog fires or later
+loses to it.
 
 Meeting requests
 ----------------
