@@ -167,6 +167,7 @@ module tvn_tb_top;
   bit burst_active;
   tvn_tb_read burst_read;
   int burst_id;
+  bit burst_owned;
   bits_t burst_bits;
   int burst_beat;
   int burst_total;
@@ -349,11 +350,15 @@ module tvn_tb_top;
   endfunction
 
   function automatic void flash_data_step();
+    // the read ID is looked up at the first beat
     if (fdata_tvalid && fdata_tready) begin
+      if (burst_beat == 0) burst_owned = sb.owner.exists(burst_id);
       burst_beat++;
       if (fdata_tlast) begin
-        sb.on_burst(burst_id, burst_read, burst_bits, burst_read != null && burst_read.fault,
-                    burst_read != null ? burst_read.length_delta : 0, cycle);
+        if (burst_read == null && !burst_owned) sb.bump(CountUnknownId, sb.counts_exact);
+        else
+          sb.on_burst(burst_id, burst_read, burst_bits, burst_read != null && burst_read.fault,
+                      burst_read != null ? burst_read.length_delta : 0, cycle);
         if (burst_read != null) burst_read.sent = 1;
         burst_active = 0;
       end
