@@ -333,9 +333,9 @@ task automatic test_spec_id_lookup();
     send(late);
     for (int waited = 0; waited < 3000 && spec_waiting_read(late) == null; waited++) @(posedge clk);
     taken_during = spec_waiting_read(late) != null && spec_waiting_read(late).read_id == free_id;
-    $display(
-        "tb spec_id_lookup: burst on read ID %0d paused at beat %0d, %s", free_id, pause_at_beat,
-        taken_during ? "a read takes that ID and is sent" : "no read takes that ID while the burst lasts");
+    $display("tb spec_id_lookup: burst on read ID %0d paused at beat %0d, read ID taken %0d",
+             free_id, pause_at_beat, taken_during);
+    expect_that(taken_during, "a read takes the ID of the paused burst and is sent");
     wait_cycles(20);
     pause_at_beat = -1;
     wait_done(late);
