@@ -147,7 +147,7 @@ function automatic tvn_tb_request spec_failing_request(int tag, int retry_budget
                                                        int budget_code = 16'hFFFF);
   tvn_tb_request request;
   request = make_request(tag, CellsClean, 1.0e-3, 0.0, retry_budget, budget_code, 0);
-  flash.strong_errors(request.page, 140);
+  flash.strong_errors(request.page, 140 * Z / 64);
   return request;
 endfunction
 
