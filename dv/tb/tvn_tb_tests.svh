@@ -1226,9 +1226,14 @@ int started_index = -1;
 `TVN_TB_TEST(meet_reset, 45)
 `TVN_TB_TEST(meet_id_reuse, 46)
 `TVN_TB_TEST(meet_reserved, 47)
+`TVN_TB_TEST(spec_counter_delay, 48)
+`TVN_TB_TEST(spec_cancel_delay, 49)
+`TVN_TB_TEST(spec_wait_tier, 50)
+`TVN_TB_TEST(spec_unknown_errors, 51)
+`TVN_TB_TEST(spec_id_lookup, 52)
 `TVN_TB_TEST(stress_reset_pulse, 54)
 
-localparam string TestNames[58] = '{
+localparam string TestNames[55] = '{
     "clean",
     "erased",
     "hard",
@@ -1277,16 +1282,13 @@ localparam string TestNames[58] = '{
     "meet_reset",
     "meet_id_reuse",
     "meet_reserved",
+    "spec_counter_delay",
+    "spec_cancel_delay",
+    "spec_wait_tier",
+    "spec_unknown_errors",
+    "spec_id_lookup",
     "",
-    "",
-    "",
-    "",
-    "",
-    "",
-    "stress_reset_pulse",
-    "",
-    "",
-    ""
+    "stress_reset_pulse"
 };
 
 task automatic run_test();

@@ -162,10 +162,12 @@ module tvn_tb_top;
   tvn_tb_read outstanding[$];
   tvn_tb_read presented_read;
   int unknown_bursts[$];
+  int unknown_errors[$];
   int forced_errors[$];
   bit burst_active;
   tvn_tb_read burst_read;
   int burst_id;
+  bit burst_owned;
   bits_t burst_bits;
   int burst_beat;
   int burst_total;
@@ -192,6 +194,7 @@ module tvn_tb_top;
   function automatic void clear_channel();
     outstanding.delete();
     unknown_bursts.delete();
+    unknown_errors.delete();
     presented_read = null;
     burst_active = 0;
     burst_read = null;
@@ -212,13 +215,17 @@ module tvn_tb_top;
     int pick;
     int ready[$];
 
+    // an unknown burst takes its error, coded as in forced_errors, from unknown_errors
     if (unknown_bursts.size() > 0) begin
       burst_read = null;
       burst_id   = unknown_bursts.pop_front();
       burst_bits = new[N];
       foreach (burst_bits[i]) burst_bits[i] = byte'(rng.below(2));
+      forced = unknown_errors.size() > 0 ? unknown_errors.pop_front() : 0;
       burst_total = BurstBeats;
-      burst_fault_beat = -1;
+      if (forced == 2) burst_total -= rng.range(1, BurstBeats - 1);
+      if (forced == 3) burst_total += rng.range(1, 4);
+      burst_fault_beat = forced == 1 ? rng.range(0, burst_total - 1) : -1;
       burst_beat = 0;
       burst_active = 1;
       return;
@@ -343,11 +350,15 @@ module tvn_tb_top;
   endfunction
 
   function automatic void flash_data_step();
+    // the read ID is looked up at the first beat
     if (fdata_tvalid && fdata_tready) begin
+      if (burst_beat == 0) burst_owned = sb.owner.exists(burst_id);
       burst_beat++;
       if (fdata_tlast) begin
-        sb.on_burst(burst_id, burst_read, burst_bits, burst_read != null && burst_read.fault,
-                    burst_read != null ? burst_read.length_delta : 0, cycle);
+        if (burst_read == null && !burst_owned) sb.bump(CountUnknownId, sb.counts_exact);
+        else
+          sb.on_burst(burst_id, burst_read, burst_bits, burst_read != null && burst_read.fault,
+                      burst_read != null ? burst_read.length_delta : 0, cycle);
         if (burst_read != null) burst_read.sent = 1;
         burst_active = 0;
       end
@@ -455,6 +466,7 @@ module tvn_tb_top;
   `include "tvn_tb_kill_tests.svh"
   `include "tvn_tb_stress_tests.svh"
   `include "tvn_tb_meet_tests.svh"
+  `include "tvn_tb_spec_tests.svh"
 
   initial begin
     rst_n = 1'b0;

@@ -215,15 +215,5 @@ weakness found in review or by a test.
   seeds 203, 212 and 213 in that mode, `tb_stress_soft` on seed 202 with
   `+stress_requests=20` and `tb_stress` on seed 202 with `+stress_waves=6`.
   The other seeds were not run again.
-- The *Interface specification* leaves open points that the tests check as
-  bounds or avoid: the delay from a burst's fault or wrong length to its
-  counter and interrupt bit (about 27 cycles seen), the delay from a
-  cancel's command beat to its context, whether a cancel with page type 7
-  is an unknown opcode (the design counts it as a cancel), whether a request
-  that times out while it waits for a soft buffer has entered tier 3 (it
-  reports tier 0), what a faulted or wrong-length burst on an unknown read
-  ID counts, and at which beat a burst's read ID is looked up when a read
-  takes that ID during the burst.
-- `tb_meet_reset` is not run on the build without options, because its
-  table-retry search relies on the bit-flipping decoder. The 32-bit counter
-  wrap and the statistics saturation are not tested at the top level.
+- The 32-bit counter wrap and the statistics saturation are not tested at
+  the top level.
