@@ -8,16 +8,20 @@ jobs=${TEST_JOBS:-$(nproc)}
 build=${BUILD:-build}
 logs=$build/logs
 mkdir -p "$logs"
-rm -f "$logs"/*.status "$logs"/*.seconds
+rm -f "$logs"/*.status "$logs"/*.seconds "$logs"/*.cpu
 
+# wall seconds and processor seconds (user and system) of each test
 run_one() {
   local begin=$SECONDS
-  if make --no-print-directory BUILD="$build" "test-$1" >"$logs/$1.log" 2>&1; then
+  local TIMEFORMAT='%U %S'
+  local status=0
+  { time make --no-print-directory BUILD="$build" "test-$1" >"$logs/$1.log" 2>&1 || status=1; } 2>"$logs/$1.cpu"
+  if [ "$status" -eq 0 ]; then
     echo pass >"$logs/$1.status"
   else
     echo fail >"$logs/$1.status"
   fi
-  echo $((SECONDS - begin)) >"$logs/$1.seconds"
+  echo "$((SECONDS - begin)) s, cpu $(awk '{printf "%d", $1 + $2}' "$logs/$1.cpu") s" >"$logs/$1.seconds"
 }
 export -f run_one
 export build logs
@@ -37,9 +41,9 @@ failed=0
 known=()
 for t in "$@"; do
   status=$(cat "$logs/$t.status" 2>/dev/null || echo fail)
-  seconds=$(cat "$logs/$t.seconds" 2>/dev/null || echo "?")
+  seconds=$(cat "$logs/$t.seconds" 2>/dev/null || echo "? s")
   if [ "$status" = pass ]; then
-    echo "PASS $t ($seconds s)"
+    echo "PASS $t ($seconds)"
     passed=$((passed + 1))
   elif [[ " ${KNOWN_FAILS:-} " == *" $t "* ]]; then
     echo "KNOWN FAIL $t ($logs/$t.log)"
