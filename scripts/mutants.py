@@ -153,16 +153,28 @@ def cost(test):
 CACHE = os.path.abspath(os.path.join("build", "ccache"))
 
 
-def make(work, target, limit):
+def make(work, target, limit, usage=None):
+    """Runs one make; adds its processor seconds, children included, to usage["cpu"]."""
     # every worker holds one core, so each make runs one job at a time
     command = ["make", "--no-print-directory", "-C", work, "JOBS=1", f"CCACHE_DIR={CACHE}", target]
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
-    try:
-        log, _ = process.communicate(timeout=limit)
-    except subprocess.TimeoutExpired:
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
         os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
+
+    timer = threading.Timer(limit, expire)
+    timer.start()
+    log = process.stdout.read()
+    process.stdout.close()
+    _, status, resources = os.wait4(process.pid, 0)
+    timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if usage is not None:
+        usage["cpu"] = usage.get("cpu", 0) + resources.ru_utime + resources.ru_stime
+    if expired.is_set():
         return None, ""
     return process.returncode, log
 
@@ -226,7 +238,8 @@ def run_one(row, base, limit):
     moved = f", line {row['line']} now {number}" if number != int(row["line"]) else ""
 
     # a wall-clock limit keeps a hung run from stopping the table; it is never a kill
-    status, log = make(work, f"build-{row['test']}", limit)
+    build_usage, test_usage = {}, {}
+    status, log = make(work, f"build-{row['test']}", limit, build_usage)
     built = time.monotonic()
     if status is None:
         verdict, text = "timeout", "build ran past the wall-clock limit (not a kill)"
@@ -235,7 +248,7 @@ def run_one(row, base, limit):
     elif status != 0:
         verdict, text = "nobuild", "does not build"
     else:
-        status, log = make(work, f"test-{row['test']}", limit)
+        status, log = make(work, f"test-{row['test']}", limit, test_usage)
         if status is None:
             verdict, text = "timeout", "test ran past the wall-clock limit (not a kill)"
         elif status != 0:
@@ -248,7 +261,8 @@ def run_one(row, base, limit):
         unmutated = baseline(row["test"], base, limit)
         if unmutated != "pass":
             verdict, text = "baseline", f"no verdict, {row['test']} {unmutated}"
-    timing = f"build {built - started:.0f} s, test {finished - built:.0f} s"
+    timing = (f"build {built - started:.0f} s, cpu {build_usage.get('cpu', 0):.0f} s, "
+              f"test {finished - built:.0f} s, cpu {test_usage.get('cpu', 0):.0f} s")
     return dict(row=row, verdict=verdict, line=number, text=f"{text}{moved} ({timing})",
                 seconds=finished - started)
 
