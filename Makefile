@@ -19,8 +19,10 @@ JOBS ?= $(shell nproc)
 # with one changed file finds the other units in the compiler cache.
 VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1 --output-groups 8
 
-# every simulation model, see scripts/verilate.sh
-VERILATOR_BUILD := bash scripts/verilate.sh
+# Every simulation model, see scripts/verilate.sh. The fast path compiles at -Og, which took
+# 36 % less compile time than -O1 for the Z = 64 top-level testbench and ran its soft test 7 %
+# slower. Verilator's default -Os compiles slower than both.
+VERILATOR_BUILD := bash scripts/verilate.sh -MAKEFLAGS OPT_FAST=-Og
 
 # Compiler cache of the model builds, the mutant copies included. Paths under the tree are
 # hashed relative to it, so that a copy of the tree hits the objects of the tree. The mutant

@@ -22,7 +22,7 @@ BF_CODE_HEADER := $(BF_BUILD)/include/tvn_code.h
 
 BF_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
-	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
+	-CFLAGS "-I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
 
 BF_SOURCES := $(BF_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_BF) rtl/bf/tvn_bf_bind.sv \
 	dv/bf/tb_bf.sv

@@ -9,11 +9,11 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_TB_FILES := rtl/tvn_top_sim.f rtl/tvn_top.f rtl/tvn_checkers.f $(wildcard dv/tb/*.sv dv/tb/*.svh) \
 	dv/model/tvn_model.c dv/model/tvn_model_dpi.c dv/model/tvn_model_dpi_pkg.sv
 
-# -O1 reaches only the hot code, because the cold code holds the coverage setup, one
-# routine of thousands of lines that takes minutes to optimize
+# the fast path's optimization reaches only the hot code, because the cold code holds the
+# coverage setup, one routine of thousands of lines that takes minutes to optimize
 COV_VERILATOR := $(VERILATOR_BUILD) --cc --exe --build --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
 	--coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
-	--timescale 1ns/1ps -Idv/tb -MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath dv/model) -I$(abspath $(COV_Z64)/include)"
+	--timescale 1ns/1ps -Idv/tb -CFLAGS "-I$(abspath dv/model) -I$(abspath $(COV_Z64)/include)"
 
 TEST_SOURCES += $(COV_Z64)/include/tvn_code.h
 

@@ -31,7 +31,7 @@ $(MODEL_LIB): $(MODEL_C) $(MODEL_DIR)/tvn_model.h $(MODEL_HEADER)
 $(MODEL_BUILD)/dpi/tvn_model_dpi_tb: $(MODEL_DIR)/tvn_model_dpi_pkg.sv $(MODEL_DIR)/tvn_model_dpi_tb.sv \
 		$(MODEL_C) $(MODEL_DIR)/tvn_model_dpi.c $(MODEL_HEADER)
 	$(MODEL_VERILATOR) --top-module tvn_model_dpi_tb --Mdir $(@D) -o tvn_model_dpi_tb \
-		-MAKEFLAGS OPT_FAST=-O2 -CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath $(MODEL_BUILD))" \
+		-CFLAGS "-I$(abspath $(MODEL_DIR)) -I$(abspath $(MODEL_BUILD))" \
 		$(MODEL_DIR)/tvn_model_dpi_pkg.sv $(MODEL_DIR)/tvn_model_dpi_tb.sv \
 		$(abspath $(MODEL_C) $(MODEL_DIR)/tvn_model_dpi.c) >$(MODEL_BUILD)/dpi_build.log 2>&1 || { tail -n 30 $(MODEL_BUILD)/dpi_build.log; exit 1; }
 

@@ -35,7 +35,7 @@ MS_CODE_HEADER := $(MS_BUILD)/include/tvn_code.h
 
 MS_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O2 \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) \
-	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(MS_BUILD)/include) -I$(abspath dv/model)"
+	-CFLAGS "-I$(abspath $(MS_BUILD)/include) -I$(abspath dv/model)"
 
 MS_SOURCES := $(MS_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_MS) rtl/ms/tvn_ms_bind.sv \
 	dv/ms/tvn_ms_tb.sv

@@ -71,7 +71,7 @@ SCHED_TB_FILES := $(LINT_FILES_COMMON) $(SIM_FILES_MACROS) $(LINT_FILES_SCHED) \
 
 # the testbench links the C model in every variant, and only the bit-flipping ones call it
 SCHED_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
-SCHED_MODEL_FLAGS := -MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
+SCHED_MODEL_FLAGS := -CFLAGS "-I$(abspath $(BF_BUILD)/include) -I$(abspath dv/model)"
 
 # variant name, then its parameters
 SCHED_VARIANTS := sched_unit:-GZ=64 \

@@ -17,7 +17,7 @@ TB_CODE_HEADER := $(TB_BUILD)/include/tvn_code.h
 
 TB_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
-	-MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
+	-CFLAGS "-I$(abspath dv/model) -I$(abspath $(TB_BUILD)/include)"
 
 TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout tag_reuse \
 	flash_errors bad_commands budget_edges reset registers interrupt random \
