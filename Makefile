@@ -19,8 +19,8 @@ JOBS ?= $(shell nproc)
 # with one changed file finds the other units in the compiler cache.
 VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1 --output-groups 8
 
-# Every simulation model, see scripts/verilate.sh. The fast path compiles at -Og, which took
-# 36 % less compile time than -O1 for the Z = 64 top-level testbench and ran its soft test 7 %
+# Every simulation model, see scripts/verilate.sh. The fast path compiles at -Og, which builds
+# the top-level testbenches in a third less processor time than -O1 and runs them about 7 %
 # slower. Verilator's default -Os compiles slower than both.
 VERILATOR_BUILD := bash scripts/verilate.sh -MAKEFLAGS OPT_FAST=-Og
 

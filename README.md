@@ -107,13 +107,19 @@ and `make elab` run all their builds at once.
 `make test` makes every build first under one job server of `JOBS` jobs, from
 which each Verilator build takes its compile jobs, and then runs the tests
 `JOBS` at a time, the longest first. The mutant runner works on one row a
-core, and each row builds with one job.
+core, and each row builds with one job. Both runners print the wall time and
+the processor time of every test or row, the build and the test of a row
+apart.
 
 Every simulation model is compiled through ccache, with its cache in
 `build/ccache`. The mutant copies share that cache, so a mutant recompiles
 only the compile units that its fault changes. Verilator groups the C++ files
 of a model into eight compile units on any machine, and the objects and
-precompiled headers of a model are removed once its binary is linked. A run
+precompiled headers of a model are removed once its binary is linked. The
+fast path of every model is compiled at `-Og` (Verilator's `OPT_FAST`), the
+cold path without optimization and Verilator's own library at `-Os`. The
+three top-level builds took 1,324 s of processor time at `-Og` against
+2,086 s at `-O1`, and `tb_soft_bare` ran 73 s against 68 s. A run
 of the instrumented Z = 64 build (`build/cov_z64/Vtvn_tb_top`) that names no
 coverage file writes `coverage.dat` beside the binary.
 
