@@ -19,9 +19,9 @@ JOBS ?= $(shell nproc)
 # with one changed file finds the other units in the compiler cache.
 VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1 --output-groups 8
 
-# Every simulation model, see scripts/verilate.sh. The fast path compiles at -Og, which builds
-# the top-level testbenches in a third less processor time than -O1 and runs them about 7 %
-# slower. Verilator's default -Os compiles slower than both.
+# Every simulation model, see scripts/verilate.sh. The fast path compiles at -Og. Against -O1 it
+# cut the processor time of the test builds by a third and raised that of the test runs by about
+# a third, the Z = 512 runs most. Verilator's default -Os compiles slower than -O1.
 VERILATOR_BUILD := bash scripts/verilate.sh -MAKEFLAGS OPT_FAST=-Og
 
 # Compiler cache of the model builds, the mutant copies included. Paths under the tree are

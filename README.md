@@ -117,9 +117,12 @@ only the compile units that its fault changes. Verilator groups the C++ files
 of a model into eight compile units on any machine, and the objects and
 precompiled headers of a model are removed once its binary is linked. The
 fast path of every model is compiled at `-Og` (Verilator's `OPT_FAST`), the
-cold path without optimization and Verilator's own library at `-Os`. The
-three top-level builds took 1,324 s of processor time at `-Og` against
-2,086 s at `-O1`, and `tb_soft_bare` ran 73 s against 68 s. A run
+cold path without optimization and Verilator's own library at `-Os`. In a
+clean clone with three jobs, the 30 model builds of `make test` took 2,856 s
+of processor time at `-Og` against 4,390 s at `-O1` (and `-Os` for the units
+that named no level). The runs are slower at `-Og`: the 79 tests took
+2,103 s on two cores against 1,553 s at `-O1` on three, and the Z = 512
+runs lost most (`tb_throughput_z512` 51 s against 28 s). A run
 of the instrumented Z = 64 build (`build/cov_z64/Vtvn_tb_top`) that names no
 coverage file writes `coverage.dat` beside the binary.
 
@@ -156,8 +159,8 @@ product's, and the conditions are those of the test.
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after the listed exclusions, over the 48 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | 1,683 s (lint 49 s, elab 19 s, formal 60 s, test 905 s with 79 tests, coverage 4 s, mutants 646 s) and 11,104 s of processor time, in a clean clone with an empty HOME, for the commit before the last README and *Microarchitecture* edits | `bash .ci/run` |
-| CI wall time on two cores | two hours | an earlier commit with 64 tests: 8,068 s (lint 206 s, elab 122 s, formal 211 s, test 5,935 s, coverage 5 s, mutants 1,589 s) and 8,847 s of processor time, every stage passing, in a clean clone with an empty HOME under `taskset -c 6,7`, while other builds held the load average of the eight cores between 20 and 30 | `bash .ci/run` |
+| CI wall time on this machine (8 cores) | half an hour | 1,683 s (lint 49 s, elab 19 s, formal 60 s, test 905 s with 79 tests, coverage 4 s, mutants 646 s) and 11,104 s of processor time, in a clean clone with an empty HOME, for commit 9d67fdc, before the model builds moved to `-Og`; not measured since | `bash .ci/run` |
+| CI wall time on two cores | two hours | 4,056 s (lint 137 s, elab 45 s, formal 129 s, test 2,498 s with 79 tests, coverage 4 s, mutants 1,243 s) and 7,653 s of processor time (lint 254 s, elab 85 s, formal 216 s, test 4,778 s, coverage 2 s, mutants 2,318 s), every stage passing, in a clean clone of commit df48ffa with an empty HOME under `taskset -c 6,7`, while other builds held the load average of the eight cores between 25 and 28 | `bash .ci/run` |
 | Disk use of one CI run | | 1.7 GB at most in `build/`, the compiler cache included, and 374 MB of it in the mutant copies on two cores; under the old rules each model folder kept its objects and precompiled headers, 163 to 289 MB for the eight models measured, against 2 to 49 MB now | `bash .ci/run` |
 
 ## Known issues
@@ -191,13 +194,20 @@ weakness found in review or by a test.
   netlist) on the Z = 64 netlist of the design before the min-sum core's
   registered stores, the sequencer's record file and the statistics read
   fix; the netlist of this release has not been simulated.
-- On two cores shared with other builds, CI of an earlier commit took
-  8,068 s, over its two-hour limit. It used 8,847 s of processor time,
-  5,385 s of them in the test stage, whose 30 model builds the compiler
-  cache hardly shortens because a clean clone starts with an empty cache. A
-  quiet two-core machine therefore needs at least 74 minutes for that
-  commit. The release's CI on eight cores used 11,104 s of processor time,
-  which is at least 93 minutes on two.
+- CI on two cores takes 68 minutes, within its two-hour limit, but its
+  7,653 s of processor time are 31 % below the 11,104 s of the eight-core
+  run of the commit before, short of the third that was sought, and the
+  two runs differ in cores and load. The test stage takes 4,778 s, 2,675 s
+  of them in its 30 model builds and 2,103 s in the runs, which `-Og` made
+  about a third slower than at `-O1`. Against the builds and runs of the
+  commit before in a clean clone on three cores (5,943 s), the stage is
+  20 % shorter. In the mutant stage the first rows of a unit rebuild most of
+  their model (m23 192 s, m03 181 s, m27 176 s of processor time), while
+  some later rows mostly hit the cache (m25 18 s, m36 13 s, m40 21 s). In a
+  separate run from a tree built at the earlier levels, m27 took 80 s and
+  m33 9 s with 95 % of the compiles found in the cache, against 176 s and
+  40 s in CI. Why the CI copies miss the objects of the tree has not been
+  found.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
 - `tb_stress_reset` fails on seed 109, one of ten seeds outside `make test`
