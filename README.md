@@ -196,7 +196,7 @@ weakness found in review or by a test.
   fix; the netlist of this release has not been simulated.
 - CI on two cores takes 68 minutes, within its two-hour limit, but its
   7,653 s of processor time are 31 % below the 11,104 s of the eight-core
-  run of the commit before, short of the third that was sought, and the
+  run of the commit before, less than a third, and the
   two runs differ in cores and load. The test stage takes 4,778 s, 2,675 s
   of them in its 30 model builds and 2,103 s in the runs, which `-Og` made
   about a third slower than at `-O1`. Against the builds and runs of the
