@@ -3,6 +3,7 @@ PNR_Z := 64
 PNR_ALL_UNITS := tvn_llr tvn_regs tvn_stats tvn_asm tvn_trk tvn_ctx tvn_syn tvn_out tvn_seq tvn_sched tvn_ms
 UNITS ?= $(PNR_ALL_UNITS)
 PNR_CORES ?= 4
+PNR_NICE ?= 10
 PNR_BUILD := $(BUILD)/pnr
 PNR_PORTS := $(PNR_BUILD)/ports_z$(PNR_Z).txt
 PNR_RTL := $(shell grep -v '^-' rtl/tvn_top.f)
@@ -27,10 +28,13 @@ $(BUILD)/flow_z$(PNR_Z)_%/top.sv: $(PNR_PORTS) syn/unit_top.py rtl/top/tvn_top.s
 
 # the stock flow to the final report, then one line of figures
 # the flow is rerun every time and redoes only stale steps
+# The flow runs at niceness PNR_NICE whether or not make was started under nice.
+# A second nice on top of "nice make pnr" put every flow step at 19, below the
+# other builds of the machine, and the router then got a small share of its cores.
 $(BUILD)/flow_z$(PNR_Z)_%/summary.txt: $(BUILD)/flow_z$(PNR_Z)_%/top.sv syn/config.mk syn/constraint.sdc syn/pnr_report.tcl pnr-force
 	@echo "layout $* at Z = $(PNR_Z), log in $(@D)/flow.log"
-	@start=$$(date +%s); \
-	 /usr/bin/time -f "%M" -o $(@D)/peak_kb.txt nice $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	@start=$$(date +%s); step=$$(( $(PNR_NICE) - $$(nice) )); \
+	 /usr/bin/time -f "%M" -o $(@D)/peak_kb.txt nice -n $$(( step > 0 ? step : 0 )) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(@D) FLOW_VARIANT=z$(PNR_Z) \
 		Z=$(PNR_Z) UNIT=$* UNIT_TOP=$(CURDIR)/$< NUM_CORES=$(PNR_CORES) finish >$(@D)/flow.log 2>&1; \
 	 status=$$?; echo $$(( $$(date +%s) - start )) >$(@D)/seconds.txt; \
