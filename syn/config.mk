@@ -41,6 +41,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # block stalls on one input path and stops at its buffer limit.
 export HOLD_SLACK_MARGIN = 20
 
+# Repair may add buffers up to this share of the instances, against 20 % in the
+# stock flow. Every input of a unit top has 20 ps of hold delay against 50 ps of
+# clock uncertainty, so a small unit with many inputs needs more hold buffers than
+# the stock share. The tracker stopped after clock-tree synthesis at 1,056 buffers,
+# its first repair pass only half done.
+export REPAIR_BUFFER_PERCENT = 50
+export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 2 2
