@@ -1327,22 +1327,37 @@ parasitics and after global routing on global-route parasitics, and both
 repairs look at the slow and the fast corner. Nothing repairs hold after
 detailed routing, and the extracted wires of the final layout lower the fast
 corner's hold slack against the global-route estimate, by 16.2 ps in the LLR
-mapper (+20.2 ps after global routing, +4.0 ps after extraction) and by 1.8
-ps in the register block. With the repair aimed at zero the two units had
-ended at -11.4 ps and -1.0 ps. Both repairs are aimed at a hold slack of 20 ps (``HOLD_SLACK_MARGIN`` in the
-flow configuration), while the clock, the uncertainty and the port delays are
-those of the block. At 30 ps the repair after clock-tree synthesis stalls. In
-the register block it keeps adding buffers to the path from ``pwdata[16]``
-into the LLR table's write data without moving it from +10.9 ps, and in the
-LLR mapper it stalls likewise at -11.3 ps on the write data of a
-``fakeregfile_128x64``. Both stop at the repair's buffer limit of a fifth of
-the instances, which ends the flow.
+mapper (+20.2 ps after global routing, +4.0 ps after extraction), 15.6 ps in
+the statistics unit, 7.3 ps in the tracker and 1.8 ps in the register block.
+With the repair aimed at zero the register block and the LLR mapper had ended
+at -1.0 ps and -11.4 ps. Both repairs are therefore aimed at a hold slack of
+20 ps (``HOLD_SLACK_MARGIN`` in the flow configuration), while the clock, the
+uncertainty and the port delays are those of the block.
+
+Every input of a unit top has a minimum delay of 20 ps against a clock
+uncertainty of 50 ps, and the write pins of the register-file macros have a
+library hold time of 50 ps, so a unit with many inputs and macros needs many
+hold buffers. The repair may add buffers up to half the instances of the unit
+(``REPAIR_BUFFER_PERCENT``, passed to both repairs by ``syn/hold_repair.tcl``),
+against a fifth in the stock flow. At a fifth, the tracker stopped after
+clock-tree synthesis with 1,056 buffers, and with half it completed with 1,701.
+The progress table of the repair names the worst endpoint, which improves only
+once a pass over all failing endpoints, so a pass cut short by the limit looks
+like a stall on one path. An earlier trial at 30 ps showed this pattern in the
+register block (+10.9 ps from ``pwdata[16]`` into the LLR table's write data)
+and in the LLR mapper (-11.3 ps on the write data of a ``fakeregfile_128x64``),
+and both stopped at the limit of a fifth. That trial has not been repeated with
+the higher limit.
 
 The table gives the units laid out with the 20 ps margin, each measured by
 ``make pnr UNITS=<unit> PNR_CORES=2``, two layouts at a time on a shared
-machine with a load average of 20 to 28. Cells are standard cells after
-routing, fill, tap and tie cells not counted. The run time is the wall time
-of all flow steps.
+machine with a load average of 10 to 33. The layout runs at niceness 10
+(``PNR_NICE``), like the other builds of the machine. The register block and
+the LLR mapper were laid out at niceness 19 and with the buffer limit of a
+fifth, and the first 20 minutes of the statistics unit ran at niceness 19.
+Cells are standard cells after routing, fill, tap and tie cells not counted.
+The run time is the wall time of all flow steps, and the peak memory is that
+of the largest step.
 
 .. list-table::
    :header-rows: 1
@@ -1363,6 +1378,14 @@ of all flow steps.
      - 0 of 3,618
      - 0
      - 62 min, 1.9 GB
+   * - Tracker (``tvn_trk``)
+     - 6,151
+     - 4
+     - +870.9 / +1,051.2 ps
+     - +77.5 / +11.1 ps
+     - 0 of 6,720
+     - 0
+     - 123 min, 3.3 GB
    * - LLR mapper (``tvn_llr``)
      - 8,497
      - 4
@@ -1371,6 +1394,14 @@ of all flow steps.
      - 0 of 9,351
      - 0
      - 136 min, 3.9 GB
+   * - Statistics (``tvn_stats``)
+     - 9,266
+     - 1
+     - +1,121.9 / +1,604.4 ps
+     - +80.7 / +4.5 ps
+     - 0 of 9,448
+     - 0
+     - 158 min, 3.9 GB
 
 The register block passes. Its worst setup path runs from ``paddr[3]``
 through the read multiplexer to ``prdata[20]``, and its worst hold path from
@@ -1378,6 +1409,17 @@ through the read multiplexer to ``prdata[20]``, and its worst hold path from
 buffers after clock-tree synthesis and none after global routing. Detailed
 routing needed four passes (721 violations after the first, none after the
 fourth).
+
+The tracker passes. Its worst hold path runs from ``figure_valid`` into the
+write enable of the sweep-figure ``fakeregfile_128x64`` at the fast corner, at
++11.1 ps against +18.4 ps after global routing. Its worst setup path runs from
+``sweep_reserve_gen[3]`` to ``sweep_reserve_ready``. Before repair, 740
+endpoints failed the 20 ps hold target, the worst at -72.8 ps on a read
+address of the history register file. Hold repair added 1,701 buffers after
+clock-tree synthesis and 50 after global routing, and the unit grew from 4,289
+cells after synthesis to 6,151. Detailed routing needed seven passes (1,237
+violations after the first, 154, 81, 7, 5, 5 and none after the seventh) and
+took 93 minutes of the run.
 
 The LLR mapper passes, with little hold slack to spare at the fast corner.
 Its worst hold path runs from ``llr_table_wdata[7]`` into the write data of a
@@ -1388,16 +1430,32 @@ clock-tree synthesis and 28 after global routing. Detailed routing needed
 four passes (2,008 violations after the first, 113 after the third, none
 after the fourth) and took 102 minutes of the run.
 
-The statistics unit (``tvn_stats``) has 8,457 cells and one
-``fakeregfile_128x64`` after synthesis. Its run was stopped early in detailed
-routing, so it has no figures after extraction. After global routing, on
-estimated wires and after 41 minutes of flow steps, the worst setup slack
-over both corners was +953.6 ps and the worst hold slack +20.1 ps. Hold
-repair had added 1,169 buffers after clock-tree synthesis and 9 after global
-routing. The assembler, the output unit, the tracker, the context
-manager and the syndrome unit have not been laid out. The units over 40,000
-cells (the min-sum core, the scheduler and the recovery sequencer) would each
-take many hours on this machine.
+The statistics unit passes, with as little hold slack at the fast corner as
+the LLR mapper. Its worst hold path runs from ``op_word[5]`` through four hold
+buffers into the write address of the ``fakeregfile_128x64`` that holds the
+high counter parts, at +4.5 ps against +20.1 ps after global routing. Its
+worst setup path runs from ``access_addr[0]`` to ``read_low[8]``. Hold repair
+added 1,154 buffers after clock-tree synthesis and 5 after global routing.
+Detailed routing needed four passes (2,060, 254, 137 and no violations) and
+took 132 minutes of the run.
+
+Detailed routing takes most of every run, and congestion is not the cause.
+After global routing the statistics unit uses 24 % of M2 and 19 % of M3 with
+no overflow, and the violations of the first pass are gone after four to
+seven passes. The second and third passes took as long as the first, and the
+pin access of the standard cells is computed once in global routing and again
+in detailed routing, 6 to 10 minutes each. The router runs ``PNR_CORES``
+threads, and on this machine its two threads together used 55 % of one core in
+the statistics unit and 53 % in the tracker. No flow variable shortens these
+steps without changing the result.
+
+The output unit (``tvn_out``, 4,669 cells and 2 ``fakeregfile_64x64`` after
+synthesis, laid out before it was split into two modules) and the assembler
+(``tvn_asm``, 10,088 cells and 12 ``fakeregfile_64x64``) were started last and
+stopped before the end. The syndrome unit (12,980 cells, no macros) and the
+context manager (about 25,000 cells) have not been laid out. The units over
+40,000 cells (the min-sum core, the scheduler and the recovery sequencer)
+would each take many hours on this machine.
 
 Arrays up to 4,096 bits stay in flops unless their wrapper is asked for
 macros. The tracker's figures and history, the statistics high parts and the
