@@ -1444,18 +1444,24 @@ After global routing the statistics unit uses 24 % of M2 and 19 % of M3 with
 no overflow, and the violations of the first pass are gone after four to
 seven passes. The second and third passes took as long as the first, and the
 pin access of the standard cells is computed once in global routing and again
-in detailed routing, 6 to 10 minutes each. The router runs ``PNR_CORES``
-threads, and on this machine its two threads together used 55 % of one core in
-the statistics unit and 53 % in the tracker. No flow variable shortens these
+in detailed routing, 2.5 to 10 minutes each with the load. The router runs
+``PNR_CORES`` threads, and on this machine its two threads together used 55 %
+of one core in the statistics unit and 53 % in the tracker. No flow variable shortens these
 steps without changing the result.
 
 The output unit (``tvn_out``, 4,669 cells and 2 ``fakeregfile_64x64`` after
-synthesis, laid out before it was split into two modules) and the assembler
-(``tvn_asm``, 10,088 cells and 12 ``fakeregfile_64x64``) were started last and
-stopped before the end. The syndrome unit (12,980 cells, no macros) and the
-context manager (about 25,000 cells) have not been laid out. The units over
-40,000 cells (the min-sum core, the scheduler and the recovery sequencer)
-would each take many hours on this machine.
+synthesis, laid out as one module) and the assembler (``tvn_asm``, 10,088
+cells and 12 ``fakeregfile_64x64``) were started last and stopped in detailed
+routing. After global routing, on estimated wires, the output unit had a worst
+setup slack of +678.7 ps and a worst hold slack of +20.3 ps over both corners,
+with 1,682 hold buffers from the repair after clock-tree synthesis and one
+after global routing. Its detailed routing had 1,152 violations after the first
+pass and 120 after the second. The assembler had +870.8 ps and +20.3 ps after
+global routing, with 3,885 and 16 hold buffers, which is more than the stock
+limit of a fifth would have allowed. The syndrome unit (12,980 cells, no
+macros) and the context manager (about 25,000 cells) have not been laid out.
+The units over 40,000 cells (the min-sum core, the scheduler and the recovery
+sequencer) would each take many hours on this machine.
 
 Arrays up to 4,096 bits stay in flops unless their wrapper is asked for
 macros. The tracker's figures and history, the statistics high parts and the
