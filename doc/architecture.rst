@@ -1328,7 +1328,8 @@ repairs look at the slow and the fast corner. Nothing repairs hold after
 detailed routing, and the extracted wires of the final layout lower the fast
 corner's hold slack against the global-route estimate, by 16.2 ps in the LLR
 mapper (+20.2 ps after global routing, +4.0 ps after extraction), 15.6 ps in
-the statistics unit, 7.3 ps in the tracker and 1.8 ps in the register block.
+the statistics unit, 7.3 ps in the tracker, 5.6 ps in the output unit and 1.8
+ps in the register block.
 With the repair aimed at zero the register block and the LLR mapper had ended
 at -1.0 ps and -11.4 ps. Both repairs are therefore aimed at a hold slack of
 20 ps (``HOLD_SLACK_MARGIN`` in the flow configuration), while the clock, the
@@ -1386,6 +1387,14 @@ of the largest step.
      - 0 of 6,720
      - 0
      - 123 min, 3.3 GB
+   * - Output unit (``tvn_out``)
+     - 6,703
+     - 2
+     - +731.3 / +991.6 ps
+     - +79.4 / +14.7 ps
+     - 0 of 7,342
+     - 0
+     - 47 min, 3.3 GB
    * - LLR mapper (``tvn_llr``)
      - 8,497
      - 4
@@ -1449,17 +1458,23 @@ in detailed routing, 2.5 to 10 minutes each with the load. The router runs
 of one core in the statistics unit and 53 % in the tracker. No flow variable shortens these
 steps without changing the result.
 
-The output unit (``tvn_out``, 4,669 cells and 2 ``fakeregfile_64x64`` after
-synthesis, laid out as one module) and the assembler (``tvn_asm``, 10,088
-cells and 12 ``fakeregfile_64x64``) were started last and stopped in detailed
-routing. After global routing, on estimated wires, the output unit had a worst
-setup slack of +678.7 ps and a worst hold slack of +20.3 ps over both corners,
-with 1,682 hold buffers from the repair after clock-tree synthesis and one
-after global routing. Its detailed routing had 1,152 violations after the first
-pass and 120 after the second. The assembler had +870.8 ps and +20.3 ps after
-global routing, with 3,885 and 16 hold buffers, which is more than the stock
-limit of a fifth would have allowed. The syndrome unit (12,980 cells, no
-macros) and the context manager (about 25,000 cells) have not been laid out.
+The output unit passes. It was laid out as one module, before the unit was
+split in two. Its worst hold path runs from ``partial_valid`` into
+``crc[5]`` at the fast corner, at +14.7 ps against +20.3 ps after global
+routing, and its worst setup path from ``ms_soft_header_valid`` to
+``ms_hard_header_ready``. Hold repair added 1,682 buffers after clock-tree
+synthesis and one after global routing. Detailed routing needed four passes
+(1,152, 120, 50 and no violations) and took 29 minutes at a load average
+of 10, when its two threads used 164 % of a core.
+
+The assembler (``tvn_asm``, 10,088 cells and 12 ``fakeregfile_64x64`` after
+synthesis) was started last and stopped in the first pass of detailed routing.
+After global routing, on estimated wires, its worst setup slack over both
+corners was +870.8 ps and its worst hold slack +20.3 ps, with 3,885 hold
+buffers from the repair after clock-tree synthesis and 16 after global
+routing. That is more than the stock limit of a fifth of its 12,687 instances
+would have allowed. The syndrome unit (12,980 cells, no macros) and the
+context manager (about 25,000 cells) have not been laid out.
 The units over 40,000 cells (the min-sum core, the scheduler and the recovery
 sequencer) would each take many hours on this machine.
 

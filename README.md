@@ -145,7 +145,7 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +314.8 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
 | Synthesis at Z = 512 | | 1,315,267 cells, 626 macros and 128,061 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's registered stores and the sequencer's record file | `make synth` |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: -2,845 ps with an ideal clock and no buffering, before placement; of the worst 3,000 endpoints 722 fail, 716 of them the read and write enables of the min-sum layer-minimum stores, where one gate drives 179 register-file macros (5.8 ns on that net), and six bits of the min-sum delay line at -626 ps; the reset paths, reported apart, have +449.5 ps; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin | `make synth` |
-| Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | four units pass, all routed with no DRC violation, with hold repair aimed at 20 ps (setup / hold, slow / fast): register block +473.2 / +846.5 ps, +58.3 / +18.3 ps; tracker +870.9 / +1,051.2 ps, +77.5 / +11.1 ps; LLR mapper +1,005.5 / +1,109.3 ps, +55.3 / +4.0 ps; statistics unit +1,121.9 / +1,604.4 ps, +80.7 / +4.5 ps; output unit and assembler stopped before the end; syndrome unit and context manager not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_trk PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2`, `make pnr UNITS=tvn_stats PNR_CORES=2` |
+| Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | five units pass, all routed with no DRC violation, with hold repair aimed at 20 ps (setup / hold, slow / fast): register block +473.2 / +846.5 ps, +58.3 / +18.3 ps; tracker +870.9 / +1,051.2 ps, +77.5 / +11.1 ps; output unit, laid out before its split, +731.3 / +991.6 ps, +79.4 / +14.7 ps; LLR mapper +1,005.5 / +1,109.3 ps, +55.3 / +4.0 ps; statistics unit +1,121.9 / +1,604.4 ps, +80.7 / +4.5 ps; assembler stopped in detailed routing; syndrome unit and context manager not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_trk PNR_CORES=2`, `make pnr UNITS=tvn_out PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2`, `make pnr UNITS=tvn_stats PNR_CORES=2` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown without reset; `tb clean` passes on the netlist; run on the netlist of the design before the min-sum core's registered stores, the sequencer's record file and the statistics read fix | `make gls` |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after the listed exclusions, over the 48 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
@@ -159,13 +159,14 @@ product's, and the conditions are those of the test.
 Each line is a failing target, a missed target, a feature not yet built or a
 weakness found in review or by a test.
 
-- `make pnr` passes four units only: the register block, the tracker, the
-  LLR mapper and the statistics unit. Three of them keep little hold slack
-  at the fast corner (LLR mapper +4.0 ps, statistics unit +4.5 ps, tracker
-  +11.1 ps), because the extracted wires take 7 to 16 ps of the 20 ps that
-  hold repair aims for, and nothing repairs hold after detailed routing. The
-  output unit and the assembler were stopped before the end, and the
-  syndrome unit and the context manager were not laid out. Each small unit
+- `make pnr` passes five units only: the register block, the tracker, the
+  output unit (as one module, before its split), the LLR mapper and the
+  statistics unit. Some keep little hold slack at the fast corner (LLR
+  mapper +4.0 ps, statistics unit +4.5 ps, tracker +11.1 ps), because the
+  extracted wires take 2 to 16 ps of the 20 ps that hold repair aims for,
+  and nothing repairs hold after detailed routing. The assembler was
+  stopped in detailed routing, and the syndrome unit and the context
+  manager were not laid out. Each small unit
   takes one to three hours on this machine, most of it in detailed routing.
   The min-sum core, the scheduler and the recovery sequencer are near or
   over 40,000 cells and would take many hours each. Before clock-tree
