@@ -37,8 +37,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # hold is repaired after clock-tree synthesis and again after global routing, on
 # estimated wires at both corners, and nothing repairs it after detailed routing;
 # the extracted wires of the final layout take up to 16.2 ps of hold at the fast
-# corner, so both repairs aim 20 ps past zero. At 30 ps the repair of the register
-# block stalls on one input path and stops at its buffer limit.
+# corner, so both repairs aim 20 ps past zero. A trial at 30 ps stopped in the register
+# block at the stock buffer limit and has not been repeated with the limit below.
 export HOLD_SLACK_MARGIN = 20
 
 # Repair may add buffers up to this share of the instances, against 20 % in the
