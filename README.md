@@ -154,7 +154,7 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +340.7 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
 | Synthesis at Z = 512 | | 1,144,561 standard cells, 540 macros and 139,193 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's reduction; 1 hour 47 minutes of synthesis at 5.4 GB on a shared machine | `make synth` |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: +322.7 ps with an ideal clock and no buffering, before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; the worst path between flops +736.4 ps, in the syndrome engine; no failing endpoint; the reset paths, reported apart, have +753.9 ps; worst hold before clock-tree synthesis -52.3 ps, from a tracker flop into a macro pin | `make synth` |
-| Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | register block passes: setup +473.2 / +846.5 ps, hold +58.3 / +18.3 ps (slow / fast); LLR mapper passes: setup +1,005.5 / +1,109.3 ps, hold +55.3 / +4.0 ps; both all routed with no DRC violation, with hold repair aimed at 20 ps; statistics unit stopped in detailed routing; other units not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2` |
+| Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | five units pass, all routed with no DRC violation, with hold repair aimed at 20 ps (setup / hold, slow / fast): register block +473.2 / +846.5 ps, +58.3 / +18.3 ps; tracker +870.9 / +1,051.2 ps, +77.5 / +11.1 ps; output unit, laid out before its split, +731.3 / +991.6 ps, +79.4 / +14.7 ps; LLR mapper +1,005.5 / +1,109.3 ps, +55.3 / +4.0 ps; statistics unit +1,121.9 / +1,604.4 ps, +80.7 / +4.5 ps; assembler stopped in detailed routing; syndrome unit and context manager not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_trk PNR_CORES=2`, `make pnr UNITS=tvn_out PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2`, `make pnr UNITS=tvn_stats PNR_CORES=2` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset; `tb clean` passes on the netlist (48 requests in 14,079 cycles), and so does `tb hard` (48 requests, 45 decodes, 43 finished by the bit-flipping decoder and two passed on to the min-sum core) | `make gls`, `make gls-tb GLS_TB_TEST=hard` |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after the listed exclusions, over the 48 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
@@ -168,16 +168,19 @@ product's, and the conditions are those of the test.
 Each line is a failing target, a missed target, a feature not yet built or a
 weakness found in review or by a test.
 
-- `make pnr` passes the register block and the LLR mapper only. The LLR
-  mapper keeps 4.0 ps of hold at the fast corner, because extraction takes
-  16.2 ps of the 20 ps that hold repair aims for. The statistics unit was
-  stopped in detailed routing (after global routing +953.6 ps setup and
-  +20.1 ps hold, estimated), and the assembler, output unit, tracker,
-  context manager and syndrome unit were not laid out. The min-sum core,
-  the scheduler and the recovery sequencer are near or over 40,000 cells and
-  would take many hours each on this machine. Before clock-tree synthesis
-  the whole block at Z = 64 has -52.3 ps of hold from a flop into a macro
-  pin, which only the layouts of the units repair.
+- `make pnr` passes five units only: the register block, the tracker, the
+  output unit (as one module, before its split), the LLR mapper and the
+  statistics unit. Some keep little hold slack at the fast corner (LLR
+  mapper +4.0 ps, statistics unit +4.5 ps, tracker +11.1 ps), because the
+  extracted wires take 2 to 16 ps of the 20 ps that hold repair aims for,
+  and nothing repairs hold after detailed routing. The assembler was
+  stopped in detailed routing, and the syndrome unit and the context
+  manager were not laid out. Each small unit
+  takes one to three hours on this machine, most of it in detailed routing.
+  The min-sum core, the scheduler and the recovery sequencer are near or
+  over 40,000 cells and would take many hours each. Before clock-tree
+  synthesis the whole block at Z = 64 has -52.3 ps of hold from a flop into
+  a macro pin, which only the layouts of the units repair.
 - The block run at Z = 64 (`make pnr-block-synth`) is of the min-sum core
   before its reduction, with 82,348 cells against its budget of 80,000. The
   core of this release has 71,663 cells synthesized alone by the synthesis
