@@ -156,10 +156,10 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: +322.7 ps with an ideal clock and no buffering, before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; the worst path between flops +736.4 ps, in the syndrome engine; no failing endpoint; the reset paths, reported apart, have +753.9 ps; worst hold before clock-tree synthesis -52.3 ps, from a tracker flop into a macro pin | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | five units pass, all routed with no DRC violation, with hold repair aimed at 20 ps (setup / hold, slow / fast): register block +473.2 / +846.5 ps, +58.3 / +18.3 ps; tracker +870.9 / +1,051.2 ps, +77.5 / +11.1 ps; output unit, laid out before its split, +731.3 / +991.6 ps, +79.4 / +14.7 ps; LLR mapper +1,005.5 / +1,109.3 ps, +55.3 / +4.0 ps; statistics unit +1,121.9 / +1,604.4 ps, +80.7 / +4.5 ps; assembler stopped in detailed routing; syndrome unit and context manager not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_trk PNR_CORES=2`, `make pnr UNITS=tvn_out PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2`, `make pnr UNITS=tvn_stats PNR_CORES=2` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset; `tb clean` passes on the netlist (48 requests in 14,079 cycles), and so does `tb hard` (48 requests, 45 decodes, 43 finished by the bit-flipping decoder and two passed on to the min-sum core) | `make gls`, `make gls-tb GLS_TB_TEST=hard` |
-| Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after the listed exclusions, over the 48 Z = 64 top-level tests, every cover point hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.6 % of branches after the listed exclusions, over the 51 Z = 64 top-level tests, every cover point hit | `make coverage` |
 | Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived; m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` |
-| CI wall time on this machine (8 cores) | half an hour | 1,683 s (lint 49 s, elab 19 s, formal 60 s, test 905 s with 79 tests, coverage 4 s, mutants 646 s) and 11,104 s of processor time, in a clean clone with an empty HOME, for commit 9d67fdc, before the model builds moved to `-Og`; not measured since | `bash .ci/run` |
+| CI wall time on this machine (8 cores) | half an hour | 1,515 s (lint 55 s, elab 22 s, formal 49 s, test 963 s with 86 tests, coverage 4 s, mutants 422 s) and 9,360 s of processor time (test 6,016 s, mutants 2,756 s), in a clean clone with an empty HOME, for commit 845384c, while one synthesis ran beside it | `bash .ci/run` |
 | CI wall time on two cores | two hours | 4,056 s (lint 137 s, elab 45 s, formal 129 s, test 2,498 s with 79 tests, coverage 4 s, mutants 1,243 s) and 7,653 s of processor time (lint 254 s, elab 85 s, formal 216 s, test 4,778 s, coverage 2 s, mutants 2,318 s), every stage passing, in a clean clone of commit df48ffa with an empty HOME under `taskset -c 6,7`, while other builds held the load average of the eight cores between 25 and 28 | `bash .ci/run` |
 | Disk use of one CI run | | 1.7 GB at most in `build/`, the compiler cache included, and 374 MB of it in the mutant copies on two cores; under the old rules each model folder kept its objects and precompiled headers, 163 to 289 MB for the eight models measured, against 2 to 49 MB now | `bash .ci/run` |
 
@@ -200,7 +200,9 @@ weakness found in review or by a test.
   neither decoder is simulated at gate level unless `tb hard` is run by hand
   (`make gls-tb GLS_TB_TEST=hard`, which passed on the same netlist).
 - CI on two cores passed in 68 minutes with 7,653 s of processor time, on a
-  loaded machine. The `-Og` builds take a third less processor time than at
+  loaded machine, for a commit with 79 tests. The release has 86 tests and
+  took 9,360 s of processor time on eight cores, which at the same share of
+  two cores would be about 83 minutes; it has not been run on two cores. The `-Og` builds take a third less processor time than at
   `-O1` and run about a third slower. In the mutant stage the first rows of
   a unit rebuild most of their model (m23 192 s, m03 181 s, m27 176 s of
   processor time), while a run from a built tree finds 95 % of its compiles
