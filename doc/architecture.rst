@@ -1249,13 +1249,15 @@ parent, and the output unit, the syndrome unit, the assembler, the tracker
 and the register block fall into the top level. The table gives standard
 cells (macros not counted) from the synthesis step of the OpenROAD flow at
 the slow corner. The Z = 64 run (``make pnr-block-synth``, 111 minutes to the
-end of the floorplan on a shared machine) and the Z = 512 run (``make synth``,
-107 minutes of synthesis and 5.4 GB) are both of the design before the
-min-sum core was reduced (Min-sum core), so the min-sum row also gives the
-reduced core synthesized alone by the unit flow of ``make pnr`` at Z = 64,
-synthesis step only. At Z = 512 the output unit, the syndrome unit and the
-assembler pass the size limit and become modules of their own, and they are
-counted in the last unit row as at Z = 64.
+end of the floorplan on a shared machine) is of the design before the min-sum
+core was reduced (Min-sum core), so the min-sum row also gives the reduced
+core synthesized alone by the unit flow of ``make pnr`` at Z = 64, synthesis
+step only. The Z = 512 run (``make synth``, 106 minutes of synthesis and
+5.7 GB) has the reduced core, and it is of this release before the output
+unit was split and the sequencer took the shared lowest-set-bit search, which
+change those units by tens of cells at Z = 64. At Z = 512 the output unit,
+the syndrome unit and the assembler pass the size limit and become modules of
+their own, and they are counted in the last unit row as at Z = 64.
 
 .. list-table::
    :header-rows: 1
@@ -1267,53 +1269,53 @@ counted in the last unit row as at Z = 64.
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
      - 82,348 (71,663 for the reduced core alone)
-     - 625,740
+     - 589,537
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Scheduler with the bit-flipping decoder
      - 39,348
-     - 245,494
+     - 245,232
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
      - 26,325
-     - 26,031
+     - 26,077
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
      - 24,700
-     - 24,849
+     - 24,821
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
      - 6,683
-     - 43,546
+     - 43,560
      - 7,000
      - Z table lookups a column.
    * - Statistics (``tvn_stats``)
      - 8,840
-     - 8,707
+     - 8,862
      - within the row below
      - The low 10 bits of each counter, its flags and the carry engine are
        flops, the high 22 bits a register file.
    * - Output unit, syndrome unit, assembler, tracker, registers and the
        top level
      - 34,025
-     - 170,194
+     - 170,365
      - 75,000 with the statistics
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history are register files.
    * - Total
      - 222,269
-     - 1,144,561
+     - 1,108,454
      - 262,000
      -
 
@@ -1324,7 +1326,7 @@ The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
 
 At Z = 512 the run has 540 macros (48 ``fakeram7_128x64``, 8
 ``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 203 ``fakeregfile_32x46``
-and 3 ``fakeregfile_64x64``) and 139,193 flops. The min-sum core holds 404 of
+and 3 ``fakeregfile_64x64``) and 132,691 flops. The min-sum core holds 404 of
 the macros, among them the 179 tiles of the layer-minimum store that both
 slots share.
 
@@ -1341,15 +1343,17 @@ power grid.
 
 At Z = 512 the data-path timing after synthesis (``syn/timing.tcl``, run on
 the synthesized netlist with an ideal clock and no buffering) meets 320 MHz.
-The worst setup slack is +322.7 ps, on the same input-to-output path as at
-Z = 64, and the worst path between flops has +736.4 ps, into the syndrome
-engine. No endpoint among the worst 3,000 fails. The reset paths, reported
-apart because ``rst_n`` reaches every flop through one net that placement
-buffers, have +753.9 ps. The worst hold slack is -52.3 ps, from the tracker
-flop into the sweep-figure macro as at Z = 64. An earlier run, before every
-macro input of the min-sum core came from a register copy per eight tiles,
-failed by 2,845 ps on the enables of the layer-minimum store, which one gate
-drove into 179 macros.
+The worst setup slack is +293.9 ps, on the same input-to-output path as at
+Z = 64, and the worst path between flops has +714.0 ps, into the syndrome
+engine. No endpoint fails, and none of the worst 3,000, down to +1,433 ps,
+lies in the min-sum core. The reset paths, reported apart because ``rst_n``
+reaches every flop through one net that placement buffers, have +807.9 ps.
+The worst hold slack is -52.3 ps, from the tracker flop into the
+sweep-figure macro as at Z = 64. The run of the core before its reduction
+gave +322.7 ps on the same path and 625,740 cells for the core. An earlier
+run, before every macro input of the core came from a register copy per
+eight tiles, failed by 2,845 ps on the enables of the layer-minimum store,
+which one gate drove into 179 macros.
 
 The whole block at Z = 64 is more than five times the 40,000 cells that one
 layout can take, and the min-sum core alone is twice that, so ``make pnr`` lays out the

@@ -152,8 +152,8 @@ product's, and the conditions are those of the test.
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit` |
 | Synthesis at Z = 64 | | 222,269 standard cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis | `make pnr-block-synth` |
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +340.7 ps with an ideal clock before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; worst hold before clock-tree synthesis -52.3 ps, from a flop into a macro pin; the floorplan runs to the end of its power grid | `make pnr-block-synth` |
-| Synthesis at Z = 512 | | 1,144,561 standard cells, 540 macros and 139,193 flops, by unit in the *Microarchitecture*, Synthesis, for the design before the min-sum core's reduction; 1 hour 47 minutes of synthesis at 5.4 GB on a shared machine | `make synth` |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: +322.7 ps with an ideal clock and no buffering, before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; the worst path between flops +736.4 ps, in the syndrome engine; no failing endpoint; the reset paths, reported apart, have +753.9 ps; worst hold before clock-tree synthesis -52.3 ps, from a tracker flop into a macro pin | `make synth` |
+| Synthesis at Z = 512 | | 1,108,454 standard cells, 540 macros and 132,691 flops, by unit in the *Microarchitecture*, Synthesis, for this release before the output unit's split and the sequencer's shared lowest-set-bit search; 1 hour 46 minutes of synthesis at 5.7 GB on a shared machine | `make synth` |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | same design: +293.9 ps with an ideal clock and no buffering, before placement, worst path from `fdata_tid` through the read-ID lookup to `fdata_tready`; the worst path between flops +714.0 ps, in the syndrome engine; no failing endpoint, and none of the worst 3,000 (down to +1,433 ps) in the min-sum core; the reset paths, reported apart, have +807.9 ps; worst hold before clock-tree synthesis -52.3 ps, from a tracker flop into a macro pin | `make synth` |
 | Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | five units pass, all routed with no DRC violation, with hold repair aimed at 20 ps (setup / hold, slow / fast): register block +473.2 / +846.5 ps, +58.3 / +18.3 ps; tracker +870.9 / +1,051.2 ps, +77.5 / +11.1 ps; output unit, laid out before its split, +731.3 / +991.6 ps, +79.4 / +14.7 ps; LLR mapper +1,005.5 / +1,109.3 ps, +55.3 / +4.0 ps; statistics unit +1,121.9 / +1,604.4 ps, +80.7 / +4.5 ps; assembler stopped in detailed routing; syndrome unit and context manager not laid out | `make pnr UNITS=tvn_regs PNR_CORES=2`, `make pnr UNITS=tvn_trk PNR_CORES=2`, `make pnr UNITS=tvn_out PNR_CORES=2`, `make pnr UNITS=tvn_llr PNR_CORES=2`, `make pnr UNITS=tvn_stats PNR_CORES=2` |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset; `tb clean` passes on the netlist (48 requests in 14,079 cycles), and so does `tb hard` (48 requests, 45 decodes, 43 finished by the bit-flipping decoder and two passed on to the min-sum core) | `make gls`, `make gls-tb GLS_TB_TEST=hard` |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.6 % of branches after the listed exclusions, over the 51 Z = 64 top-level tests, every cover point hit | `make coverage` |
@@ -186,13 +186,9 @@ weakness found in review or by a test.
   core of this release has 71,663 cells synthesized alone by the synthesis
   step of `make pnr UNITS=tvn_ms` (82,085 before), and the block run has not
   been repeated (*Microarchitecture*, Synthesis).
-- The Z = 512 synthesis (`make synth`), which meets setup, is of the design
-  before the min-sum core's reduction (rotators of 4:1 levels, the latest and
-  previous layer-minimum registers, the copies of the ROM index and of the
-  beat FIFO head). The logic depth of that core at Z = 512 has not been
-  timed. Its flop loads were counted at Z = 128 by `make ms-loads`, and the
-  figures at Z = 512 are worked out from the copies (*Microarchitecture*,
-  Min-sum core).
+- The flop loads of the min-sum core were counted at Z = 128 by
+  `make ms-loads`, and the figures at Z = 512 are worked out from the copies
+  (*Microarchitecture*, Min-sum core).
 - `make gls` passes on the Z = 64 netlist of the design before the min-sum
   core's reduction, but took 1 hour 53 minutes on the shared machine, 27
   minutes of it in the Yosys flattening and 48 minutes in the Verilator
