@@ -159,22 +159,38 @@ def make(work, target, limit, usage=None):
     command = ["make", "--no-print-directory", "-C", work, "JOBS=1", f"CCACHE_DIR={CACHE}", target]
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
-    expired = threading.Event()
+    lock = threading.Lock()
+    state = {"finished": False, "expired": False}
 
+    # A run that ends as the limit falls due is not a time-out. The timer kills only under
+    # the lock, while make has neither been marked finished nor exited.
     def expire():
-        expired.set()
-        os.killpg(process.pid, signal.SIGKILL)
+        with lock:
+            if state["finished"]:
+                return
+            if os.waitid(os.P_PID, process.pid, os.WEXITED | os.WNOHANG | os.WNOWAIT) is not None:
+                return
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                return
+            state["expired"] = True
 
     timer = threading.Timer(limit, expire)
     timer.start()
     log = process.stdout.read()
     process.stdout.close()
-    _, status, resources = os.wait4(process.pid, 0)
+
+    # make is reaped only after the timer can no longer fire, so that its group id is never reused under it
+    os.waitid(os.P_PID, process.pid, os.WEXITED | os.WNOWAIT)
+    with lock:
+        state["finished"] = True
     timer.cancel()
+    _, status, resources = os.wait4(process.pid, 0)
     process.returncode = os.waitstatus_to_exitcode(status)
     if usage is not None:
         usage["cpu"] = usage.get("cpu", 0) + resources.ru_utime + resources.ru_stime
-    if expired.is_set():
+    if state["expired"]:
         return None, ""
     return process.returncode, log
 
