@@ -1704,3 +1704,156 @@ only: ``completion_after_end``, ``status_from_first_event``,
 ``refusal_only_when_ended`` and ``kill_after_cancel_or_timeout``. The
 induction invariants read the completion queue's storage and are kept in the
 proof harness only.
+
+Build and test flow
+-------------------
+
+Every target that runs jobs side by side uses ``JOBS`` cores. The default is
+the number of cores that ``nproc`` reports, which honours ``taskset``, so
+``taskset -c 6,7 make test`` and ``make test JOBS=2`` both run on two cores.
+``make lint`` and ``make elab`` start all their builds at once.
+
+``make test`` works in two steps. First every build that a test needs is made
+under one make job server of ``JOBS`` jobs, and each Verilator build takes its
+C++ compile jobs from that server. The generated sources are written before
+any build starts, and a build that fails stops the run before any test, with
+its log in ``build/test-prep.log``. The tests then run ``JOBS`` at a time, the
+longest first, each with its log in ``build/logs``. The wall time and the
+processor time (user and system) of every test are printed, and the run ends
+with ``N passed, N failed``.
+
+The Z = 64 top-level tests run once, on the instrumented build
+``build/cov_z64/Vtvn_tb_top``, for both ``make test`` and ``make coverage``.
+A run of that binary that names no coverage file writes ``coverage.dat``
+beside the binary.
+
+Model builds
+~~~~~~~~~~~~
+
+Every simulation model is compiled through ccache, with its cache in
+``build/ccache``. Paths under the tree are hashed relative to it, so that a
+copy of the tree finds the objects of the tree. Verilator groups the C++ files
+of a model into eight compile units on any machine, and a rebuild after a
+change to one file finds the other units in the cache. Once a model is linked,
+its objects, archives and precompiled headers are removed, because they take
+hundreds of megabytes a model and a rebuild verilates anew. Before this rule,
+the eight model folders measured held 163 to 289 MB each, against 2 to 49 MB
+with it.
+
+The fast path of every model is compiled at ``-Og`` (Verilator's
+``OPT_FAST``), the cold path without optimization, and Verilator's own
+library at ``-Os``. This trades run time for build time. In a clean clone
+with three jobs, the 30 model builds of ``make test`` took 2,856 s of
+processor time at ``-Og`` against 4,390 s at ``-O1`` (with ``-Os`` for the
+units that named no level). The 79 test runs took 2,103 s on two cores at
+``-Og`` against 1,553 s at ``-O1`` on three, and the Z = 512 runs lost most
+(``tb_throughput_z512`` 51 s against 28 s).
+
+Mutant runner
+~~~~~~~~~~~~~
+
+``scripts/mutants.py run`` applies each row of ``dv/mutants/table.tsv`` to its
+own copy of the committed tree under ``build/mutants``, builds the row's test
+and then runs it. Each row holds one core and builds with one job. The copies
+share the compiler cache of the tree, so a copy need compile only the units
+that its fault changes. Each test also runs once without a mutant, ahead of
+the rows, and a failure counts as a kill only when that run passes.
+
+A build or a test that runs past the wall-clock limit (``--limit``, 3,600 s
+by default) has its process group killed and is reported as a time-out, which
+is never a kill. A run that ends as the limit falls due is taken as ended. The
+wall time and processor time of the build and of the test are printed for
+every row.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``bash .ci/run`` installs galois, and ccache when it is missing, and then runs
+lint, elab, formal, test, coverage and the mutants one after the other. It
+prints the wall time and processor time of each stage as it ends and again
+at the end. The formal stage runs alone, because every proof has a
+wall-clock limit.
+
+The table gives two runs, each in a clean clone with an empty ``HOME``. The
+eight-core run is of commit 845384c with 86 tests, while one synthesis ran
+beside it. The two-core run is of commit df48ffa with 79 tests, under
+``taskset -c 6,7``, while other builds held the load average of the eight
+cores between 25 and 28, and every stage passed. For the eight-core run only
+the processor time of the test and mutant stages was recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Eight cores, wall
+     - Eight cores, processor
+     - Two cores, wall
+     - Two cores, processor
+   * - lint
+     - 55 s
+     -
+     - 137 s
+     - 254 s
+   * - elab
+     - 22 s
+     -
+     - 45 s
+     - 85 s
+   * - formal
+     - 49 s
+     -
+     - 129 s
+     - 216 s
+   * - test
+     - 963 s
+     - 6,016 s
+     - 2,498 s
+     - 4,778 s
+   * - coverage
+     - 4 s
+     -
+     - 4 s
+     - 2 s
+   * - mutants
+     - 422 s
+     - 2,756 s
+     - 1,243 s
+     - 2,318 s
+   * - Total
+     - 1,515 s
+     - 9,360 s
+     - 4,056 s
+     - 7,653 s
+
+The two-core run used about 1.9 s of processor time a second of wall time.
+At that rate the 9,360 s of the eight-core run would take about 83 minutes on
+two cores. A CI run holds at most 1.7 GB in ``build/``, the compiler cache
+included, and on two cores 374 MB of it were mutant copies.
+
+In the two-core run the first mutant rows of a unit rebuilt most of their
+model (m23 192 s, m03 181 s and m27 176 s of processor time), while some later
+rows mostly hit the cache (m25 18 s, m36 13 s, m40 21 s). In a separate run
+from a built tree, 95 % of the compiles were found in the cache. Why the
+copies of a clean clone miss has not been found.
+
+Stress runs outside the test list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stress tests were also run by hand on ``build/cov_z64/Vtvn_tb_top`` with
+other seeds (``+seed``). ``tb_stress``, ``tb_stress_soft`` and
+``tb_stress_reset`` passed on seeds 111 to 140 (90 runs), and
+``tb_stress_reset`` on seed 109. Seed 109 had failed because the test's
+channel model returned bursts of reads issued before a reset, which the
+*Interface specification*, Reset, forbids of the channel sequencer. The test
+now resets its channel model with the block. What the block does with a stale
+burst is checked by ``tb_reset`` and ``tb_meet_reset``.
+
+With ``+stress_aggressive=1`` (cancels at completions, faulted and late soft
+reads, resets aimed at soft decodes), ``tb_stress`` and ``tb_stress_soft``
+passed on seed 201 and ``tb_stress_reset`` on 10 of seeds 201 to 211. Seed 203
+stopped on the scheduler checker's soft response latency just after a short
+reset. This was a fault of the checker, which is fixed and covered by
+``tb_stress_reset_pulse``. After the fix ``tb_stress_reset`` passed on seeds
+203, 212 and 213 in that mode, ``tb_stress_soft`` on seed 202 with
+``+stress_requests=20`` and ``tb_stress`` on seed 202 with
+``+stress_waves=6``. The other seeds were not run again.
