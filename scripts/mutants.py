@@ -12,7 +12,7 @@ import threading
 import time
 
 TABLE = "dv/mutants/table.tsv"
-# survivors listed with a reason, in the known issues of the README
+# survivors proved equivalent, each with its reason and eqy proof
 KNOWN = "dv/mutants/known_survivors.tsv"
 # rows that left the table because they did not build or their line was gone
 RETIRED = "dv/mutants/retired.tsv"
