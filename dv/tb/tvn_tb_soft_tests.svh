@@ -918,3 +918,58 @@ task automatic test_latency();
   expect_that(samples.size() >= count, $sformatf("at least %0d samples", count));
   expect_that(samples.size() > 0 && p999 <= 1000, "99.9th percentile within 1,000 cycles");
 endtask
+
+// a soft header passed over by a hard one takes the next free output buffer
+task automatic test_soft_priority();
+  tvn_tb_request blocker;
+  tvn_tb_request queued;
+  tvn_tb_request passed;
+  tvn_tb_request behind;
+  tvn_tb_request soft_read;
+  tvn_tb_attempt probe;
+  soft_only_ladder();
+
+  // both output buffers held by a stalled stream and the codeword ready behind it
+  out_ready_rate = 0;
+  blocker = make_request(1, CellsClean);
+  send(blocker);
+  while (!out_tvalid) @(posedge clk);
+  queued = make_request(2, CellsClean);
+  send(queued);
+
+  // soft read and two clean reads waiting for a buffer
+  soft_read = soft2_request(0, Soft2Ber, 3);
+  probe = soft2_probe(soft_read);
+  send(soft_read);
+
+  // Wait for each clean read before the next is sent, so that the bypass source
+  // presents them in this order.
+  passed = make_request(3, CellsClean);
+  send(passed);
+  wait_read_returned(passed);
+  behind = make_request(4, CellsClean);
+  send(behind);
+  wait_read_returned(behind);
+
+  // soft decode ends with its header waiting beside the first bypass header
+  wait_soft_merged(soft_read, TierSoft2);
+  wait_cycles(LoadCycles + (probe.ms_iterations + 4) * IterationCycles);
+  expect_that(blocker.beats == 0 && !queued.done && !passed.done && !behind.done && !soft_read.done,
+              "nothing streams while the output port is stalled");
+
+  out_ready_rate = 100;
+  drain();
+  $display("tb soft_priority: %0d soft iterations in the model, first beats at %0d %0d %0d %0d %0d",
+           probe.ms_iterations, blocker.first_beat_cycle, queued.first_beat_cycle,
+           passed.first_beat_cycle, soft_read.first_beat_cycle, behind.first_beat_cycle);
+  expect_that(blocker.status == StatusOk && queued.status == StatusOk &&
+              passed.status == StatusOk && behind.status == StatusOk,
+              "every clean read completes OK");
+  expect_that(soft_read.status == StatusOk && soft_read.tier == TierSoft2,
+              "the soft read recovers in the 2-bit soft tier");
+  expect_that(queued.first_beat_cycle < passed.first_beat_cycle &&
+              passed.first_beat_cycle < soft_read.first_beat_cycle,
+              "the first bypass codeword takes the buffer freed by the stalled stream");
+  expect_that(soft_read.first_beat_cycle < behind.first_beat_cycle,
+              "the passed-over soft codeword streams ahead of the next bypass codeword");
+endtask

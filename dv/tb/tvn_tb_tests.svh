@@ -1232,8 +1232,9 @@ int started_index = -1;
 `TVN_TB_TEST(spec_unknown_errors, 51)
 `TVN_TB_TEST(spec_id_lookup, 52)
 `TVN_TB_TEST(stress_reset_pulse, 54)
+`TVN_TB_TEST(soft_priority, 55)
 
-localparam string TestNames[55] = '{
+localparam string TestNames[56] = '{
     "clean",
     "erased",
     "hard",
@@ -1288,7 +1289,8 @@ localparam string TestNames[55] = '{
     "spec_unknown_errors",
     "spec_id_lookup",
     "",
-    "stress_reset_pulse"
+    "stress_reset_pulse",
+    "soft_priority"
 };
 
 task automatic run_test();
