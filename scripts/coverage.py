@@ -48,10 +48,10 @@ def read_exclusions(path):
 
 
 def excluded(exclusions, name, line, kind):
-    return any(
-        name == rule_name and line in lines and rule_kind in (kind, "all")
-        for rule_name, lines, rule_kind, _ in exclusions
-    )
+    return [
+        index for index, (rule_name, lines, rule_kind, _) in enumerate(exclusions)
+        if name == rule_name and line in lines and rule_kind in (kind, "all")
+    ]
 
 
 def in_scope(name):
@@ -94,6 +94,8 @@ def main():
     raw_branches = defaultdict(int)
     users = defaultdict(int)
     excluded_count = {"line": 0, "branch": 0}
+    rule_points = defaultdict(int)
+    rule_hits = defaultdict(list)
     for point in points:
         name = point.get("f", "")
         kind = point.get("t", "")
@@ -105,7 +107,12 @@ def main():
         if kind == "line":
             for line in line_span(point.get("S", point.get("l", ""))):
                 raw_lines[(name, line)] += point["count"]
-                if excluded(exclusions, name, line, "line"):
+                rules = excluded(exclusions, name, line, "line")
+                for index in rules:
+                    rule_points[index] += 1
+                    if point["count"]:
+                        rule_hits[index].append(f"{name}:{line} line")
+                if rules:
                     excluded_count["line"] += 1
                     continue
                 lines[(name, line)] += point["count"]
@@ -113,7 +120,12 @@ def main():
             line = int(point["l"])
             key = (name, line, point.get("n", ""), point.get("o", ""))
             raw_branches[key] += point["count"]
-            if excluded(exclusions, name, line, point.get("o", "")):
+            rules = excluded(exclusions, name, line, point.get("o", ""))
+            for index in rules:
+                rule_points[index] += 1
+                if point["count"]:
+                    rule_hits[index].append(f"{name}:{line} {point.get('o', '')}")
+            if rules:
                 excluded_count["branch"] += 1
                 continue
             key = (name, line, point.get("n", ""), point.get("o", ""))
@@ -170,7 +182,22 @@ def main():
     if not plan:
         missed.append("(no cover points found)")
 
+    # An exclusion must match points, and none of them may be hit, because either
+    # means that its lines have moved or that its reason no longer holds.
+    stale = []
+    for index, (name, rule_lines, rule_kind, _) in enumerate(exclusions):
+        first, last = min(rule_lines), max(rule_lines)
+        span = f"{first}-{last}" if last > first else f"{first}"
+        if not rule_points[index]:
+            stale.append(f"{name} {span} {rule_kind}: no coverage point")
+        for where in sorted(set(rule_hits[index])):
+            stale.append(f"{name} {span} {rule_kind}: {where} hit")
+
     failed = False
+    if stale:
+        for text in stale:
+            print(f"exclusion not valid: {text}")
+        failed = True
     if args.missing:
         print("tests without data: " + " ".join(args.missing))
         failed = True
