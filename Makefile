@@ -84,7 +84,9 @@ top_params = EnableBitFlip=$(word 1,$(OPTIONS_$(1))) EnableTracker=$(word 2,$(OP
 	EnableStats=$(word 3,$(OPTIONS_$(1)))
 
 LINT_SIZES := 64 512
-LINT_RUNS := $(foreach z,$(LINT_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
+# every unit that make pnr lays out at a size of its own, behind its flat-port top
+UNIT_SIZE_RUNS := $(foreach unit,$(PNR_ALL_UNITS),$(if $(PNR_Z_$(unit)),unit-z$(PNR_Z_$(unit))_$(unit)))
+LINT_RUNS := $(foreach z,$(LINT_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b))) $(UNIT_SIZE_RUNS)
 LINT_BUILD := $(BUILD)/lint
 LINT_JOBS ?= $(words $(LINT_RUNS))
 TOP_FILES := -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv)
@@ -117,10 +119,23 @@ $(LINT_BUILD)/%.result:
 	 else echo "FAIL lint Z=$$z $$build (see $(LINT_BUILD)/$*.log)"; sed 's/^/    /' $(LINT_BUILD)/$*.log | head -n 20; \
 	 fi >$@
 
+# The waivers of syn/unit_lint.vlt cover what a unit alone leaves unused, such as the
+# configuration fields that other units read.
+$(LINT_BUILD)/unit-z%.result: $(BUILD)/flow_z%/top.sv
+	@mkdir -p $(LINT_BUILD)
+	@z=$(call stem_size,$*); unit=$(call stem_unit,$*); \
+	 { verilator --lint-only -Wall --top-module $${unit}_flat lint/waivers.vlt syn/unit_lint.vlt \
+		$(TOP_FILES) $< \
+	   && slang -q --top $${unit}_flat $(TOP_FILES) $<; } >$(LINT_BUILD)/unit-z$*.log 2>&1; \
+	 if [ $$? -eq 0 ]; then echo "PASS lint Z=$$z $$unit alone"; \
+	 else echo "FAIL lint Z=$$z $$unit alone (see $(LINT_BUILD)/unit-z$*.log)"; \
+		sed 's/^/    /' $(LINT_BUILD)/unit-z$*.log | head -n 20; \
+	 fi >$@
+
 # the Z = 512 read takes Yosys over ten minutes, so CI elaborates at Z = 64;
 # make elab ELAB_SIZES="64 512" reads both
 ELAB_SIZES ?= 64
-ELAB_RUNS = $(foreach z,$(ELAB_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b)))
+ELAB_RUNS = $(foreach z,$(ELAB_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b))) $(UNIT_SIZE_RUNS)
 ELAB_BUILD := $(BUILD)/elab
 ELAB_JOBS ?= $(words $(ELAB_RUNS))
 
@@ -142,6 +157,19 @@ $(ELAB_BUILD)/%.result:
 	@mkdir -p $(ELAB_BUILD)
 	@bash scripts/elab.sh $(ELAB_BUILD) $* $(subst z,,$(word 1,$(subst -, ,$*))) \
 		$(call top_params,$(word 2,$(subst -, ,$*))) >$@
+
+# the checks of scripts/elab.sh on a unit top
+ELAB_MACRO_LIBS := $(foreach lib,$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib),read_liberty -lib $(lib);)
+$(ELAB_BUILD)/unit-z%.result: $(BUILD)/flow_z%/top.sv
+	@mkdir -p $(ELAB_BUILD)
+	@z=$(call stem_size,$*); top=$(call stem_unit,$*)_flat; \
+	 if yosys -q -l $(ELAB_BUILD)/unit-z$*.log -p "$(ELAB_MACRO_LIBS) \
+		read_slang --top $$top $(PNR_RTL) $<; hierarchy -check -top $$top; proc; opt_clean; check -assert; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; stat -top $$top" >/dev/null 2>&1; \
+	 then echo "PASS elab Z=$$z $(call stem_unit,$*) alone (no latch, loop, undriven or multiply driven net)"; \
+	 else echo "FAIL elab Z=$$z $(call stem_unit,$*) alone (see $(ELAB_BUILD)/unit-z$*.log)"; \
+		grep -E "ERROR|Error|error:|Found and reported" $(ELAB_BUILD)/unit-z$*.log | head -n 10 | sed 's/^/    /'; \
+	 fi >$@
 
 # protocol models, outside CI
 MODELS := tvn_protocol tvn_seq_pipeline

@@ -1370,6 +1370,13 @@ clock tree. Counted from the port, every input took the whole insertion delay
 as hold, and hold repair in the LLR mapper stopped at its buffer limit at -85
 ps.
 
+The min-sum core is laid out at Z = 32 (``PNR_Z_tvn_ms``), where synthesis
+gives it 61,677 cells against 71,663 at Z = 64, the fewest of any size but
+still over 40,000. Below Z = 32 the RAM wrappers keep arrays of up to 4,096
+bits in flops, and the core grows to 104,087 cells at Z = 16. Its flat ports
+take their widths from the core and its interfaces alone, because ``tvn_syn``
+stops the elaboration of ``tvn_top`` below Z = 64.
+
 A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
 both corners. ``make pnr`` prints one line a unit with these figures and

@@ -46,11 +46,52 @@ def substitute(expression, values):
     return re.sub(r"\b(%s)\b" % "|".join(values), lambda m: values[m.group(1)], expression.strip())
 
 
+def interface_lines(interfaces, values):
+    lines = []
+    for port, (kind, param_text) in interfaces.items():
+        overrides = re.findall(r"\.(\w+)\s*\(([^()]*)\)", param_text)
+        if overrides:
+            text = ", ".join(".%s(%s)" % (name, substitute(value, values)) for name, value in overrides)
+            lines.append("  %s #(%s) %s ();" % (kind, text, port))
+        else:
+            lines.append("  %s %s ();" % (kind, port))
+    return lines
+
+
+def instance_lines(unit, instance, params, bindings, values):
+    if params:
+        lines = ["  %s #(" % unit]
+        lines.append(",\n".join("      .%s(%s)" % (name, substitute(value, values)) for name, value in params))
+        lines.append("  ) %s (" % instance)
+    else:
+        lines = ["  %s %s (" % (unit, instance)]
+    lines.append(",\n".join(bindings))
+    lines.append("  );")
+    return lines
+
+
+# The unit keeps its instance name, so its portlist reads like one from tvn_top.
+# Ports outside the interfaces are left open, since their widths are the unit's own.
+def write_shell(args, values, instance, params, connections, interfaces):
+    bindings = []
+    for port, _signal in connections:
+        bindings.append("      .%s(%s)" % (port, port if port in interfaces else ""))
+    lines = ["module %s_shell;" % args.unit]
+    lines.extend(interface_lines(interfaces, values))
+    lines.append("")
+    lines.extend(instance_lines(args.unit, instance, params, bindings, values))
+    lines.append("endmodule")
+    with open(args.output, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
     parser.add_argument("--top", required=True, help="tvn_top source")
-    parser.add_argument("--ports", required=True, help="Yosys portlist of the unit instances")
+    parser.add_argument("--ports", help="Yosys portlist of the unit instances")
+    parser.add_argument("--shell", action="store_true",
+                        help="write the unit and its interfaces alone, for a portlist at a size tvn_top rejects")
     parser.add_argument("--param", action="append", default=[], help="top parameter, NAME=VALUE")
     parser.add_argument("--output", required=True)
     args = parser.parse_args()
@@ -63,6 +104,18 @@ def main():
         values[name] = value
 
     declared, instance, params, connections = parse_top(args.top, args.unit)
+    interfaces = {}
+    for port, signal in connections:
+        signal = signal.strip()
+        if signal in declared:
+            interfaces[port] = declared[signal]
+
+    if args.shell:
+        write_shell(args, values, instance, params, connections, interfaces)
+        return
+    if args.ports is None:
+        sys.exit("--ports is needed without --shell")
+
     # slang gives a top-level interface port its default parameters, so widths come
     # from the unit instance inside tvn_top at the layout size
     units = parse_portlists(args.ports)
@@ -70,12 +123,6 @@ def main():
     if len(module) != 1:
         sys.exit("no single portlist for %s.%s" % (args.unit, instance))
     ports = units[module[0]]
-
-    interfaces = {}
-    for port, signal in connections:
-        signal = signal.strip()
-        if signal in declared:
-            interfaces[port] = declared[signal]
 
     flat_names = set()
     header = []
@@ -99,22 +146,10 @@ def main():
 
     plain_ports = {name for _, _, name in ports if "." not in name}
     lines = ["module %s_flat (" % args.unit, ",\n".join(header), ");", ""]
-    for port, (kind, param_text) in interfaces.items():
-        overrides = re.findall(r"\.(\w+)\s*\(([^()]*)\)", param_text)
-        if overrides:
-            text = ", ".join(".%s(%s)" % (name, substitute(value, values)) for name, value in overrides)
-            lines.append("  %s #(%s) %s ();" % (kind, text, port))
-        else:
-            lines.append("  %s %s ();" % (kind, port))
+    lines.extend(interface_lines(interfaces, values))
     lines.append("")
     lines.extend(assigns)
     lines.append("")
-    if params:
-        lines.append("  %s #(" % args.unit)
-        lines.append(",\n".join("      .%s(%s)" % (name, substitute(value, values)) for name, value in params))
-        lines.append("  ) u_unit (")
-    else:
-        lines.append("  %s u_unit (" % args.unit)
     bindings = []
     for port, signal in connections:
         if port in interfaces:
@@ -123,8 +158,7 @@ def main():
             bindings.append("      .%s(%s)" % (port, port))
         else:
             sys.exit("port %s of %s has no flat port" % (port, args.unit))
-    lines.append(",\n".join(bindings))
-    lines.append("  );")
+    lines.extend(instance_lines(args.unit, "u_unit", params, bindings, values))
     lines.append("endmodule")
 
     with open(args.output, "w") as handle:
