@@ -58,15 +58,24 @@ $(PNR_OWN_SIZE_TOPS): $(BUILD)/flow_z%/top.sv: $(PNR_BUILD)/unit_ports_z%.txt sy
 # The flow runs at niceness PNR_NICE whether or not make was started under nice.
 # A second nice on top of "nice make pnr" put every flow step at 19, below the
 # other builds of the machine, and the router then got a small share of its cores.
-$(BUILD)/flow_z%/summary.txt: $(BUILD)/flow_z%/top.sv syn/config.mk syn/constraint.sdc syn/pnr_report.tcl pnr-force
-	@echo "layout $(call stem_unit,$*) at Z = $(call stem_size,$*), log in $(@D)/flow.log"
-	@start=$$(date +%s); step=$$(( $(PNR_NICE) - $$(nice) )); \
-	 /usr/bin/time -f "%M" -o $(@D)/peak_kb.txt nice -n $$(( step > 0 ? step : 0 )) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+PNR_LAYOUT = start=$$(date +%s); step=$$(( $(PNR_NICE) - $$(nice) )); \
+	/usr/bin/time -f "%M" -o $(@D)/peak_kb.txt nice -n $$(( step > 0 ? step : 0 )) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(@D) FLOW_VARIANT=z$(call stem_size,$*) \
 		Z=$(call stem_size,$*) UNIT=$(call stem_unit,$*) UNIT_TOP=$(CURDIR)/$< NUM_CORES=$(PNR_CORES) finish >$(@D)/flow.log 2>&1; \
-	 status=$$?; echo $$(( $$(date +%s) - start )) >$(@D)/seconds.txt; \
-	 $(PYTHON) syn/pnr_summary.py --unit $(call stem_unit,$*) --flow $(CURDIR)/$(@D) --status $$status >$@.tmp; \
-	 mv $@.tmp $@
+	status=$$?; echo $$(( $$(date +%s) - start )) >$(@D)/seconds.txt; \
+	$(PYTHON) syn/pnr_summary.py --unit $(call stem_unit,$*) --flow $(CURDIR)/$(@D) --status $$status >$@.tmp; \
+	mv $@.tmp $@
+
+# Make runs a line that names $(MAKE) even under make -n, so the flow line names it
+# only through PNR_LAYOUT, and in a real run a "+" marks it as recursive to hand the
+# flow the job server.
+$(BUILD)/flow_z%/summary.txt: $(BUILD)/flow_z%/top.sv syn/config.mk syn/constraint.sdc syn/pnr_report.tcl pnr-force
+	@echo "layout $(call stem_unit,$*) at Z = $(call stem_size,$*), log in $(@D)/flow.log"
+ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
+	+@$(PNR_LAYOUT)
+else
+	@$(PNR_LAYOUT)
+endif
 
 pnr-force:
 
