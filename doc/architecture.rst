@@ -1379,8 +1379,10 @@ stops the elaboration of ``tvn_top`` below Z = 64.
 
 A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
-both corners. ``make pnr`` prints one line a unit with these figures and
-fails when any unit fails.
+both corners. ``make pnr`` prints one table of these figures with the
+standard cells, macros and area of every unit, and fails when any unit fails
+or any report or figure is missing. ``make pnr-summary`` prints the same
+table from the layouts already run, and fails for a unit that has none.
 
 The flow repairs hold twice, after clock-tree synthesis on placement
 parasitics and after global routing on global-route parasitics, and both

@@ -63,7 +63,8 @@ PNR_LAYOUT = start=$$(date +%s); step=$$(( $(PNR_NICE) - $$(nice) )); \
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(@D) FLOW_VARIANT=z$(call stem_size,$*) \
 		Z=$(call stem_size,$*) UNIT=$(call stem_unit,$*) UNIT_TOP=$(CURDIR)/$< NUM_CORES=$(PNR_CORES) finish >$(@D)/flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) >$(@D)/seconds.txt; \
-	$(PYTHON) syn/pnr_summary.py --unit $(call stem_unit,$*) --flow $(CURDIR)/$(@D) --status $$status >$@.tmp; \
+	$(PYTHON) syn/pnr_summary.py --unit $(call stem_unit,$*) --size $(call stem_size,$*) --flow $(CURDIR)/$(@D) \
+		--status $$status >$@.tmp; \
 	mv $@.tmp $@
 
 # Make runs a line that names $(MAKE) even under make -n, so the flow line names it
@@ -79,9 +80,15 @@ endif
 
 pnr-force:
 
+PNR_SUMMARIES = $(foreach unit,$(UNITS),$(unit)=$(call pnr_folder,$(unit))/summary.txt)
+
 pnr-units: $(foreach unit,$(UNITS),$(call pnr_folder,$(unit))/summary.txt)
-	@cat $^
-	@! grep -q '^FAIL' $^
+	@$(PYTHON) syn/pnr_summary.py --table $(PNR_SUMMARIES)
+
+# the table of the layouts already run, a unit without a summary failing
+.PHONY: pnr-summary
+pnr-summary:
+	@$(PYTHON) syn/pnr_summary.py --table $(PNR_SUMMARIES)
 
 # the whole block at Z = 64 to synthesis and floorplan timing, too large to lay out
 .PHONY: pnr-block-synth

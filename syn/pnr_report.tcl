@@ -34,8 +34,10 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
+set area [expr {[rsz::design_area] * 1e12}]
+
 # worst slack by corner
-set line "cells=$cells macros=$macros"
+set line [format "cells=%d macros=%d area=%.1f" $cells $macros $area]
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -max -corner $corner]
   set hold [sta::worst_slack -min -corner $corner]

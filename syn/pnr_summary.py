@@ -1,11 +1,18 @@
 #!/usr/bin/env python3
-"""Print one line of layout figures for a unit and PASS or FAIL against the layout criteria."""
+"""Layout figures of one unit as a summary line, or of many units as one table."""
 
 import argparse
 import glob
 import json
+import math
 import os
 import re
+import sys
+
+SLACKS = ("setup_WC", "setup_BC", "hold_WC", "hold_BC")
+COUNTS = ("cells", "macros", "nets", "unrouted")
+# sta reports this slack when a corner has no path of the check
+NO_PATH_SLACK = 1e29
 
 
 def find_one(flow, pattern):
@@ -13,13 +20,23 @@ def find_one(flow, pattern):
     return paths[0] if paths else None
 
 
-def route_drc_count(flow):
+def route_drc_count(flow, failures):
     path = find_one(flow, "logs/*/*/*/5_2_route.json")
-    if path:
+    if path is None:
+        failures.append("no detailed-route metrics (5_2_route.json)")
+        return None
+    try:
         metrics = json.load(open(path))
-        for key, value in metrics.items():
-            if key.endswith("route__drc_errors"):
+    except ValueError:
+        failures.append("unparsed %s" % path)
+        return None
+    for key, value in metrics.items():
+        if key.endswith("route__drc_errors"):
+            try:
                 return int(value)
+            except (TypeError, ValueError):
+                break
+    failures.append("no DRC count in %s" % path)
     return None
 
 
@@ -36,41 +53,157 @@ def step_figures(flow):
     return seconds, peak
 
 
+def run_figures(flow, failures):
+    path = os.path.join(flow, "seconds.txt")
+    if not os.path.exists(path):
+        failures.append("no seconds.txt")
+        seconds = "unknown"
+    else:
+        seconds = open(path).read().strip() + "s"
+    peak_path = os.path.join(flow, "peak_kb.txt")
+    peak = re.findall(r"^(\d+)$", open(peak_path).read(), re.M) if os.path.exists(peak_path) else []
+    run = "time=%s peak=%s" % (seconds, "%.1fGB" % (int(peak[-1]) / 1e6) if peak else "unknown")
+    # a rerun redoes only stale steps, so the steps' own logs give the whole flow
+    step_seconds, step_peak = step_figures(flow)
+    run += " steps=%.0fs step_peak=%.1fGB" % (step_seconds, step_peak / 1e6)
+    return run
+
+
+# The figures of syn/pnr_report.tcl, each field checked, so that a field the report
+# lost never reads as zero.
+def report_figures(flow, failures):
+    path = find_one(flow, "reports/*/*/*/pnr_summary.txt")
+    if path is None:
+        failures.append("no final report (pnr_summary.txt)")
+        return {}
+    figures = {}
+    for item in open(path).read().split():
+        if "=" not in item:
+            failures.append("unparsed %r in %s" % (item, path))
+            continue
+        key, value = item.split("=", 1)
+        figures[key] = value
+    parsed = {}
+    for key in COUNTS:
+        try:
+            parsed[key] = int(figures[key])
+        except KeyError:
+            failures.append("no %s in %s" % (key, path))
+        except ValueError:
+            failures.append("unparsed %s=%s in %s" % (key, figures[key], path))
+    for key in SLACKS + ("area",):
+        try:
+            value = float(figures[key])
+        except KeyError:
+            failures.append("no %s in %s" % (key, path))
+            continue
+        except ValueError:
+            failures.append("unparsed %s=%s in %s" % (key, figures[key], path))
+            continue
+        if math.isnan(value) or abs(value) >= NO_PATH_SLACK:
+            failures.append("%s=%s is no figure" % (key, figures[key]))
+            continue
+        parsed[key] = value
+    return parsed
+
+
+def summarize(args):
+    failures = []
+    run = run_figures(args.flow, failures)
+    if args.status != 0:
+        failures.append("flow stopped with status %d, see %s/flow.log" % (args.status, args.flow))
+    figures = report_figures(args.flow, failures)
+    drc = route_drc_count(args.flow, failures)
+    if drc is not None:
+        figures["drc"] = drc
+
+    for key in SLACKS:
+        if key in figures and figures[key] < 0:
+            failures.append("%s below zero" % key)
+    if figures.get("unrouted", 0) != 0:
+        failures.append("unrouted nets")
+    if figures.get("drc", 0) != 0:
+        failures.append("DRC violations")
+
+    text = " ".join("%s=%s" % (key, format_value(figures[key]))
+                    for key in COUNTS + SLACKS + ("area", "drc") if key in figures)
+    verdict = "FAIL" if failures else "PASS"
+    line = " ".join(filter(None, [verdict, args.unit, "z=%d" % args.size, text, run]))
+    if failures:
+        line += " failed: " + "; ".join(failures)
+    print(line)
+    return 1 if failures else 0
+
+
+def format_value(value):
+    return "%.1f" % value if isinstance(value, float) else str(value)
+
+
+TABLE_COLUMNS = ("Unit", "Z", "Routed nets", "DRC", "Setup WC / BC (ps)", "Hold WC / BC (ps)",
+                 "Cells", "Macros", "Area (um2)", "Result")
+
+
+def table_row(unit, path):
+    if not os.path.exists(path):
+        return None, "FAIL %s: no summary at %s" % (unit, path)
+    lines = [line for line in open(path).read().splitlines() if line.strip()]
+    if len(lines) != 1:
+        return None, "FAIL %s: %d lines in %s, one expected" % (unit, len(lines), path)
+    fields = lines[0].split()
+    if len(fields) < 2 or fields[0] not in ("PASS", "FAIL") or fields[1] != unit:
+        return None, "FAIL %s: unparsed summary %s" % (unit, path)
+    figures = dict(item.split("=", 1) for item in fields[2:] if "=" in item)
+    missing = [key for key in ("z",) + COUNTS + SLACKS + ("area", "drc") if key not in figures]
+    reason = lines[0].split(" failed: ", 1)[1] if " failed: " in lines[0] else ""
+    if missing:
+        reason = reason or "no " + ", ".join(missing)
+        return None, "FAIL %s: %s" % (unit, reason)
+
+    def value(key):
+        return figures[key]
+
+    row = (unit, value("z"), "%s unrouted of %s" % (value("unrouted"), value("nets")), value("drc"),
+           "%s / %s" % (value("setup_WC"), value("setup_BC")), "%s / %s" % (value("hold_WC"), value("hold_BC")),
+           value("cells"), value("macros"), value("area"), fields[0])
+    return row, "FAIL %s: %s" % (unit, reason) if fields[0] == "FAIL" else None
+
+
+def table(entries):
+    rows = []
+    failures = []
+    for entry in entries:
+        unit, path = entry.split("=", 1)
+        row, failure = table_row(unit, path)
+        if row:
+            rows.append(row)
+        if failure:
+            failures.append(failure)
+    if rows:
+        widths = [max(len(str(row[i])) for row in [TABLE_COLUMNS] + rows) for i in range(len(TABLE_COLUMNS))]
+        for row in [TABLE_COLUMNS] + rows:
+            print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
+    for failure in failures:
+        print(failure)
+    passed = sum(1 for row in rows if row[-1] == "PASS")
+    print("pnr: %d of %d units pass" % (passed, len(entries)))
+    return 1 if failures or passed != len(entries) else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", required=True)
-    parser.add_argument("--flow", required=True)
-    parser.add_argument("--status", type=int, required=True)
+    parser.add_argument("--unit")
+    parser.add_argument("--size", type=int)
+    parser.add_argument("--flow")
+    parser.add_argument("--status", type=int)
+    parser.add_argument("--table", nargs="+", metavar="UNIT=SUMMARY",
+                        help="one table over the summary lines of these units")
     args = parser.parse_args()
-
-    seconds = open(os.path.join(args.flow, "seconds.txt")).read().strip()
-    peak_path = os.path.join(args.flow, "peak_kb.txt")
-    peak = re.findall(r"^(\d+)$", open(peak_path).read(), re.M) if os.path.exists(peak_path) else []
-    run = "time=%ss peak=%.1fGB" % (seconds, int(peak[-1]) / 1e6 if peak else float("nan"))
-    # a rerun redoes only stale steps, so the steps' own logs give the whole flow
-    step_seconds, step_peak = step_figures(args.flow)
-    run += " steps=%.0fs step_peak=%.1fGB" % (step_seconds, step_peak / 1e6)
-
-    summary = find_one(args.flow, "reports/*/*/*/pnr_summary.txt")
-    if args.status != 0 or summary is None:
-        print("FAIL %s flow stopped (status %d, see %s/flow.log) %s" % (args.unit, args.status, args.flow, run))
-        return
-
-    figures = dict(item.split("=", 1) for item in open(summary).read().split())
-    drc = route_drc_count(args.flow)
-    failures = []
-    for key, value in figures.items():
-        if key.startswith(("setup_", "hold_")) and float(value) < 0:
-            failures.append(key)
-    if int(figures["unrouted"]) != 0:
-        failures.append("unrouted")
-    if drc is None or drc != 0:
-        failures.append("drc")
-    verdict = "FAIL" if failures else "PASS"
-    text = " ".join("%s=%s" % item for item in figures.items())
-    print("%s %s %s drc=%s %s%s" % (verdict, args.unit, text, "unknown" if drc is None else drc, run,
-                                     " failed: " + ",".join(failures) if failures else ""))
+    if args.table:
+        return table(args.table)
+    if None in (args.unit, args.size, args.flow, args.status):
+        parser.error("--unit, --size, --flow and --status are needed without --table")
+    return summarize(args)
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
