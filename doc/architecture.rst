@@ -1549,7 +1549,7 @@ Gate-level simulation
 ---------------------
 
 ``make gls`` simulates the Z = 64 netlist written by the synthesis step of
-``make pnr`` (``1_synth.v``, or ``1_2_yosys.v`` where the flow writes no
+``make pnr-block-synth`` (``1_synth.v``, or ``1_2_yosys.v`` where the flow writes no
 ``1_synth.v``). ``GLS_NETLIST`` names another netlist. When there is no
 netlist the run fails. The netlist is read with the RVT cell models and the
 empty physical cells of the ASAP7 platform and with the macro models in
@@ -1585,8 +1585,8 @@ top-level testbench does.
        runs above would prove nothing.
    * - Top-level test
      - Verilator
-     - ``tb clean`` of the top-level testbench, built against the netlist
-       instead of the RTL, with the flops and macro words randomized at
+     - ``tb clean`` and ``tb hard`` of the top-level testbench, built against
+       the netlist instead of the RTL, with the flops and macro words randomized at
        start.
 
 Verilator 5.052 does not finish elaborating the 393,000 cell instances of
@@ -1633,9 +1633,9 @@ with its C++ compile 2,904 s.
 
 Every page of ``tb clean`` takes the zero-syndrome bypass, so that run
 covers the syndrome unit, the descrambler, the CRC and the output path of the
-netlist, but neither decoder. ``make gls`` runs it as the release criterion
-asks. ``tb hard`` was run by hand on the same build
-(``make gls-tb GLS_TB_TEST=hard``) to bring both decoders in.
+netlist, but neither decoder. ``make gls`` therefore runs ``tb hard`` after
+it on the same build (``GLS_TB_TESTS``), which brings in both decoders. The
+``tb hard`` result in the table is from a run by hand on that build.
 
 After reset ``out_tlast`` stays unknown while ``out_tvalid`` is low, because
 it is read from the output skid buffer, whose payload is not reset. The

@@ -1,5 +1,4 @@
-# gate-level simulation of the Z = 64 netlist that the synthesis step of make pnr writes,
-# outside CI
+# gate-level simulation of the Z = 64 netlist that make pnr-block-synth writes, outside CI
 GLS_BUILD := $(BUILD)/gls
 GLS_RESULTS := $(BUILD)/flow_z64/results/asap7/tvn_top_z64/z64
 GLS_NETLIST ?= $(firstword $(wildcard $(GLS_RESULTS)/1_synth.v $(GLS_RESULTS)/1_2_yosys.v))
@@ -13,7 +12,8 @@ GLS_COMBINATIONAL_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_,$
 GLS_FLAT_CELLS := $(addprefix $(GLS_BUILD)/cells/,$(notdir $(GLS_COMBINATIONAL_CELLS)))
 GLS_RESET_CYCLES ?= 1 8
 GLS_IDLE_CYCLES ?= 500
-GLS_TB_TEST ?= clean
+# tb clean takes the zero-syndrome bypass on every page, and tb hard brings in both decoders
+GLS_TB_TESTS ?= clean hard
 
 # the top-level testbench files, listed here because tb.mk is read after this file
 GLS_TB_PACKAGES := rtl/common/tvn_pkg.sv dv/model/tvn_model_dpi_pkg.sv dv/tb/tvn_tb_pkg.sv
@@ -32,7 +32,7 @@ gls: gls-reset gls-tb
 # a missing netlist or cell library stops the run, so it never passes by default
 gls-netlist:
 	@test -n "$(GLS_NETLIST)" && test -f "$(GLS_NETLIST)" || { \
-		echo "gls: FAIL, no netlist in $(GLS_RESULTS) (run make pnr to its synthesis step," \
+		echo "gls: FAIL, no netlist in $(GLS_RESULTS) (run make pnr-block-synth," \
 			"or set GLS_NETLIST)"; exit 1; }
 	@test -n "$(strip $(GLS_CELLS))" || { \
 		echo "gls: FAIL, no ASAP7 cell models in $(GLS_CELL_DIR) (is FLOW_HOME set?)"; exit 1; }
@@ -112,10 +112,16 @@ $(GLS_BUILD)/tb/Vtvn_tb_top: dv/gls/tvn_top.sv $(GLS_BUILD)/tvn_top_netlist_flat
 	 echo "gls tb: Verilator build took $$(( $$(date +%s) - start )) s"
 
 gls-tb: $(GLS_BUILD)/tb/Vtvn_tb_top
-	@start=$$(date +%s); \
-	 nice $< +test=$(GLS_TB_TEST) +seed=$(TB_SEED_$(GLS_TB_TEST)) +verilator+rand+reset+2 \
-		+verilator+seed+$(TB_SEED_$(GLS_TB_TEST)) >$(GLS_BUILD)/tb_$(GLS_TB_TEST).log 2>&1; \
-	 status=$$?; \
-	 grep '^tb ' $(GLS_BUILD)/tb_$(GLS_TB_TEST).log | tail -n 20; \
-	 echo "gls tb: run of $(GLS_TB_TEST) took $$(( $$(date +%s) - start )) s"; \
-	 test $$status -eq 0 && grep -q "tb $(GLS_TB_TEST): PASS" $(GLS_BUILD)/tb_$(GLS_TB_TEST).log
+	@status=0; \
+	 for run in $(foreach test,$(GLS_TB_TESTS),$(test):$(TB_SEED_$(test))); do \
+		test=$${run%%:*}; seed=$${run#*:}; log=$(GLS_BUILD)/tb_$$test.log; start=$$(date +%s); \
+		if [ -z "$$seed" ]; then echo "gls tb: FAIL, no seed for test $$test"; status=1; continue; fi; \
+		nice $< +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed >$$log 2>&1; \
+		code=$$?; \
+		grep '^tb ' $$log | tail -n 20; \
+		echo "gls tb: run of $$test took $$(( $$(date +%s) - start )) s"; \
+		if [ $$code -ne 0 ] || ! grep -q "^tb $$test: PASS" $$log; then \
+			echo "gls tb: FAIL, $$test (see $$log)"; status=1; \
+		fi; \
+	 done; \
+	 exit $$status
