@@ -1397,6 +1397,25 @@ at -1.0 ps and -11.4 ps. Both repairs are therefore aimed at a hold slack of
 20 ps (``HOLD_SLACK_MARGIN`` in the flow configuration), while the clock, the
 uncertainty and the port delays are those of the block.
 
+The global-route estimate applies the per-layer resistance and capacitance of
+the platform's ``setRC.tcl``, fitted on four other designs, to the lengths of
+the route guides, with next to no capacitance on M1 and one average
+capacitance a layer whatever the neighbouring wires. The final report extracts the detailed-routed wires with the
+platform's OpenRCX rules, and only there do pin access on M1, detours and
+coupling to neighbours count. The paths that lose the most run from ports,
+whose delays count from the clock at a unit flop, into macro pins, so a change
+of clock latency at either end moves their hold slack as much as the data
+wires do, and no saved report tells the two apart. The unit flow therefore
+writes the 20 worst hold endpoints at the fast corner, with the clock paths of
+the worst three expanded, after global routing (``syn/grt_report.tcl``) and in
+the final report. The stock flow of this version repairs hold only at
+clock-tree synthesis and global routing, and after detailed routing it offers
+just the ``POST_DETAIL_ROUTE_TCL`` hook, where a repair would also need
+extraction, legalization, an incremental global route and a second detailed
+route. A larger margin is the safer fix, but the margin stays at 20 ps, which
+covered the largest loss seen (16.2 ps), until a trial at 30 ps has run with
+the buffer limit of half.
+
 Every input of a unit top has a minimum delay of 20 ps against a clock
 uncertainty of 50 ps, and the write pins of the register-file macros have a
 library hold time of 50 ps, so a unit with many inputs and macros needs many

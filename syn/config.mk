@@ -64,4 +64,7 @@ export DESIGN_NICKNAME = $(UNIT)_z$(Z)
 export VERILOG_FILES += $(UNIT_TOP)
 export VERILOG_TOP_PARAMS =
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/pnr_report.tcl
+# the worst hold endpoints on global-route parasitics, to be set against those after
+# extraction, because only the final report saw the hold that detailed routing takes
+export POST_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/grt_report.tcl
 endif

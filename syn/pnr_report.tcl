@@ -54,3 +54,9 @@ report_checks -path_delay max -group_path_count 1 -format full_clock_expanded \
   -fields {slew cap input_pins} -digits 1 > $::env(REPORTS_DIR)/pnr_worst_setup.rpt
 report_checks -path_delay min -group_path_count 1 -format full_clock_expanded \
   -fields {slew cap input_pins} -digits 1 > $::env(REPORTS_DIR)/pnr_worst_hold.rpt
+
+# the endpoints of syn/grt_report.tcl after extraction
+report_checks -path_delay min -corner BC -group_path_count 20 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format end -digits 1 > $::env(REPORTS_DIR)/pnr_hold_endpoints.rpt
+report_checks -path_delay min -corner BC -group_path_count 3 -format full_clock_expanded \
+  -fields {slew cap input_pins} -digits 1 >> $::env(REPORTS_DIR)/pnr_hold_endpoints.rpt
