@@ -1370,10 +1370,19 @@ clock tree. Counted from the port, every input took the whole insertion delay
 as hold, and hold repair in the LLR mapper stopped at its buffer limit at -85
 ps.
 
+The min-sum core is laid out at Z = 32 (``PNR_Z_tvn_ms``), where synthesis
+gives it 61,677 cells against 71,663 at Z = 64, the fewest of any size but
+still over 40,000. Below Z = 32 the RAM wrappers keep arrays of up to 4,096
+bits in flops, and the core grows to 104,087 cells at Z = 16. Its flat ports
+take their widths from the core and its interfaces alone, because ``tvn_syn``
+stops the elaboration of ``tvn_top`` below Z = 64.
+
 A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
-both corners. ``make pnr`` prints one line a unit with these figures and
-fails when any unit fails.
+both corners. ``make pnr`` prints one table of these figures with the
+standard cells, macros and area of every unit, and fails when any unit fails
+or any report or figure is missing. ``make pnr-summary`` prints the same
+table from the layouts already run, and fails for a unit that has none.
 
 The flow repairs hold twice, after clock-tree synthesis on placement
 parasitics and after global routing on global-route parasitics, and both
@@ -1387,6 +1396,25 @@ With the repair aimed at zero the register block and the LLR mapper had ended
 at -1.0 ps and -11.4 ps. Both repairs are therefore aimed at a hold slack of
 20 ps (``HOLD_SLACK_MARGIN`` in the flow configuration), while the clock, the
 uncertainty and the port delays are those of the block.
+
+The global-route estimate applies the per-layer resistance and capacitance of
+the platform's ``setRC.tcl``, fitted on four other designs, to the lengths of
+the route guides, with next to no capacitance on M1 and one average
+capacitance a layer whatever the neighbouring wires. The final report extracts the detailed-routed wires with the
+platform's OpenRCX rules, and only there do pin access on M1, detours and
+coupling to neighbours count. The paths that lose the most run from ports,
+whose delays count from the clock at a unit flop, into macro pins, so a change
+of clock latency at either end moves their hold slack as much as the data
+wires do, and no saved report tells the two apart. The unit flow therefore
+writes the 20 worst hold endpoints at the fast corner, with the clock paths of
+the worst three expanded, after global routing (``syn/grt_report.tcl``) and in
+the final report. The stock flow of this version repairs hold only at
+clock-tree synthesis and global routing, and after detailed routing it offers
+just the ``POST_DETAIL_ROUTE_TCL`` hook, where a repair would also need
+extraction, legalization, an incremental global route and a second detailed
+route. A larger margin is the safer fix, but the margin stays at 20 ps, which
+covered the largest loss seen (16.2 ps), until a trial at 30 ps has run with
+the buffer limit of half.
 
 Every input of a unit top has a minimum delay of 20 ps against a clock
 uncertainty of 50 ps, and the write pins of the register-file macros have a
@@ -1540,7 +1568,7 @@ Gate-level simulation
 ---------------------
 
 ``make gls`` simulates the Z = 64 netlist written by the synthesis step of
-``make pnr`` (``1_synth.v``, or ``1_2_yosys.v`` where the flow writes no
+``make pnr-block-synth`` (``1_synth.v``, or ``1_2_yosys.v`` where the flow writes no
 ``1_synth.v``). ``GLS_NETLIST`` names another netlist. When there is no
 netlist the run fails. The netlist is read with the RVT cell models and the
 empty physical cells of the ASAP7 platform and with the macro models in
@@ -1576,8 +1604,8 @@ top-level testbench does.
        runs above would prove nothing.
    * - Top-level test
      - Verilator
-     - ``tb clean`` of the top-level testbench, built against the netlist
-       instead of the RTL, with the flops and macro words randomized at
+     - ``tb clean`` and ``tb hard`` of the top-level testbench, built against
+       the netlist instead of the RTL, with the flops and macro words randomized at
        start.
 
 Verilator 5.052 does not finish elaborating the 393,000 cell instances of
@@ -1624,9 +1652,9 @@ with its C++ compile 2,904 s.
 
 Every page of ``tb clean`` takes the zero-syndrome bypass, so that run
 covers the syndrome unit, the descrambler, the CRC and the output path of the
-netlist, but neither decoder. ``make gls`` runs it as the release criterion
-asks. ``tb hard`` was run by hand on the same build
-(``make gls-tb GLS_TB_TEST=hard``) to bring both decoders in.
+netlist, but neither decoder. ``make gls`` therefore runs ``tb hard`` after
+it on the same build (``GLS_TB_TESTS``), which brings in both decoders. The
+``tb hard`` result in the table is from a run by hand on that build.
 
 After reset ``out_tlast`` stays unknown while ``out_tvalid`` is low, because
 it is read from the output skid buffer, whose payload is not reset. The

@@ -34,8 +34,10 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
+set area [expr {[rsz::design_area] * 1e12}]
+
 # worst slack by corner
-set line "cells=$cells macros=$macros"
+set line [format "cells=%d macros=%d area=%.1f" $cells $macros $area]
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -max -corner $corner]
   set hold [sta::worst_slack -min -corner $corner]
@@ -52,3 +54,9 @@ report_checks -path_delay max -group_path_count 1 -format full_clock_expanded \
   -fields {slew cap input_pins} -digits 1 > $::env(REPORTS_DIR)/pnr_worst_setup.rpt
 report_checks -path_delay min -group_path_count 1 -format full_clock_expanded \
   -fields {slew cap input_pins} -digits 1 > $::env(REPORTS_DIR)/pnr_worst_hold.rpt
+
+# the endpoints of syn/grt_report.tcl after extraction
+report_checks -path_delay min -corner BC -group_path_count 20 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -format end -digits 1 > $::env(REPORTS_DIR)/pnr_hold_endpoints.rpt
+report_checks -path_delay min -corner BC -group_path_count 3 -format full_clock_expanded \
+  -fields {slew cap input_pins} -digits 1 >> $::env(REPORTS_DIR)/pnr_hold_endpoints.rpt
