@@ -49,6 +49,7 @@ module tvn_seq
   tag_t offsets_write_tag;
   page_offsets_t sweep_centre;
   logic record_claimed;
+  logic record_hold;
   logic issue_record_read;
   tag_t issue_record_tag;
   record_t stage2_record;
@@ -161,8 +162,10 @@ module tvn_seq
   assign queue_room = job_count + events_in_flight < QueueCountWidth'(JobDepth) &&
       outcome_count + events_in_flight < QueueCountWidth'(OutcomeDepth);
 
-  // a tier 0 or tier 1 read on offer claims the record write port for its offsets
-  assign record_claimed = read_alloc.valid && read_alloc.kind == ReadKindHard &&
+  // A tier 0 or tier 1 read claims the record write port for its offsets only in the cycle
+  // it is granted. A read on offer without a free read ID must not hold a start back.
+  assign record_claimed = read_alloc.valid && read_alloc.ready &&
+      read_alloc.kind == ReadKindHard &&
       (read_alloc.tier == TierHard || read_alloc.tier == TierRetry);
 
   tvn_seq_arbiter #(
@@ -194,6 +197,7 @@ module tvn_seq
       .stage1_valid(stage1_valid),
       .stage1_tag(stage1_event.tag),
       .record_claimed(record_claimed),
+      .record_hold(record_hold),
       .grant_valid(grant_valid),
       .grant_event(granted_event)
   );
@@ -397,6 +401,7 @@ module tvn_seq
       .sweep_step(config_bus.cfg.sweep_step),
       .soft2_step(config_bus.cfg.soft2_step),
       .soft3_step(config_bus.cfg.soft3_step),
+      .record_hold(record_hold),
       .read_alloc(read_alloc),
       .lookup_tag(lookup_tag),
       .lookup_page(lookup_page),

@@ -31,10 +31,11 @@ module tvn_seq_arbiter
     input sweep_slot_t sweep_result_slot,
     input page_offsets_t sweep_result_offsets,
 
-    input logic queue_room,
-    input logic stage1_valid,
-    input tag_t stage1_tag,
-    input logic record_claimed,
+    input  logic queue_room,
+    input  logic stage1_valid,
+    input  tag_t stage1_tag,
+    input  logic record_claimed,
+    output logic record_hold,
 
     output logic   grant_valid,
     output event_t grant_event
@@ -42,6 +43,7 @@ module tvn_seq_arbiter
 
   localparam int unsigned SourceCount = 7;
   localparam int unsigned SourceWidth = $clog2(SourceCount);
+  localparam int unsigned WaitWidth = $clog2(StartHoldLimit + 1);
 
   localparam logic [SourceWidth-1:0] SourceStart = 3'd0;
   localparam logic [SourceWidth-1:0] SourceReadDone = 3'd1;
@@ -53,9 +55,19 @@ module tvn_seq_arbiter
 
   event_t source_event[SourceCount];
   logic [SourceCount-1:0] source_valid;
+  logic [SourceCount-1:0] source_open;
   logic [SourceCount-1:0] source_grant;
   logic [SourceWidth-1:0] source_pointer;
   logic [SourceWidth-1:0] granted_source;
+
+  logic start_waiting;
+  logic sweep_waiting;
+  logic [WaitWidth-1:0] start_wait;
+  logic [WaitWidth-1:0] sweep_wait;
+  logic start_hold;
+  logic sweep_hold;
+  logic start_hold_next;
+  logic sweep_hold_next;
 
   // event sources
   always_comb begin
@@ -105,8 +117,8 @@ module tvn_seq_arbiter
   end
 
   // Start and sweep result are the events that write the record file in stage 2. They wait
-  // while a tier 0 or tier 1 read on offer may be granted, because its offsets take the write
-  // port two cycles after the grant, when an event granted now would be in stage 2.
+  // in the cycle a tier 0 or tier 1 read is granted, because its offsets take the write port
+  // two cycles after the grant, when an event granted now would be in stage 2.
   assign source_valid = {
     EnableTracker && sweep_result_valid && !record_claimed,
     sweep_grant_valid,
@@ -117,24 +129,42 @@ module tvn_seq_arbiter
     start.valid && !record_claimed
   };
 
-  // round-robin grant
   // An event is held back while an event of the same tag sits in stage 1, because that
   // one writes its context only at the end of stage 2, after the newcomer would read it.
+  always_comb begin
+    for (int unsigned index = 0; index < SourceCount; index++) begin
+      source_open[index] = source_valid[index] &&
+          !(stage1_valid && stage1_tag == source_event[index].tag);
+    end
+  end
+
+  // round-robin grant, after the held record writers
   always_comb begin
     logic [  SourceWidth:0] wide_index;
     logic [SourceWidth-1:0] index;
     source_grant   = '0;
     granted_source = '0;
-    for (int unsigned offset = 0; offset < SourceCount; offset++) begin
-      wide_index = {1'b0, source_pointer} + (SourceWidth + 1)'(offset);
-      if (wide_index >= (SourceWidth + 1)'(SourceCount)) begin
-        wide_index = wide_index - (SourceWidth + 1)'(SourceCount);
-      end
-      index = SourceWidth'(wide_index);
-      if (rst_n && queue_room && source_grant == '0 && source_valid[index] &&
-          !(stage1_valid && stage1_tag == source_event[index].tag)) begin
-        source_grant[index] = 1'b1;
-        granted_source = index;
+    wide_index     = '0;
+    index          = '0;
+    if (rst_n && queue_room) begin
+      if (start_hold && source_open[SourceStart]) begin
+        source_grant[SourceStart] = 1'b1;
+        granted_source = SourceStart;
+      end else if (sweep_hold && source_open[SourceSweepResult]) begin
+        source_grant[SourceSweepResult] = 1'b1;
+        granted_source = SourceSweepResult;
+      end else begin
+        for (int unsigned offset = 0; offset < SourceCount; offset++) begin
+          wide_index = {1'b0, source_pointer} + (SourceWidth + 1)'(offset);
+          if (wide_index >= (SourceWidth + 1)'(SourceCount)) begin
+            wide_index = wide_index - (SourceWidth + 1)'(SourceCount);
+          end
+          index = SourceWidth'(wide_index);
+          if (source_grant == '0 && source_open[index]) begin
+            source_grant[index] = 1'b1;
+            granted_source = index;
+          end
+        end
       end
     end
   end
@@ -148,6 +178,41 @@ module tvn_seq_arbiter
   assign soft_grant_ready = source_grant[SourceSoftGrant];
   assign sweep_grant_ready = source_grant[SourceSweepGrant];
   assign sweep_result_ready = source_grant[SourceSweepResult];
+
+  // waits of the record writers
+  // A start or sweep result that has waited StartHoldLimit cycles with queue room is granted
+  // ahead of the round robin. Until then record_hold keeps new tier 0 and tier 1 reads from the
+  // read-ID port, so at most the read already on offer can still claim the record port.
+  assign start_waiting = start.valid && !start.ready;
+  assign sweep_waiting = EnableTracker && sweep_result_valid && !sweep_result_ready;
+  assign start_hold_next = start_waiting &&
+      (start_hold || (queue_room && start_wait == WaitWidth'(StartHoldLimit - 1)));
+  assign sweep_hold_next = sweep_waiting &&
+      (sweep_hold || (queue_room && sweep_wait == WaitWidth'(StartHoldLimit - 1)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_wait  <= '0;
+      sweep_wait  <= '0;
+      start_hold  <= 1'b0;
+      sweep_hold  <= 1'b0;
+      record_hold <= 1'b0;
+    end else begin
+      if (!start_waiting) begin
+        start_wait <= '0;
+      end else if (queue_room && !start_hold) begin
+        start_wait <= start_wait + 1'b1;
+      end
+      if (!sweep_waiting) begin
+        sweep_wait <= '0;
+      end else if (queue_room && !sweep_hold) begin
+        sweep_wait <= sweep_wait + 1'b1;
+      end
+      start_hold  <= start_hold_next;
+      sweep_hold  <= sweep_hold_next;
+      record_hold <= start_hold_next || sweep_hold_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -36,6 +36,7 @@ module tvn_seq_issue
     input logic [ StepSizeWidth-1:0] soft2_step,
     input logic [ StepSizeWidth-1:0] soft3_step,
 
+    input logic record_hold,
     tvn_read_alloc_if.seq read_alloc,
 
     output tag_t lookup_tag,
@@ -86,6 +87,8 @@ module tvn_seq_issue
   logic [PageLevelWidth-1:0] sweep_levels[TagCount];
   logic [BudgetWidth-1:0] budgets[TagCount];
   logic [TagCount-1:0] wanted;
+  logic [TagCount-1:0] record_writer;
+  logic [TagCount-1:0] pickable;
 
   logic [TierReadsWidth-1:0] next_remaining[TagCount];
   logic [InFlightWidth-1:0] next_in_flight[TagCount];
@@ -192,6 +195,8 @@ module tvn_seq_issue
     for (int unsigned tag = 0; tag < TagCount; tag++) begin
       if (plan_valid && plan_tag == TagWidth'(tag)) begin
         plans[tag] <= plan;
+        record_writer[tag] <= plan.kind == ReadKindHard &&
+            (plan.tier == TierHard || plan.tier == TierRetry);
       end
       if (plan_valid && plan_start && plan_tag == TagWidth'(tag)) begin
         budgets[tag] <= plan_budget;
@@ -206,14 +211,18 @@ module tvn_seq_issue
       BudgetWidth'(alloc_grant && alloc_tag == budget_tag && budgets[budget_tag] != '0);
 
   // pick
-  assign pick_tag = round_robin_pick(wanted, pointer);
+  // A tier 0 or tier 1 read is not picked while a start or sweep result is held for the record
+  // port. A read already on offer stays there, because a read-ID request is withdrawn only by
+  // its kill or the stop of its tier.
+  assign pickable = wanted & ~({TagCount{record_hold}} & record_writer);
+  assign pick_tag = round_robin_pick(pickable, pointer);
   assign pick_plan = plans[pick_tag];
   assign pick_step = steps[pick_tag];
   assign fcmd_reserved = fcmd_count + QueueCountWidth'(form_valid) + QueueCountWidth'(alloc_valid);
   assign alloc_grant = alloc_valid && read_alloc.ready;
   assign alloc_killed = kill_valid && kill_tag == alloc_tag && kill_gen == alloc_gen;
   assign alloc_stopped = stop_valid && stop_tag == alloc_tag;
-  assign select = rst_n && wanted != '0 && (!alloc_valid || alloc_grant) &&
+  assign select = rst_n && pickable != '0 && (!alloc_valid || alloc_grant) &&
       fcmd_reserved < QueueCountWidth'(FcmdDepth);
 
   // offset step of the picked read from the centre, in DAC steps

@@ -14,6 +14,15 @@ package tvn_seq_pkg;
   localparam int unsigned DeltaWidth = 10;
   localparam int unsigned SweepStepsMin = 2;
 
+  // Cycles with queue room that a start or sweep result waits before it is granted ahead of the
+  // round robin and new tier 0 and tier 1 reads are held. A start loses at most six grants to the
+  // round robin alone, so the limit is above that.
+  localparam int unsigned StartHoldLimit = 8;
+
+  // longest wait from offer to grant while the job and outcome queues have room
+  localparam int unsigned StartWaitBound = StartHoldLimit + 1;
+  localparam int unsigned SweepResultWaitBound = StartHoldLimit + 5;
+
   // reset offset of entry e, used in every byte of its word
   localparam logic [OffsetWidth-1:0] RetryResetOffset[RetryEntriesMax] = '{
       8'hFC,
