@@ -86,5 +86,6 @@ bind tvn_seq tvn_seq_checker #(
     .job_push_valid(job_push),
     .job_count(job_count),
     .record_write(record_write),
-    .offsets_write_valid(offsets_write_valid)
+    .offsets_write_valid(offsets_write_valid),
+    .queue_room(queue_room)
 );

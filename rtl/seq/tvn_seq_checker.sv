@@ -103,11 +103,13 @@ module tvn_seq_checker
     input logic [$clog2(JobDepth+1)-1:0] job_count,
 
     input logic record_write,
-    input logic offsets_write_valid
+    input logic offsets_write_valid,
+    input logic queue_room
 );
 
   localparam int unsigned ReadCountWidth = RetryBudgetWidth + 1;
   localparam int unsigned InFlightCountWidth = $clog2(ReadIdCount + 1);
+  localparam int unsigned WaitCountWidth = $clog2(SweepResultWaitBound + 1);
 
   logic start_fire;
   logic alloc_fire;
@@ -142,6 +144,11 @@ module tvn_seq_checker
   logic alloc_killed;
   logic alloc_discarded;
   logic offsets_outside_levels;
+
+  logic [WaitCountWidth-1:0] start_waited;
+  logic [WaitCountWidth-1:0] sweep_result_waited;
+  logic start_room_lost;
+  logic sweep_result_room_lost;
 
   function automatic logic killed(input tag_t tag, input gen_t gen);
     return kill_valid && kill_tag == tag && kill_gen == gen;
@@ -290,6 +297,39 @@ module tvn_seq_checker
     end
   end
 
+  // cycles a start or sweep result has waited on offer, and whether the queues lost room meanwhile
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_waited <= '0;
+      sweep_result_waited <= '0;
+      start_room_lost <= 1'b0;
+      sweep_result_room_lost <= 1'b0;
+    end else begin
+      if (!start_valid || start_ready) begin
+        start_waited <= '0;
+        start_room_lost <= 1'b0;
+      end else begin
+        if (start_waited != '1) begin
+          start_waited <= start_waited + 1'b1;
+        end
+        if (!queue_room) begin
+          start_room_lost <= 1'b1;
+        end
+      end
+      if (!sweep_result_valid || sweep_result_ready) begin
+        sweep_result_waited <= '0;
+        sweep_result_room_lost <= 1'b0;
+      end else begin
+        if (sweep_result_waited != '1) begin
+          sweep_result_waited <= sweep_result_waited + 1'b1;
+        end
+        if (!queue_room) begin
+          sweep_result_room_lost <= 1'b1;
+        end
+      end
+    end
+  end
+
   // no level outside the page type is moved
   always_comb begin
     offsets_outside_levels = 1'b0;
@@ -379,6 +419,19 @@ module tvn_seq_checker
   // the arbiter keeps stage 2 off the record write port in the cycle of an offsets write
   one_record_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(record_write && offsets_write_valid));
+
+  // record writers are granted within their wait bounds while the queues have room
+  start_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && queue_room && !start_room_lost &&
+      start_waited >= WaitCountWidth'(StartWaitBound) |-> start_ready);
+
+  if (EnableTracker) begin : g_sweep_result_wait
+    sweep_result_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sweep_result_valid && queue_room && !sweep_result_room_lost &&
+        sweep_result_waited >= WaitCountWidth'(SweepResultWaitBound) |-> sweep_result_ready);
+  end
 
   // ladder bounds
   reads_within_budget :
