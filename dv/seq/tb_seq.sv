@@ -17,6 +17,9 @@ module tb_seq #(
   localparam int MeetIdleLimit = 20;
   localparam int MeetResultIdleLimit = 400;
   localparam int HeldFreeLimit = 64;
+  // start wait bound of the specification, and the wait at which the record hold engages
+  localparam int StartWaitBound = 9;
+  localparam int StartHoldLimit = 8;
 
   // phases of a request as the reference sees it
   typedef enum int {
@@ -81,6 +84,7 @@ module tb_seq #(
     CaseMeetStart,
     CaseMeetRetry,
     CaseMeetSweepResult,
+    CaseStartHeld,
     CaseKinds
   } case_e;
 
@@ -289,6 +293,16 @@ module tb_seq #(
   int start_held_free = -1;
   int sweep_held_free = -1;
   int held_longest = 0;
+
+  // starts beside back-to-back table retries of other tags
+  bit flood_on = 1'b0;
+  longint start_offered_at = -1;
+  int start_wait_longest = 0;
+  int flood_starts = 0;
+  int flood_held = 0;
+  int flood_wait_longest = 0;
+  longint flood_cycles = 0;
+  longint flood_claims = 0;
 
   function automatic int unsigned next_random();
     rng_state ^= rng_state << 13;
@@ -593,6 +607,8 @@ module tb_seq #(
       1: req.retry_budget = RetryBudgetWidth'(1 + pick(3));
       2: req.retry_budget = RetryBudgetWidth'(40 + pick(24));
       3: req.retry_budget = RetryBudgetWidth'(3 + pick(12));
+      // one read for each of eight retry entries, and nothing after
+      5: req.retry_budget = RetryBudgetWidth'(8);
       default: req.retry_budget = RetryBudgetWidth'(pick(64));
     endcase
     return req;
@@ -620,6 +636,7 @@ module tb_seq #(
     meet_idle = 0;
     start_held_free = -1;
     sweep_held_free = -1;
+    start_offered_at = -1;
   endtask
 
   task automatic record_kill_coverage(input int tag);
@@ -1374,13 +1391,17 @@ module tb_seq #(
     end
   endtask
 
-  function automatic bit record_claimed_now();
+  function automatic bit record_read_offered();
     return read_alloc.valid && read_alloc.kind == ReadKindHard &&
         (read_alloc.tier == TierHard || read_alloc.tier == TierRetry);
   endfunction
 
-  // A start or sweep result must wait while a tier 0 or tier 1 read is on offer, and go
-  // through once it is granted. Cycles of a later read on offer do not count against it.
+  function automatic bit record_claimed_now();
+    return record_read_offered() && read_alloc.ready;
+  endfunction
+
+  // A start or sweep result must wait in the grant cycle of a tier 0 or tier 1 read, and go
+  // through after it. Cycles of a later read grant do not count against it.
   task automatic observe_meet();
     bit claimed;
     claimed = record_claimed_now();
@@ -1433,7 +1454,7 @@ module tb_seq #(
     end
 
     // the grant of the read meets the events offered in its cycle
-    if (claimed && read_alloc.ready) begin
+    if (claimed) begin
       if (start.valid && !start.ready && start_held_free < 0) begin
         start_held_free = 0;
         case_hits[CaseMeetStart]++;
@@ -1444,6 +1465,41 @@ module tb_seq #(
         case_hits[CaseMeetSweepResult]++;
         if (read_alloc.tier == TierRetry) case_hits[CaseMeetRetry]++;
       end
+    end
+  endtask
+
+  // Every start is granted within the start wait bound while the job and outcome queues have
+  // room. The flood phase takes every job and outcome at once, so they always have room there.
+  task automatic observe_start_wait();
+    if (flood_on) begin
+      flood_cycles++;
+      if (record_claimed_now()) flood_claims++;
+    end
+    if (!start.valid) begin
+      start_offered_at = -1;
+      return;
+    end
+    if (start_offered_at < 0) start_offered_at = cycle;
+    if (start.ready) begin
+      int waited;
+      waited = int'(cycle - start_offered_at);
+      start_offered_at = -1;
+      if (waited > start_wait_longest) start_wait_longest = waited;
+      if (flood_on) begin
+        flood_starts++;
+        if (waited >= StartHoldLimit) begin
+          flood_held++;
+          case_hits[CaseStartHeld]++;
+        end
+        if (waited > flood_wait_longest) flood_wait_longest = waited;
+      end
+    end else if (flood_on && cycle - start_offered_at >= StartWaitBound) begin
+      fail($sformatf(
+           "start of tag %0d offered in cycle %0d not granted within %0d cycles",
+           start.req.tag,
+           start_offered_at,
+           StartWaitBound
+           ));
     end
   endtask
 
@@ -1458,7 +1514,7 @@ module tb_seq #(
     if (!meet_on) return;
     free_id = 1'b0;
     for (int id = 0; id < ReadIds; id++) if (ids[id].state == IdFree) free_id = 1'b1;
-    candidate = record_claimed_now() && !read_alloc.ready &&
+    candidate = record_read_offered() && !read_alloc.ready &&
         !(kill.valid && kill.tag == read_alloc.tag && kill.gen == read_alloc.gen);
     if (!candidate) begin
       meet_wait = 0;
@@ -1485,6 +1541,7 @@ module tb_seq #(
     end
 
     observe_meet();
+    observe_start_wait();
 
     // a kill applies before the transfers of its own cycle
     observe_kill();
@@ -1589,7 +1646,9 @@ module tb_seq #(
         tag  = int'(ids[chosen].tag);
         roll = pick(100);
         send = 1'b1;
-        if (ids[chosen].kind == ReadKindHard) begin
+        if (ids[chosen].kind == ReadKindHard && flood_on) begin
+          result = roll < 50 ? ReadFault : ReadBadLength;
+        end else if (ids[chosen].kind == ReadKindHard) begin
           if (roll < 15 - fail_bias / 8) result = ReadClean;
           else if (roll < 60) result = ReadErrors;
           else if (roll < 64) result = ReadErased;
@@ -1807,7 +1866,7 @@ module tb_seq #(
     int free_soft;
     int free_slot;
     for (int id = 0; id < ReadIds; id++) if (ids[id].state == IdFree) free_ids.push_back(id);
-    if (meet_on && record_claimed_now() && !read_alloc.ready && !meet_now && !force_alloc) begin
+    if (meet_on && record_read_offered() && !read_alloc.ready && !meet_now && !force_alloc) begin
       read_alloc.ready   <= 1'b0;
       read_alloc.read_id <= read_id_t'(pick(ReadIds));
     end else if (free_ids.size() > 0 && (force_alloc || meet_now || chance(alloc_ready_pct))) begin
@@ -1838,12 +1897,12 @@ module tb_seq #(
     if (traffic_on && starts_left > 0 && meet_gate(
             MeetIdleLimit
         ) && chance(
-            meet_now ? 100 : 30
+            meet_now || flood_on ? 100 : 30
         )) begin
       int first;
-      // a meeting looks for any free tag, other starts try one
+      // a meeting or a flood looks for any free tag, other starts try one
       first = pick(Tags);
-      for (int offset = 0; offset < (meet_now ? Tags : 1); offset++) begin
+      for (int offset = 0; offset < (meet_now || flood_on ? Tags : 1); offset++) begin
         int tag;
         tag = (first + offset) % Tags;
         if ((!requests[tag].started || requests[tag].killed || requests[tag].phase == PhDone) &&
@@ -2115,6 +2174,28 @@ module tb_seq #(
     if (meet_starts < 100 || (EnableTracker && meet_results < 5))
       fail("too few starts or sweep results met a read grant");
 
+    // starts beside tier 0 and tier 1 reads of other tags granted nearly every cycle, every
+    // hard read failing so that each request climbs all eight retry entries
+    entries = '{8, 8, 8, 8, 8, 8, 8};
+    set_config(entries, 12, 3, 4, 4, 2);
+    fcmd_ready_pct = 100;
+    job_ready_pct = 100;
+    outcome_ready_pct = 100;
+    alloc_ready_pct = 100;
+    flash_latency = 3;
+    flood_on = 1'b1;
+    run_phase("starts beside back-to-back table retries", 300, 6, 0);
+    flood_on = 1'b0;
+    fcmd_ready_pct = 80;
+    job_ready_pct = 75;
+    outcome_ready_pct = 80;
+    alloc_ready_pct = 80;
+    flash_latency = 60;
+    $display(
+        "  %0d starts beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
+        flood_starts, flood_claims, flood_cycles, flood_held, flood_wait_longest);
+    if (flood_held < 20) fail("too few starts waited for the record hold");
+
     // summary
     $display("  starts %0d, reads %0d, OK %0d, erased %0d, uncorrectable %0d, killed %0d",
              starts_total, reads_total, ok_total, outcome_count[StatusErased],
@@ -2127,6 +2208,7 @@ module tb_seq #(
         discards_total, crc_first, max_reads_seen, max_in_flight);
     $display("  longest hold of a start or sweep result after a read grant: %0d cycles",
              held_longest);
+    $display("  longest wait of a start: %0d cycles", start_wait_longest);
     $write("  kills by state:");
     for (int kind = 0; kind < KillKinds; kind++) $write(" %0d", kill_hits[kind]);
     $write("\n  cases:");
