@@ -252,7 +252,7 @@ every cycle.
      - The two stages, the context table, the job and outcome queues,
        history lookup and write, busy bits.
    * - ``tvn_seq_arbiter``
-     - Event sources and the round-robin grant.
+     - Event sources, the round-robin grant and the record hold.
    * - ``tvn_seq_records``
      - The record file, one copy for each reader, and its write port.
    * - ``tvn_seq_ladder``
@@ -307,10 +307,11 @@ the request's centre one cycle after the forming stage, two cycles after the
 grant. The retry word of a tier 1 command is written in the same way, and the
 history write of a tier 1 success takes it from the record, so the retry
 table has one lookup port besides the register access. Start and sweep result
-events are held at the arbiter while a tier 0 or tier 1 read is on offer,
-because an event granted in the cycle of that read's grant would write the
-record in the same cycle as its offsets. The valley is still zero when these
-offsets are written. Without the tracker the centre is zero.
+events are held at the arbiter in the cycle a tier 0 or tier 1 read is
+granted, because an event granted in that cycle would write the record in the
+same cycle as the read's offsets. A read on offer without a free read ID does
+not hold them. The valley is still zero when these offsets are written.
+Without the tracker the centre is zero.
 
 The retry table is held twice, each copy a ``fakeregfile_64x64`` behind
 ``tvn_ram_1r1w``, and every register write goes to both. One copy answers the
@@ -343,7 +344,7 @@ each of the 56 words, so the table needs no reset sequence.
        the kill, the pick and request of each reservation), stage 2 and the
        kill write in the same cycle, and ``kill.busy`` looks at every state.
    * - Issue state of each tag
-     - 32 x 42 bits
+     - 32 x 43 bits
      - Flops
      - The plan, the reads left and in flight, the sweep step and level and
        the budget of every tag change in one cycle for the pick, a read
@@ -472,6 +473,52 @@ for a killed generation after its kill cycle.
 requests, commands being formed, offsets being written to the record,
 reservation bits and requests, held grants, queued jobs and releases still in
 their delay.
+
+Record hold
+^^^^^^^^^^^
+
+Tier 0 and tier 1 reads of other tags can be granted in nearly every cycle,
+and each grant holds back a waiting start or sweep result. The arbiter
+therefore counts the cycles that the start on offer, and separately the sweep
+result on offer, has waited while the job and outcome queues had room. When a
+count reaches ``StartHoldLimit`` (8 cycles, in ``tvn_seq_pkg``), that event is
+held, and it is granted ahead of the round robin in the first cycle in which
+no tier 0 or tier 1 read is granted and no event of its tag is in stage 1. A
+held start goes before a held sweep result. The registered ``record_hold``
+tells the issue path to pick no tier 0 or tier 1 hard read until the held
+event has been granted. A read-ID request already on offer is not withdrawn,
+so that one read can still be granted first. The limit lies above the six
+grants that a start can lose to the round robin alone, so a start is held
+only after the record claim has been in its way.
+
+The wait of an event runs from the first cycle it is on offer to the cycle of
+its grant. While the job and outcome queues have room throughout, it is
+bounded as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Wait bound
+     - Made up of
+   * - Start
+     - 9 cycles (``StartWaitBound``)
+     - 8 cycles to the hold and the grant of the read on offer. A start has no
+       stage 1 wait, because its tag is free.
+   * - Sweep result
+     - 13 cycles (``SweepResultWaitBound``)
+     - 8 cycles to the hold, the grant of the read on offer, one held start
+       granted first and up to three cycles behind an event of its own tag in
+       stage 1.
+
+A start offered in cycle t is therefore granted by cycle t + 9, however dense
+the retry traffic of other tags. For one held start ``record_hold`` stays high
+for at most 2 cycles, and for one held sweep result for at most 6.
+``tvn_seq_checker`` asserts both wait bounds. The sequencer unit test offers
+starts beside table retries of other tags that are granted in about four
+cycles out of five. Every start there is granted within 9 cycles, most of them
+after the hold. With the hold taken out of a copy of the arbiter, the start
+bound assertion fails in that phase.
 
 Protocol model of the soft tiers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -525,6 +525,13 @@ Every completion beat is presented no later than B cycles after its command
 was taken, provided ``out_tready`` and ``cpl_tready`` are high throughout.
 Cycles in which either is low may add to that bound one for one.
 
+Tier 0 and tier 1 reads of other requests delay the start of a request's
+ladder by a bounded number of cycles (the start wait bound in
+*Microarchitecture*, Record hold), so retry traffic alone cannot hold a
+request at its start until its watchdog fires. In turn, a tier 0 or tier 1
+flash command can be sent a few cycles later while such a start or a sweep
+result waits.
+
 A watchdog takes effect on its request in the cycle it fires. A cancel of a
 busy tag takes effect on its request 1 to 8 cycles after its command beat is
 taken. A cancel taken at least 9 cycles before the watchdog fires therefore
