@@ -15,7 +15,9 @@ BF_COMMON_FILES := \
 	$(wildcard rtl/macros/*.sv) \
 	rtl/common/tvn_sram_macro.sv \
 	rtl/common/tvn_regfile_macro.sv \
-	rtl/common/tvn_ram_1r1w.sv
+	rtl/common/tvn_ram_1r1w.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv
 
 BF_MODEL_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 BF_CODE_HEADER := $(BF_BUILD)/include/tvn_code.h

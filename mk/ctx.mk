@@ -23,6 +23,8 @@ CTX_SIM_FILES := \
 	rtl/common/tvn_fifo.sv \
 	rtl/common/tvn_fifo_checker.sv \
 	rtl/common/tvn_ram_1r1w.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv \
 	rtl/common/tvn_regfile_macro.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv) \
 	$(LINT_FILES_CTX) \

@@ -22,6 +22,8 @@ MS_COMMON_FILES := \
 	rtl/common/tvn_ram_sp.sv \
 	rtl/common/tvn_ram_1r1w.sv \
 	rtl/common/tvn_fifo.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv \
 	rtl/common/tvn_llr_load_if.sv \
 	rtl/common/tvn_ms_ctrl_if.sv \
 	rtl/common/tvn_source_if.sv \

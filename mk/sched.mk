@@ -11,6 +11,8 @@ LINT_FILES_COMMON := \
 	rtl/common/tvn_ram_sp.sv \
 	rtl/common/tvn_ram_1r1w.sv \
 	rtl/common/tvn_fifo.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv \
 	rtl/common/tvn_fifo_checker.sv
 
 LINT_FILES_SCHED := \

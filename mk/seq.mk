@@ -30,6 +30,8 @@ SEQ_SIM_FILES := \
 	rtl/common/tvn_fifo.sv \
 	rtl/common/tvn_regfile_macro.sv \
 	rtl/common/tvn_ram_1r1w.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv) \
 	$(LINT_FILES_SEQ) \
 	$(CHECK_FILES_SEQ) \

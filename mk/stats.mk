@@ -14,6 +14,8 @@ STATS_COMMON_FILES := \
 	rtl/common/tvn_table_if.sv \
 	rtl/common/tvn_regfile_macro.sv \
 	rtl/common/tvn_ram_1r1w.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 STATS_SIM_FILES := \

@@ -28,6 +28,8 @@ SYN_PACKAGES := \
 SYN_RAM_FILES := \
 	rtl/common/tvn_regfile_macro.sv \
 	rtl/common/tvn_ram_1r1w.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 SYN_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 --timescale 1ns/1ps \

@@ -18,6 +18,8 @@ TRK_COMMON_FILES := \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_regfile_macro.sv \
 	rtl/common/tvn_ram_1r1w.sv \
+	rtl/common/tvn_ram_row_select.sv \
+	rtl/common/tvn_keep_copy.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 TRK_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O1 \

@@ -29,11 +29,13 @@ rtl/common/tvn_sweep_if.sv
 rtl/common/tvn_sweep_figures_if.sv
 rtl/common/tvn_history_if.sv
 rtl/common/tvn_stats_if.sv
+rtl/common/tvn_keep_copy.sv
 rtl/common/tvn_fifo.sv
 rtl/common/tvn_sram_macro.sv
 rtl/common/tvn_regfile_macro.sv
 rtl/common/tvn_ram_sp.sv
 rtl/common/tvn_ram_1r1w.sv
+rtl/common/tvn_ram_row_select.sv
 rtl/ctx/tvn_ctx_arbiter.sv
 rtl/ctx/tvn_ctx_tracker.sv
 rtl/ctx/tvn_ctx.sv

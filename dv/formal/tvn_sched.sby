@@ -12,7 +12,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -G Z=64 --blackboxed-module tvn_ram_sp --blackboxed-module tvn_ram_1r1w --top tvn_sched_formal tvn_pkg.sv tvn_code_pkg.sv tvn_macro_pkg.sv tvn_hard_buf_if.sv tvn_job_if.sv tvn_decode_result_if.sv tvn_map_if.sv tvn_ms_ctrl_if.sv tvn_source_if.sv tvn_soft_read_if.sv tvn_stats_if.sv tvn_config_if.sv tvn_kill_if.sv tvn_ram_sp.sv tvn_ram_1r1w.sv tvn_regfile_macro.sv tvn_sram_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv tvn_fifo.sv tvn_sched_reader.sv tvn_sched_soft_queue.sv tvn_sched_load.sv tvn_sched_bypass.sv tvn_sched_store.sv tvn_sched_flip.sv tvn_sched.sv tvn_sched_props.sv tvn_sched_formal.sv
+read_slang -G Z=64 --blackboxed-module tvn_ram_sp --blackboxed-module tvn_ram_1r1w --top tvn_sched_formal tvn_pkg.sv tvn_code_pkg.sv tvn_macro_pkg.sv tvn_hard_buf_if.sv tvn_job_if.sv tvn_decode_result_if.sv tvn_map_if.sv tvn_ms_ctrl_if.sv tvn_source_if.sv tvn_soft_read_if.sv tvn_stats_if.sv tvn_config_if.sv tvn_kill_if.sv tvn_ram_sp.sv tvn_ram_1r1w.sv tvn_regfile_macro.sv tvn_sram_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv fakeram7_128x64.sv fakeram7_2048x39.sv fakeram7_256x256.sv fakeram7_256x32.sv fakeram7_256x34.sv fakeram7_64x21.sv fakeram7_64x25.sv fakeram7_64x256.sv fakeram7_64x28.sv tvn_keep_copy.sv tvn_fifo.sv tvn_sched_reader.sv tvn_sched_soft_queue.sv tvn_sched_load.sv tvn_sched_bypass.sv tvn_sched_store.sv tvn_sched_flip.sv tvn_sched.sv tvn_sched_props.sv tvn_sched_formal.sv
 hierarchy -top tvn_sched_formal
 # buffer contents are left free, since ownership never depends on them
 cutpoint -blackbox
@@ -48,6 +48,7 @@ prep -top tvn_sched_formal
 ../../rtl/macros/fakeram7_64x25.sv
 ../../rtl/macros/fakeram7_64x256.sv
 ../../rtl/macros/fakeram7_64x28.sv
+../../rtl/common/tvn_keep_copy.sv
 ../../rtl/common/tvn_fifo.sv
 ../../rtl/sched/tvn_sched_reader.sv
 ../../rtl/sched/tvn_sched_soft_queue.sv

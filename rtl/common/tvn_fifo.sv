@@ -74,15 +74,17 @@ module tvn_fifo #(
 
       logic [IndexWidth-1:0] head_copy;
 
-      // kept apart, or synthesis merges the copies, which count alike, back into the head
-      (* keep *)
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          head_copy <= '0;
-        end else if (pop) begin
-          head_copy <= head_copy == LastIndex ? '0 : head_copy + 1'b1;
-        end
-      end
+      // a counter per copy, in step with the head
+      tvn_keep_copy #(
+          .Width(IndexWidth),
+          .Reset(1'b1)
+      ) u_head (
+          .clk(clk),
+          .rst_n(rst_n),
+          .en(pop),
+          .d(head_copy == LastIndex ? '0 : head_copy + 1'b1),
+          .q(head_copy)
+      );
 
       assign pop_data[First+:Bits] = entries[head_copy][First+:Bits];
     end

@@ -124,19 +124,26 @@ module tvn_ram_1r1w #(
         /* verilator lint_on UNDRIVEN */
 
         if (RegisteredInputs) begin : g_registered
-          // kept apart, or synthesis merges the copies into one flop of full fanout
-          (* keep *)
-          always_ff @(posedge clk) begin
-            if (!rst_n) begin
-              tile_read_en  <= 1'b0;
-              tile_write_en <= 1'b0;
-            end else begin
-              tile_read_en  <= read_en && read_row == RowWidth'(r);
-              tile_write_en <= write_en && write_row == RowWidth'(r);
-            end
-            tile_read_addr  <= macro_read_addr;
-            tile_write_addr <= macro_write_addr;
-          end
+          tvn_keep_copy #(
+              .Width(2),
+              .Reset(1'b1)
+          ) u_en (
+              .clk(clk),
+              .rst_n(rst_n),
+              .en(1'b1),
+              .d({read_en && read_row == RowWidth'(r), write_en && write_row == RowWidth'(r)}),
+              .q({tile_read_en, tile_write_en})
+          );
+
+          tvn_keep_copy #(
+              .Width(2 * MacroAddrWidth)
+          ) u_addr (
+              .clk(clk),
+              .rst_n(rst_n),
+              .en(1'b1),
+              .d({macro_read_addr, macro_write_addr}),
+              .q({tile_read_addr, tile_write_addr})
+          );
         end
 
         for (genvar c = First; c < Last; c++) begin : g_column
@@ -157,47 +164,19 @@ module tvn_ram_1r1w #(
       end
     end
 
-    // row select follows the read
-    if (!RegisteredInputs) begin : g_row_select
-      logic [RowWidth-1:0] data_row;
-
-      always_ff @(posedge clk) begin
-        if (read_en) begin
-          data_row <= read_row;
-        end
-      end
-
-      assign padded_read_data = row_read_data[data_row];
-    end else if (Rows == 1) begin : g_single_row
-      assign padded_read_data = row_read_data[0];
-    end else begin : g_row_copies
-      logic read;
-      logic [RowWidth-1:0] access_row;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          read <= 1'b0;
-        end else begin
-          read <= read_en;
-        end
-        access_row <= read_row;
-      end
-
-      // a copy per tile
-      for (genvar c = 0; c < Columns; c++) begin : g_tile
-        logic [RowWidth-1:0] data_row;
-
-        (* keep *)
-        always_ff @(posedge clk) begin
-          if (read) begin
-            data_row <= access_row;
-          end
-        end
-
-        assign padded_read_data[c*Shape.width+:Shape.width] =
-            row_read_data[data_row][c*Shape.width+:Shape.width];
-      end
-    end
+    tvn_ram_row_select #(
+        .Width(PaddedWidth),
+        .Rows(Rows),
+        .TileWidth(Shape.width),
+        .RegisteredInputs(RegisteredInputs)
+    ) u_row_select (
+        .clk(clk),
+        .rst_n(rst_n),
+        .read(read_en),
+        .row(read_row),
+        .row_data(row_read_data),
+        .data(padded_read_data)
+    );
 
     assign read_data = padded_read_data[Width-1:0];
   end

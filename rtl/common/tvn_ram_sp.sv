@@ -105,17 +105,26 @@ module tvn_ram_sp #(
         /* verilator lint_on UNDRIVEN */
 
         if (RegisteredInputs) begin : g_registered
-          // kept apart, or synthesis merges the copies into one flop of full fanout
-          (* keep *)
-          always_ff @(posedge clk) begin
-            if (!rst_n) begin
-              tile_en <= 1'b0;
-            end else begin
-              tile_en <= en && row == RowWidth'(r);
-            end
-            tile_we   <= we;
-            tile_addr <= macro_addr;
-          end
+          tvn_keep_copy #(
+              .Width(1),
+              .Reset(1'b1)
+          ) u_en (
+              .clk(clk),
+              .rst_n(rst_n),
+              .en(1'b1),
+              .d(en && row == RowWidth'(r)),
+              .q(tile_en)
+          );
+
+          tvn_keep_copy #(
+              .Width(1 + MacroAddrWidth)
+          ) u_access (
+              .clk(clk),
+              .rst_n(rst_n),
+              .en(1'b1),
+              .d({we, macro_addr}),
+              .q({tile_we, tile_addr})
+          );
         end
 
         for (genvar c = First; c < Last; c++) begin : g_column
@@ -134,47 +143,19 @@ module tvn_ram_sp #(
       end
     end
 
-    // row select follows the read
-    if (!RegisteredInputs) begin : g_row_select
-      logic [RowWidth-1:0] read_row;
-
-      always_ff @(posedge clk) begin
-        if (en && !we) begin
-          read_row <= row;
-        end
-      end
-
-      assign padded_rdata = row_rdata[read_row];
-    end else if (Rows == 1) begin : g_single_row
-      assign padded_rdata = row_rdata[0];
-    end else begin : g_row_copies
-      logic read;
-      logic [RowWidth-1:0] access_row;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          read <= 1'b0;
-        end else begin
-          read <= en && !we;
-        end
-        access_row <= row;
-      end
-
-      // a copy per tile
-      for (genvar c = 0; c < Columns; c++) begin : g_tile
-        logic [RowWidth-1:0] read_row;
-
-        (* keep *)
-        always_ff @(posedge clk) begin
-          if (read) begin
-            read_row <= access_row;
-          end
-        end
-
-        assign padded_rdata[c*Shape.width+:Shape.width] =
-            row_rdata[read_row][c*Shape.width+:Shape.width];
-      end
-    end
+    tvn_ram_row_select #(
+        .Width(PaddedWidth),
+        .Rows(Rows),
+        .TileWidth(Shape.width),
+        .RegisteredInputs(RegisteredInputs)
+    ) u_row_select (
+        .clk(clk),
+        .rst_n(rst_n),
+        .read(en && !we),
+        .row(row),
+        .row_data(row_rdata),
+        .data(padded_rdata)
+    );
 
     assign rdata = padded_rdata[Width-1:0];
   end

@@ -77,29 +77,31 @@ module tvn_ms_datapath
     position_next.message = message_ahead.position;
   end
 
-  // each copy kept apart, or synthesis merges them into one register of full fanout
   for (genvar g = 0; g < Copies; g++) begin : g_control
     lane_control_t copy;
     logic latest_odd;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        copy <= '0;
-      end else begin
-        copy <= control_next;
-      end
-    end
+    tvn_keep_copy #(
+        .Width($bits(lane_control_t)),
+        .Reset(1'b1)
+    ) u_copy (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(control_next),
+        .q(copy)
+    );
 
     // parity of the layer result held in the latest buffer
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        latest_odd <= 1'b0;
-      end else if (copy.layer_write != '0) begin
-        latest_odd <= copy.layer_write[1];
-      end
-    end
+    tvn_keep_copy #(
+        .Reset(1'b1)
+    ) u_latest_odd (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(copy.layer_write != '0),
+        .d(copy.layer_write[1]),
+        .q(latest_odd)
+    );
 
     assign control[g] = copy;
     assign take_latest[g] = copy.message_parity == latest_odd;
@@ -117,15 +119,16 @@ module tvn_ms_datapath
   for (genvar g = 0; g < RunCopies; g++) begin : g_run_control
     run_control_t copy;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        copy <= '0;
-      end else begin
-        copy.valid <= update_ahead.valid;
-        copy.first <= update_ahead.first;
-      end
-    end
+    tvn_keep_copy #(
+        .Width($bits(run_control_t)),
+        .Reset(1'b1)
+    ) u_copy (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d({update_ahead.valid, update_ahead.first}),
+        .q(copy)
+    );
 
     assign run_control[g] = copy;
   end
@@ -133,10 +136,15 @@ module tvn_ms_datapath
   for (genvar g = 0; g < PositionCopies; g++) begin : g_position
     lane_position_t copy;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      copy <= position_next;
-    end
+    tvn_keep_copy #(
+        .Width($bits(lane_position_t))
+    ) u_copy (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(position_next),
+        .q(copy)
+    );
 
     assign position[g] = copy;
   end

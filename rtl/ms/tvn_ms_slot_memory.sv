@@ -77,10 +77,13 @@ module tvn_ms_slot_memory
     logic write_data_select;
     logic [LanesPerCopy*AppWidth-1:0] data;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      write_data_select <= write_soon;
-    end
+    tvn_keep_copy u_write_data_select (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(write_soon),
+        .q(write_data_select)
+    );
 
     always_ff @(posedge clk) begin
       data <= write_data_select ? app_wdata[First*AppWidth+:LanesPerCopy*AppWidth] :
@@ -110,15 +113,23 @@ module tvn_ms_slot_memory
     logic read;
     logic bank;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        read <= 1'b0;
-      end else begin
-        read <= read_en;
-      end
-      bank <= read_col[0];
-    end
+    tvn_keep_copy #(
+        .Reset(1'b1)
+    ) u_read (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(read_en),
+        .q(read)
+    );
+
+    tvn_keep_copy u_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(read_col[0]),
+        .q(bank)
+    );
 
     assign edge_read[k] = read;
     assign edge_read_bank[k] = bank;
@@ -130,12 +141,13 @@ module tvn_ms_slot_memory
 
     logic edge_bank;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (edge_read[Source]) begin
-        edge_bank <= edge_read_bank[Source];
-      end
-    end
+    tvn_keep_copy u_edge_bank (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(edge_read[Source]),
+        .d(edge_read_bank[Source]),
+        .q(edge_bank)
+    );
 
     assign edge_rdata[First+:LanesPerCopy] = edge_rdata_bank[edge_bank][First+:LanesPerCopy];
   end
