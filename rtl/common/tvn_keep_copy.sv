@@ -14,7 +14,8 @@ module tvn_keep_copy #(
 );
 
   // Every copy is marked keep, or synthesis merges the copies of one value into a single
-  // register of full fanout. The attribute holds after the instance is flattened.
+  // register of full fanout. Bits of one instance that take the same input are merged all
+  // the same, so separate values take separate instances.
   if (Reset) begin : g_reset
     (* keep *)
     always_ff @(posedge clk) begin

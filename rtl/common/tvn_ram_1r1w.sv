@@ -125,24 +125,43 @@ module tvn_ram_1r1w #(
 
         if (RegisteredInputs) begin : g_registered
           tvn_keep_copy #(
-              .Width(2),
               .Reset(1'b1)
-          ) u_en (
+          ) u_read_en (
               .clk(clk),
               .rst_n(rst_n),
               .en(1'b1),
-              .d({read_en && read_row == RowWidth'(r), write_en && write_row == RowWidth'(r)}),
-              .q({tile_read_en, tile_write_en})
+              .d(read_en && read_row == RowWidth'(r)),
+              .q(tile_read_en)
           );
 
           tvn_keep_copy #(
-              .Width(2 * MacroAddrWidth)
-          ) u_addr (
+              .Reset(1'b1)
+          ) u_write_en (
               .clk(clk),
               .rst_n(rst_n),
               .en(1'b1),
-              .d({macro_read_addr, macro_write_addr}),
-              .q({tile_read_addr, tile_write_addr})
+              .d(write_en && write_row == RowWidth'(r)),
+              .q(tile_write_en)
+          );
+
+          tvn_keep_copy #(
+              .Width(MacroAddrWidth)
+          ) u_read_addr (
+              .clk(clk),
+              .rst_n(rst_n),
+              .en(1'b1),
+              .d(macro_read_addr),
+              .q(tile_read_addr)
+          );
+
+          tvn_keep_copy #(
+              .Width(MacroAddrWidth)
+          ) u_write_addr (
+              .clk(clk),
+              .rst_n(rst_n),
+              .en(1'b1),
+              .d(macro_write_addr),
+              .q(tile_write_addr)
           );
         end
 

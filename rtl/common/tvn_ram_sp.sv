@@ -116,14 +116,22 @@ module tvn_ram_sp #(
               .q(tile_en)
           );
 
-          tvn_keep_copy #(
-              .Width(1 + MacroAddrWidth)
-          ) u_access (
+          tvn_keep_copy u_we (
               .clk(clk),
               .rst_n(rst_n),
               .en(1'b1),
-              .d({we, macro_addr}),
-              .q({tile_we, tile_addr})
+              .d(we),
+              .q(tile_we)
+          );
+
+          tvn_keep_copy #(
+              .Width(MacroAddrWidth)
+          ) u_addr (
+              .clk(clk),
+              .rst_n(rst_n),
+              .en(1'b1),
+              .d(macro_addr),
+              .q(tile_addr)
           );
         end
 
