@@ -183,19 +183,32 @@ module tvn_ram_1r1w #(
       end
     end
 
-    tvn_ram_row_select #(
-        .Width(PaddedWidth),
-        .Rows(Rows),
-        .TileWidth(Shape.width),
-        .RegisteredInputs(RegisteredInputs)
-    ) u_row_select (
-        .clk(clk),
-        .rst_n(rst_n),
-        .read(read_en),
-        .row(read_row),
-        .row_data(row_read_data),
-        .data(padded_read_data)
-    );
+    // The unregistered row select stays in the wrapper, because moving it into
+    // tvn_ram_row_select changes how synthesis maps the units that use it.
+    if (!RegisteredInputs) begin : g_row_select
+      logic [RowWidth-1:0] data_row;
+
+      always_ff @(posedge clk) begin
+        if (read_en) begin
+          data_row <= read_row;
+        end
+      end
+
+      assign padded_read_data = row_read_data[data_row];
+    end else begin : g_registered_row_select
+      tvn_ram_row_select #(
+          .Width(PaddedWidth),
+          .Rows(Rows),
+          .TileWidth(Shape.width)
+      ) u_row_select (
+          .clk(clk),
+          .rst_n(rst_n),
+          .read(read_en),
+          .row(read_row),
+          .row_data(row_read_data),
+          .data(padded_read_data)
+      );
+    end
 
     assign read_data = padded_read_data[Width-1:0];
   end

@@ -2,10 +2,9 @@ module tvn_ram_row_select #(
     parameter int unsigned Width = 8,
     parameter int unsigned Rows = 1,
     parameter int unsigned TileWidth = 8,
-    parameter bit RegisteredInputs = 1'b0,
     localparam int unsigned RowWidth = Rows > 1 ? $clog2(Rows) : 1
 ) (
-    // not every select uses all of these
+    // a single row needs no select
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n,
@@ -18,18 +17,8 @@ module tvn_ram_row_select #(
 
   localparam int unsigned Columns = Width / TileWidth;
 
-  // row select follows the read
-  if (!RegisteredInputs) begin : g_direct
-    logic [RowWidth-1:0] read_row;
-
-    always_ff @(posedge clk) begin
-      if (read) begin
-        read_row <= row;
-      end
-    end
-
-    assign data = row_data[read_row];
-  end else if (Rows == 1) begin : g_single_row
+  // row select follows the registered read
+  if (Rows == 1) begin : g_single_row
     assign data = row_data[0];
   end else begin : g_row_copies
     logic access_read;

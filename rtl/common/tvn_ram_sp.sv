@@ -151,19 +151,32 @@ module tvn_ram_sp #(
       end
     end
 
-    tvn_ram_row_select #(
-        .Width(PaddedWidth),
-        .Rows(Rows),
-        .TileWidth(Shape.width),
-        .RegisteredInputs(RegisteredInputs)
-    ) u_row_select (
-        .clk(clk),
-        .rst_n(rst_n),
-        .read(en && !we),
-        .row(row),
-        .row_data(row_rdata),
-        .data(padded_rdata)
-    );
+    // The unregistered row select stays in the wrapper, because moving it into
+    // tvn_ram_row_select changes how synthesis maps the units that use it.
+    if (!RegisteredInputs) begin : g_row_select
+      logic [RowWidth-1:0] read_row;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          read_row <= row;
+        end
+      end
+
+      assign padded_rdata = row_rdata[read_row];
+    end else begin : g_registered_row_select
+      tvn_ram_row_select #(
+          .Width(PaddedWidth),
+          .Rows(Rows),
+          .TileWidth(Shape.width)
+      ) u_row_select (
+          .clk(clk),
+          .rst_n(rst_n),
+          .read(en && !we),
+          .row(row),
+          .row_data(row_rdata),
+          .data(padded_rdata)
+      );
+    end
 
     assign rdata = padded_rdata[Width-1:0];
   end
