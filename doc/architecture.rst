@@ -1536,6 +1536,77 @@ macros. The tracker's figures and history, the statistics high parts and the
 context request fields ask for them, because their flops cost more cells
 than the register file's halo costs area.
 
+The kept register copies of the RAM wrappers, the FIFO head pointer, the
+min-sum lane controls and the edge bank sources are instances of
+``tvn_keep_copy``, one for each value, because Yosys merges bits of one
+register that take the same input even when it is kept. Wrappers with
+registered inputs take their per-tile row select from ``tvn_ram_row_select``.
+The row select of unregistered wrappers stays in the wrapper, because in a
+module of its own it changed the cells of the units that use it (statistics
+8,690 to 8,860, LLR mapper 6,511 to 6,593). The table gives the cells of each
+unit from the synthesis step of ``make pnr`` at Z = 64, with the copies
+written in place and with ``tvn_keep_copy``. Every unit keeps its flop count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, copies in place
+     - Cells, ``tvn_keep_copy``
+     - Flops
+   * - ``tvn_llr``
+     - 6,511
+     - 6,511
+     - 645
+   * - ``tvn_regs``
+     - 2,855
+     - 2,855
+     - 417
+   * - ``tvn_stats``
+     - 8,690
+     - 8,690
+     - 1,036
+   * - ``tvn_asm``
+     - 10,100
+     - 10,100
+     - 1,357
+   * - ``tvn_trk``
+     - 4,365
+     - 4,365
+     - 559
+   * - ``tvn_ctx``
+     - 24,566
+     - 24,566
+     - 3,435
+   * - ``tvn_syn``
+     - 12,980
+     - 12,980
+     - 2,149
+   * - ``tvn_out``
+     - 4,647
+     - 4,647
+     - 630
+   * - ``tvn_seq``
+     - 26,393
+     - 26,393
+     - 3,441
+   * - ``tvn_sched``
+     - 39,171
+     - 39,171
+     - 3,606
+   * - ``tvn_ms``
+     - 71,663
+     - 72,558
+     - 11,123
+
+Only the min-sum core changes, by 895 cells (1.2 %), of which 799 are in the
+datapath and 96 in the core's top level. The slot memories and the wrappers
+kept as modules are unchanged. The datapath synthesized alone by Yosys without
+ABC gives the same count of every cell type in both forms (68,867 cells), and
+``equiv_induct`` proves the two forms of the datapath equivalent at Z = 64
+(41,512 points, none unproven), so the difference arises in the mapping by
+ABC and not in the logic.
+
 Gate-level simulation
 ---------------------
 
