@@ -140,7 +140,7 @@ endfunction
 
 // a clean page reads as its codeword at any offset, without a cell model
 function automatic tvn_tb_request clean_request(int tag, int retry_budget = 0,
-                                                int budget_code = 16'hFFFF);
+                                                int budget_code = 16'hFFFF, int page_type = -1);
   tvn_tb_request request;
   tvn_tb_page page;
   request = new();
@@ -149,7 +149,7 @@ function automatic tvn_tb_request clean_request(int tag, int retry_budget = 0,
   request.page_addr = next_page;
   next_page += 1 + int'(rng.below(5));
   request.cw_index = int'(rng.below(4));
-  request.page_type = int'(rng.below(PageTypeCount));
+  request.page_type = page_type >= 0 ? page_type : int'(rng.below(PageTypeCount));
   request.wl_group = int'(rng.below(8));
   request.retry_budget = retry_budget;
   request.budget_code = budget_code;
