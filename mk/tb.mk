@@ -26,7 +26,7 @@ TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout
 	stress stress_soft stress_reset meet_commands meet_cancel meet_bursts meet_irq meet_registers meet_stats \
 	meet_soft_wait meet_reset meet_id_reuse meet_reserved \
 	spec_counter_delay spec_cancel_delay spec_wait_tier spec_unknown_errors spec_id_lookup \
-	stress_reset_pulse
+	start_wait stress_reset_pulse
 TB_Z512_TESTS := end_to_end throughput latency_short
 TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats meet_reset
 
@@ -94,6 +94,7 @@ TB_SEED_spec_cancel_delay := 81
 TB_SEED_spec_wait_tier := 82
 TB_SEED_spec_unknown_errors := 83
 TB_SEED_spec_id_lookup := 84
+TB_SEED_start_wait := 85
 
 TB_SEED_stress_reset_pulse := 86
 

@@ -355,3 +355,218 @@ task automatic test_spec_id_lookup();
     meet_settle();
   end
 endtask
+
+// start wait behind table-retry traffic
+
+// The *Microarchitecture*, Recovery sequencer, grants a start on offer within this many
+// cycles while the sequencer's job and outcome queues have room.
+localparam int StartWaitBound = 24;
+
+// budget code of every request, 262,144 cycles, far above the longest ladder of the test
+localparam int StartWaitBudget = 4095;
+
+// Tags 0 and 1 run valley searches, tags 2 to 23 climb the retry table and tags 24 to 31
+// take clean reads. More reads are wanted than there are read IDs, so tier 0 and 1 reads wait
+// on offer for an ID while bursts queue at the channel.
+localparam int StartWaitSweepTags = 2;
+localparam int StartWaitRetryTags = 24;
+localparam int StartWaitRetryBudget = 2;
+localparam int StartWaitFresh = 32;
+
+// page type 6 has no table entries, so its ladder goes from tier 0 to the valley search
+localparam int StartWaitSweepType = 6;
+localparam int StartWaitEntries = 32'h044_4444;
+
+bit start_watch;
+bit start_on_offer;
+longint start_offer_cycle;
+int start_offer_tag;
+longint start_offer_room;
+int start_read_tier[32];
+longint start_low_run;
+
+// figures for the log
+int start_count;
+int start_withdrawn;
+int start_over_bound;
+longint start_wait_longest = -1;
+longint start_room_wait_longest = -1;
+int start_longest_tag = -1;
+longint start_longest_at = -1;
+longint start_offer_cycles;
+longint start_offer_full;
+longint start_held_by_read;
+longint start_offer_at_command;
+longint start_commands;
+longint start_low_commands;
+longint start_low_offers;
+longint start_low_run_longest;
+longint start_watch_cycles;
+
+// Sampled on the falling edge, so every value is the one the next rising edge takes.
+always @(negedge clk)
+  if (!rst_n || !start_watch) begin
+    start_on_offer = 0;
+    start_low_run  = 0;
+  end else begin
+    start_watch_cycles++;
+
+    // tier of each read ID from its grant, for the flash command that carries it
+    if (dut.read_alloc.valid && dut.read_alloc.ready)
+      start_read_tier[dut.read_alloc.read_id] = int'(dut.read_alloc.tier);
+    if (fcmd_valid && fcmd_ready) begin
+      start_commands++;
+      if (start_read_tier[fcmd_read_id] <= TierRetry) start_low_commands++;
+    end
+    if (dut.read_alloc.valid && dut.read_alloc.tier <= TierRetry) begin
+      start_low_offers++;
+      start_low_run++;
+      if (start_low_run > start_low_run_longest) start_low_run_longest = start_low_run;
+    end else start_low_run = 0;
+
+    // an offer that drops, or changes its tag, without ready was withdrawn
+    if (start_on_offer && (!dut.start.valid || int'(dut.start.req.tag) != start_offer_tag)) begin
+      start_withdrawn++;
+      start_on_offer = 0;
+    end
+
+    if (dut.start.valid) begin
+      if (!start_on_offer) begin
+        start_on_offer = 1;
+        start_offer_cycle = cycle;
+        start_offer_tag = int'(dut.start.req.tag);
+        start_offer_room = 0;
+      end
+      start_offer_cycles++;
+
+      // A stalled job or outcome port is taken as a queue without room, and that cycle is
+      // left out of the wait that the bound applies to.
+      if ((dut.job.valid && !dut.job.ready) || (dut.outcome.valid && !dut.outcome.ready))
+        start_offer_full++;
+      else if (!dut.start.ready) start_offer_room++;
+
+      if (fcmd_valid && start_read_tier[fcmd_read_id] <= TierRetry) start_offer_at_command++;
+      if (!dut.start.ready && dut.read_alloc.valid && dut.read_alloc.tier <= TierRetry)
+        start_held_by_read++;
+
+      if (dut.start.ready) begin
+        start_count++;
+        if (cycle - start_offer_cycle > start_wait_longest) begin
+          start_wait_longest = cycle - start_offer_cycle;
+          start_longest_tag  = start_offer_tag;
+          start_longest_at   = start_offer_cycle;
+        end
+        if (start_offer_room > start_room_wait_longest) start_room_wait_longest = start_offer_room;
+        if (start_offer_room > StartWaitBound) begin
+          start_over_bound++;
+          if (start_over_bound <= 4)
+            $display(
+                "tb start_wait: start of tag %0d offered in cycle %0d waited %0d cycles",
+                start_offer_tag,
+                start_offer_cycle,
+                cycle - start_offer_cycle
+            );
+        end
+        start_on_offer = 0;
+      end
+    end
+  end
+
+function automatic void start_wait_prune_rules();
+  for (int i = rule_request.size() - 1; i >= 0; i--)
+  if (rule_request[i].done) begin
+    rule_request.delete(i);
+    rule_tier.delete(i);
+    rule_index.delete(i);
+    rule_delay.delete(i);
+    rule_fault.delete(i);
+    rule_garbage.delete(i);
+  end
+endfunction
+
+// Every read of tiers 0 and 1 faults, so a request climbs the table without a decode and
+// ends uncorrectable, or goes on to the valley search of its clean page and completes there.
+function automatic tvn_tb_request start_wait_background(int tag);
+  tvn_tb_request request;
+  if (tag < StartWaitSweepTags)
+    request = clean_request(tag, 63, StartWaitBudget, StartWaitSweepType);
+  else begin
+    request = clean_request(tag, StartWaitRetryBudget, StartWaitBudget,
+                            int'(rng.below(StartWaitSweepType)));
+    for (int entry = 0; entry < StartWaitRetryBudget; entry++)
+    add_rule(request, TierRetry, entry, 0, 1);
+  end
+  add_rule(request, TierHard, 0, 0, 1);
+  return request;
+endfunction
+
+task automatic test_start_wait();
+  int fresh;
+  longint longest;
+  longint budget;
+  tvn_tb_request request;
+
+  read_time   = 400;
+  read_jitter = 200;
+  configure(RegRetryEntries, StartWaitEntries);
+  foreach (start_read_tier[i]) start_read_tier[i] = TierFail;
+  start_watch = 1;
+
+  // background tags are refilled as they complete, fresh reads take the other tags
+  fresh = 0;
+  while (fresh < StartWaitFresh) begin
+    @(posedge clk);
+    if (cmd_beats.size() > 0) continue;
+    for (int tag = 0; tag < 32; tag++) begin
+      if (!tag_free(tag)) continue;
+      if (tag < StartWaitRetryTags) request = start_wait_background(tag);
+      else begin
+        request = clean_request(tag, 0, StartWaitBudget);
+        fresh++;
+      end
+      send(request);
+      break;
+    end
+    if (cycle % 1024 == 0) start_wait_prune_rules();
+  end
+  drain(2000000);
+  start_watch = 0;
+
+  budget = cfg.budget_cycles(StartWaitBudget);
+  longest = 0;
+  foreach (sb.all[i])
+    if (sb.all[i].complete_cycle - sb.all[i].accept_cycle > longest)
+      longest = sb.all[i].complete_cycle - sb.all[i].accept_cycle;
+  $display("tb start_wait: %0d starts in %0d cycles, %0d withdrawn", start_count,
+           start_watch_cycles, start_withdrawn);
+  $display("tb start_wait: longest start wait %0d cycles, tag %0d offered in cycle %0d",
+           start_wait_longest, start_longest_tag, start_longest_at);
+  $display("tb start_wait: longest wait with queue room %0d cycles, bound %0d, %0d starts over it",
+           start_room_wait_longest, StartWaitBound, start_over_bound);
+  $display("tb start_wait: a start on offer in %0d cycles, %0d beside a tier 0 or 1 flash command",
+           start_offer_cycles, start_offer_at_command);
+  $display("tb start_wait: %0d of them held by a tier 0 or 1 read-ID request", start_held_by_read);
+  $display("tb start_wait: %0d of them with the job or outcome port stalled", start_offer_full);
+  $display("tb start_wait: tier 0 or 1 read-ID request on offer in %0d cycles, longest run %0d",
+           start_low_offers, start_low_run_longest);
+  $display("tb start_wait: %0d flash commands, %0d of tiers 0 and 1, up to %0d reads outstanding",
+           start_commands, start_low_commands, max_outstanding);
+  $display("tb start_wait: longest request %0d cycles from acceptance to completion", longest);
+
+  foreach (sb.all[i])
+    expect_that(sb.all[i].status != StatusTimeout, $sformatf(
+                "%s does not time out with a budget of %0d cycles", sb.all[i].name(), budget));
+  expect_that(start_over_bound == 0, $sformatf(
+              "every start is granted within %0d cycles (longest %0d)",
+              StartWaitBound,
+              start_room_wait_longest
+              ));
+  expect_that(start_count == sb.all.size(), $sformatf(
+              "a start for every request (%0d starts, %0d requests)", start_count, sb.all.size()));
+  expect_that(start_low_run_longest > StartWaitBound, $sformatf(
+              "tier 0 or 1 read-ID requests stay on offer longer than %0d cycles (longest run %0d)",
+              StartWaitBound,
+              start_low_run_longest
+              ));
+  clear_rules();
+endtask

@@ -1231,6 +1231,7 @@ int started_index = -1;
 `TVN_TB_TEST(spec_wait_tier, 50)
 `TVN_TB_TEST(spec_unknown_errors, 51)
 `TVN_TB_TEST(spec_id_lookup, 52)
+`TVN_TB_TEST(start_wait, 53)
 `TVN_TB_TEST(stress_reset_pulse, 54)
 
 localparam string TestNames[55] = '{
@@ -1287,7 +1288,7 @@ localparam string TestNames[55] = '{
     "spec_wait_tier",
     "spec_unknown_errors",
     "spec_id_lookup",
-    "",
+    "start_wait",
     "stress_reset_pulse"
 };
 
