@@ -228,14 +228,13 @@ module tvn_ms
   logic [SourceCopies-1:0] read_slot_source;
 
   for (genvar k = 0; k < SourceCopies; k++) begin : g_read_slot_source
-    logic slot;
-
-    (* keep *)
-    always_ff @(posedge clk) begin
-      slot <= issue_next.slot;
-    end
-
-    assign read_slot_source[k] = slot;
+    tvn_keep_copy u_slot (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(issue_next.slot),
+        .q(read_slot_source[k])
+    );
   end
 
   for (genvar g = 0; g < Copies; g++) begin : g_read_slot
@@ -243,10 +242,13 @@ module tvn_ms
 
     logic slot;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      slot <= read_slot_source[g/CopiesPerSource];
-    end
+    tvn_keep_copy u_slot (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(read_slot_source[g/CopiesPerSource]),
+        .q(slot)
+    );
 
     assign app_read[First*AppWidth+:LanesPerCopy*AppWidth] =
         app_rdata[slot][First*AppWidth+:LanesPerCopy*AppWidth];

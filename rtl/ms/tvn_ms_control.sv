@@ -110,14 +110,16 @@ module tvn_ms_control
   for (genvar k = 0; k < 2; k++) begin : g_lookup
     logic [ScheduleIndexWidth-1:0] lookup_index;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lookup_index <= '0;
-      end else begin
-        lookup_index <= index_next;
-      end
-    end
+    tvn_keep_copy #(
+        .Width(ScheduleIndexWidth),
+        .Reset(1'b1)
+    ) u_lookup_index (
+        .clk(clk),
+        .rst_n(rst_n),
+        .en(1'b1),
+        .d(index_next),
+        .q(lookup_index)
+    );
 
     assign lookup[k] = Schedule[lookup_index];
   end

@@ -42,17 +42,47 @@ module tvn_ms_rotator
   for (genvar g = 0; g < Copies; g++) begin : g_shift
     logic [ShiftWidth-1:LowBits] high_shift;
     logic [Levels-1:0][3:0] select;
+    logic [LowLevels-1:0][3:0] low_select_next;
+    logic [Levels-LowLevels-1:0][3:0] high_select_next;
 
-    (* keep *)
-    always_ff @(posedge clk) begin
+    always_comb begin
       for (int level = 0; level < LowLevels; level++) begin
-        select[level] <= level_select(shift_next, level);
+        low_select_next[level] = level_select(shift_next, level);
       end
-      high_shift <= shift_next[ShiftWidth-1:LowBits];
       for (int level = LowLevels; level < Levels; level++) begin
-        select[level] <= level_select({high_shift, LowBits'(0)}, level);
+        high_select_next[level-LowLevels] = level_select({high_shift, LowBits'(0)}, level);
       end
     end
+
+    tvn_keep_copy #(
+        .Width(4 * LowLevels)
+    ) u_low_select (
+        .clk(clk),
+        .rst_n(1'b1),
+        .en(1'b1),
+        .d(low_select_next),
+        .q(select[LowLevels-1:0])
+    );
+
+    tvn_keep_copy #(
+        .Width(ShiftWidth - LowBits)
+    ) u_high_shift (
+        .clk(clk),
+        .rst_n(1'b1),
+        .en(1'b1),
+        .d(shift_next[ShiftWidth-1:LowBits]),
+        .q(high_shift)
+    );
+
+    tvn_keep_copy #(
+        .Width(4 * (Levels - LowLevels))
+    ) u_high_select (
+        .clk(clk),
+        .rst_n(1'b1),
+        .en(1'b1),
+        .d(high_select_next),
+        .q(select[Levels-1:LowLevels])
+    );
   end
 
   for (genvar i = 0; i < Z; i++) begin : g_unpack
