@@ -144,7 +144,7 @@ Second review
      - High
      - Once a hard source has been admitted ahead of a waiting soft source,
        the soft source takes the next free buffer.
-     - ``out_unit`` (steady hard traffic with a soft source waiting), ``tb_soft_backpressure``
+     - ``out_unit`` (steady hard traffic with a soft source waiting), ``tb_soft_backpressure``, ``tb_soft_priority`` (a soft codeword passed over by a bypass codeword streams next)
    * - 3
      - The retry-budget rule sends a request to the uncorrectable tier when
        valley search does not fit, although the soft tiers would fit.
@@ -174,6 +174,16 @@ Second review
      - A command whose read ID is allocated is always sent. Its burst is
        dropped on arrival.
      - ``make model`` (protocol model), ``tb_cancel`` (cancel before the read issues), ``tb_random``
+   * - 7
+     - Tier 0 and tier 1 reads of other tags offered back to back keep a
+       start from the record write port of the sequencer, so a new request
+       waits until its own watchdog ends it as timed out without ever
+       having been started.
+     - High
+     - A start or sweep result held for ``StartHoldLimit`` cycles goes
+       ahead of the round robin, and no new tier 0 or tier 1 read is picked
+       until it is granted. A read claims the port only in its grant cycle.
+     - ``seq_unit`` (starts beside back-to-back table retries), ``tb_start_wait``
 
 Review of the soft path
 -----------------------
