@@ -940,8 +940,9 @@ Register copies
 ^^^^^^^^^^^^^^^
 
 Control registers that fan out across the lanes are kept in copies, each
-serving a group of lanes. Every copy is an ``always_ff`` block of its own
-with the ``keep`` attribute, because Yosys merges identical flops otherwise.
+serving a group of lanes. Every copy is a ``tvn_keep_copy`` instance of its
+own, whose flops carry the ``keep`` attribute, because Yosys merges identical
+flops otherwise.
 Without it the R1 to R3 block registers, which equal the first stages of a
 flop delay line, merge into them, and single bits drive the controls of every
 lane. Copies that would be loaded straight from one register, the slot and
@@ -1612,7 +1613,8 @@ context request fields ask for them, because their flops cost more cells
 than the register file's halo costs area.
 
 The kept register copies of the RAM wrappers, the FIFO head pointer, the
-min-sum lane controls and the edge bank sources are instances of
+min-sum lane controls, slot selects, schedule index and rotator shifts, and
+the edge bank sources are instances of
 ``tvn_keep_copy``, one for each value, because Yosys merges bits of one
 register that take the same input even when it is kept. Wrappers with
 registered inputs take their per-tile row select from ``tvn_ram_row_select``.
@@ -1671,16 +1673,18 @@ written in place and with ``tvn_keep_copy``. Every unit keeps its flop count.
      - 3,606
    * - ``tvn_ms``
      - 71,663
-     - 72,558
+     - 72,388
      - 11,123
 
-Only the min-sum core changes, by 895 cells (1.2 %), of which 799 are in the
-datapath and 96 in the core's top level. The slot memories and the wrappers
-kept as modules are unchanged. The datapath synthesized alone by Yosys without
-ABC gives the same count of every cell type in both forms (68,867 cells), and
-``equiv_induct`` proves the two forms of the datapath equivalent at Z = 64
-(41,512 points, none unproven), so the difference arises in the mapping by
-ABC and not in the logic.
+Only the min-sum core changes, by 725 cells (1.0 %). Its datapath gains 874
+cells, while its control and its own logic lose 54 and 95, and the slot
+memories and the wrappers kept as modules are unchanged. Before the rotator's
+shift copies moved as well, the datapath synthesized alone by Yosys without
+ABC gave the same count of every cell type in both forms (68,867 cells), and
+``equiv_induct`` proves the datapath of this release
+equivalent to the one with the copies in place at Z = 64 (41,512 points, none
+unproven). The difference therefore arises in the mapping by ABC and not in
+the logic.
 
 Gate-level simulation
 ---------------------
