@@ -95,3 +95,137 @@ pnr-summary:
 pnr-block-synth:
 	nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow_z$(PNR_Z) \
 		FLOW_VARIANT=z$(PNR_Z) Z=$(PNR_Z) NUM_CORES=$(PNR_CORES) synth floorplan
+
+# min-sum core in parts, outside CI
+
+# No size brings tvn_ms under the 40,000 cells of one layout, so its datapath and its slot
+# memory are laid out as blocks of the stock flow (BLOCKS) and the rest of the core as
+# their parent, which takes each block as a macro through the block's abstract. Both
+# slots are instances of the one slot memory block.
+PNR_MS_Z := $(PNR_Z_tvn_ms)
+PNR_MS_BLOCKS := tvn_ms_datapath tvn_ms_slot_memory
+PNR_MS_PARTS := $(PNR_MS_BLOCKS) tvn_ms
+pnr_ms_folder = $(BUILD)/flow_z$(PNR_MS_Z)_$(if $(filter tvn_ms,$(1)),tvn_ms_parent,$(1))
+PNR_MS_PARENT := $(call pnr_ms_folder,tvn_ms)
+
+# A block is synthesized from its own module, whose ports are flat already. UNIT still
+# names it, so that its port delays count from the clock at one of its flops.
+pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)"
+
+# The parent reads the blocks from their timing models and not from their sources.
+# Yosys rejects a parameter on a cell whose module came from a timing model, and slang
+# passes every parameter of a blackboxed source to its cells, so the block sources are
+# left out. The Z of each block instance is then a parameter that slang cannot find,
+# which is made a warning.
+PNR_MS_PARENT_TOP := $(call pnr_folder,tvn_ms)/top.sv
+PNR_MS_PARENT_RTL := $(filter-out $(foreach block,$(PNR_MS_BLOCKS),%/$(block).sv),$(PNR_RTL))
+PNR_MS_PARENT_ARGS = UNIT=tvn_ms UNIT_TOP=$(CURDIR)/$(PNR_MS_PARENT_TOP) BLOCKS="$(PNR_MS_BLOCKS)" \
+	VERILOG_FILES="$(addprefix $(CURDIR)/,$(PNR_MS_PARENT_RTL) $(PNR_MS_PARENT_TOP))" \
+	SYNTH_SLANG_ARGS=-Wno-error=undefined-param-override MACRO_PLACEMENT_TCL=$(CURDIR)/syn/ms_macro_place.tcl
+pnr_ms_args = $(if $(filter tvn_ms,$(1)),$(PNR_MS_PARENT_ARGS),$(call pnr_ms_block_args,$(1)))
+pnr_ms_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(call pnr_ms_folder,$(1)) FLOW_VARIANT=z$(PNR_MS_Z) Z=$(PNR_MS_Z) \
+	NUM_CORES=$(PNR_CORES) PDN_TCL=$(CURDIR)/syn/ms_pdn.tcl POST_MACRO_PLACE_TCL=$(CURDIR)/syn/macro_check.tcl \
+	$(call pnr_ms_args,$(1))
+
+# The stock flow looks for a block's abstract under the parent's own results, named
+# after the parent, and there each block's results are linked.
+PNR_MS_LINKS = mkdir -p $(PNR_MS_PARENT)/results/asap7 && \
+	$(foreach block,$(PNR_MS_BLOCKS),ln -sfn $(CURDIR)/$(call pnr_ms_folder,$(block))/results/asap7/$(block)_z$(PNR_MS_Z) \
+		$(PNR_MS_PARENT)/results/asap7/tvn_ms_z$(PNR_MS_Z)_$(block) &&) true
+
+# The abstract is written without CORNERS, because the stock flow writes one timing
+# model per corner then, and BLOCKS reads only the one written without. That model is
+# of the slow corner, which the parent then uses at both corners, as for the RAM macros.
+# The old abstract is removed first, so that a block whose run fails leaves none.
+pnr_ms_abstract_files = $(addprefix $(@D)/results/asap7/$(1)_z$(PNR_MS_Z)/z$(PNR_MS_Z)/$(1),.lef _typ.lib)
+pnr_ms_abstract = $(if $(filter tvn_ms,$(1)),,&& $(call pnr_ms_flow,$(1)) CORNERS= $(2))
+
+# flow steps $(2) of part $(1) at niceness PNR_NICE and then, for a block, the abstract
+# step $(4), with log, wall time and peak memory under the stem $(3)
+pnr_ms_run = start=$$(date +%s); step=$$(( $(PNR_NICE) - $$(nice) )); \
+	$(if $(filter tvn_ms,$(1)),,rm -f $(call pnr_ms_abstract_files,$(1));) \
+	/usr/bin/time -f "%M" -o $(@D)/$(3)peak_kb.txt nice -n $$(( step > 0 ? step : 0 )) sh -c '$(call pnr_ms_flow,$(1)) $(2) \
+		$(call pnr_ms_abstract,$(1),$(4))' >$(@D)/$(3)flow.log 2>&1; \
+	status=$$?; echo $$(( $$(date +%s) - start )) >$(@D)/$(3)seconds.txt
+
+# Every abstract must be there before the parent starts, since the stock flow would
+# otherwise build a missing one from a block configuration that this project does not
+# have.
+PNR_MS_ABSTRACT_CHECK = for block in $(PNR_MS_BLOCKS); do \
+		for view in $$block.lef $${block}_typ.lib; do \
+			test -f $(PNR_MS_PARENT)/results/asap7/tvn_ms_z$(PNR_MS_Z)_$$block/z$(PNR_MS_Z)/$$view || \
+			{ echo "no abstract $$view of $$block"; exit 1; }; \
+		done; \
+	done
+
+# synthesis and floorplan of each part
+PNR_MS_FLOORPLANS := $(foreach part,$(PNR_MS_PARTS),$(call pnr_ms_folder,$(part))/floorplan.txt)
+PNR_MS_FLOORPLAN_RUN = $(call pnr_ms_run,$(PART),synth floorplan,floorplan_,do-generate_abstract ABSTRACT_SOURCE=2_floorplan); \
+	$(PYTHON) syn/floorplan_summary.py --part $(PART) --size $(PNR_MS_Z) --flow $(@D) --stem floorplan_ \
+		--status $$status >$@.tmp; \
+	mv $@.tmp $@
+
+# the whole stock flow of each part, each block to its abstract
+PNR_MS_SUMMARIES := $(foreach part,$(PNR_MS_PARTS),$(call pnr_ms_folder,$(part))/summary.txt)
+PNR_MS_LAYOUT_RUN = $(call pnr_ms_run,$(PART),finish,,generate_abstract); \
+	$(PYTHON) syn/pnr_summary.py --unit $(PART) --size $(PNR_MS_Z) --flow $(@D) --status $$status >$@.tmp; \
+	mv $@.tmp $@
+
+$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt $(call pnr_ms_folder,$(block))/summary.txt): \
+	PART = $(patsubst $(BUILD)/flow_z$(PNR_MS_Z)_%,%,$(@D))
+$(PNR_MS_PARENT)/floorplan.txt $(PNR_MS_PARENT)/summary.txt: PART = tvn_ms
+
+$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt): $(PNR_RTL) syn/config.mk \
+	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/floorplan_summary.py pnr-force
+	@mkdir -p $(@D)
+	@echo "synthesis and floorplan of $(PART) at Z = $(PNR_MS_Z), log in $(@D)/floorplan_flow.log"
+ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
+	+@$(PNR_MS_FLOORPLAN_RUN)
+else
+	@$(PNR_MS_FLOORPLAN_RUN)
+endif
+
+$(PNR_MS_PARENT)/floorplan.txt: $(PNR_MS_PARENT_TOP) \
+	$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt) syn/ms_macro_place.tcl syn/floorplan_summary.py \
+	pnr-force
+	@mkdir -p $(@D)
+	@$(PNR_MS_LINKS)
+	@$(PNR_MS_ABSTRACT_CHECK)
+	@echo "synthesis and floorplan of the tvn_ms parent at Z = $(PNR_MS_Z), log in $(@D)/floorplan_flow.log"
+ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
+	+@$(PNR_MS_FLOORPLAN_RUN)
+else
+	@$(PNR_MS_FLOORPLAN_RUN)
+endif
+
+$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/summary.txt): $(PNR_RTL) syn/config.mk \
+	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/pnr_report.tcl pnr-force
+	@mkdir -p $(@D)
+	@echo "layout $(PART) at Z = $(PNR_MS_Z), log in $(@D)/flow.log"
+ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
+	+@$(PNR_MS_LAYOUT_RUN)
+else
+	@$(PNR_MS_LAYOUT_RUN)
+endif
+
+$(PNR_MS_PARENT)/summary.txt: $(PNR_MS_PARENT_TOP) \
+	$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/summary.txt) syn/ms_macro_place.tcl syn/pnr_report.tcl \
+	pnr-force
+	@mkdir -p $(@D)
+	@$(PNR_MS_LINKS)
+	@$(PNR_MS_ABSTRACT_CHECK)
+	@echo "layout the tvn_ms parent at Z = $(PNR_MS_Z), log in $(@D)/flow.log"
+ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
+	+@$(PNR_MS_LAYOUT_RUN)
+else
+	@$(PNR_MS_LAYOUT_RUN)
+endif
+
+.PHONY: pnr-ms pnr-ms-floorplan
+
+pnr-ms: $(PNR_MS_SUMMARIES)
+	@$(PYTHON) syn/pnr_summary.py --table $(join $(addsuffix =,$(PNR_MS_PARTS)),$(PNR_MS_SUMMARIES))
+
+pnr-ms-floorplan: $(PNR_MS_FLOORPLANS)
+	@$(PYTHON) syn/floorplan_summary.py --table $(join $(addsuffix =,$(PNR_MS_PARTS)),$(PNR_MS_FLOORPLANS))
