@@ -1424,6 +1424,17 @@ bits in flops, and the core grows to 104,087 cells at Z = 16. Its flat ports
 take their widths from the core and its interfaces alone, because ``tvn_syn``
 stops the elaboration of ``tvn_top`` below Z = 64.
 
+``make pnr-ms`` lays the core out in three parts at Z = 32 as hierarchical
+blocks of the stock flow. The datapath (28,182 cells) and the slot memory
+(12,574 cells and 6 macros, one layout for both slots) are laid out alone, and
+the rest of the core (8,141 cells and 18 RAM macros) is laid out as their parent,
+which places the three block instances as macros and routes the wires between
+them. A block alone sees only the port delays of the SDC, and the parent times
+each block with one model of the slow corner at both corners, because the
+stock flow reads one model per block. ``make pnr-ms-floorplan`` has taken each
+part through synthesis and floorplan, but the layout of the parts has not been
+run.
+
 A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
 both corners. ``make pnr`` prints one table of these figures with the
