@@ -80,15 +80,6 @@ endif
 
 pnr-force:
 
-PNR_SUMMARIES = $(foreach unit,$(UNITS),$(unit)=$(call pnr_folder,$(unit))/summary.txt)
-
-pnr-units: $(foreach unit,$(UNITS),$(call pnr_folder,$(unit))/summary.txt)
-	@$(PYTHON) syn/pnr_summary.py --table $(PNR_SUMMARIES)
-
-# the table of the layouts already run, a unit without a summary failing
-.PHONY: pnr-summary
-pnr-summary:
-	@$(PYTHON) syn/pnr_summary.py --table $(PNR_SUMMARIES)
 
 # the whole block at Z = 64 to synthesis and floorplan timing, too large to lay out
 .PHONY: pnr-block-synth
@@ -229,3 +220,17 @@ pnr-ms: $(PNR_MS_SUMMARIES)
 
 pnr-ms-floorplan: $(PNR_MS_FLOORPLANS)
 	@$(PYTHON) syn/floorplan_summary.py --table $(join $(addsuffix =,$(PNR_MS_PARTS)),$(PNR_MS_FLOORPLANS))
+
+# Every unit is laid out whole but the min-sum core, which make pnr lays out in its parts.
+PNR_WHOLE_UNITS = $(filter-out tvn_ms,$(UNITS))
+PNR_SUMMARIES = $(foreach unit,$(PNR_WHOLE_UNITS),$(unit)=$(call pnr_folder,$(unit))/summary.txt) \
+	$(if $(filter tvn_ms,$(UNITS)),$(join $(addsuffix =,$(PNR_MS_PARTS)),$(PNR_MS_SUMMARIES)))
+
+pnr-units: $(foreach unit,$(PNR_WHOLE_UNITS),$(call pnr_folder,$(unit))/summary.txt) \
+	$(if $(filter tvn_ms,$(UNITS)),$(PNR_MS_SUMMARIES))
+	@$(PYTHON) syn/pnr_summary.py --table $(PNR_SUMMARIES)
+
+# the table of the layouts already run, a unit without a summary failing
+.PHONY: pnr-summary
+pnr-summary:
+	@$(PYTHON) syn/pnr_summary.py --table $(PNR_SUMMARIES)
