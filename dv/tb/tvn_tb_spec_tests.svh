@@ -358,71 +358,81 @@ endtask
 
 // start wait behind table-retry traffic
 
-// The *Microarchitecture*, Recovery sequencer, grants a start on offer within this many
-// cycles while the sequencer's job and outcome queues have room.
+// Per the *Microarchitecture* (Recovery sequencer, Record hold), a start that has waited
+// StartHoldLimit cycles with queue room is held, and every start is granted within
+// StartWaitBound cycles.
+localparam int StartHoldLimit = 8;
 localparam int StartWaitBound = 9;
 
 // budget code of every request, 262,144 cycles, far above the longest ladder of the test
 localparam int StartWaitBudget = 4095;
 
-// Tags 0 and 1 run valley searches, tags 2 to 23 climb the retry table and tags 24 to 31
-// take clean reads. More reads are wanted than there are read IDs, so tier 0 and 1 reads wait
-// on offer for an ID while bursts queue at the channel.
-localparam int StartWaitSweepTags = 2;
+// Tags 0 to 23 climb the retry table and tags 24 to 31 take fresh requests. Every burst is
+// one beat long, so every read fails on its length and a wave of reads retires in a few
+// hundred cycles at Z = 64.
 localparam int StartWaitRetryTags = 24;
-localparam int StartWaitRetryBudget = 2;
-localparam int StartWaitFresh = 32;
+localparam int StartWaitRetryBudget = 4;
+localparam int StartWaitEntries = 32'h444_4444;
+localparam int StartWaitReadTime = 100;
+localparam int StartWaitWaves = 48;
+localparam int StartWaitFresh = 3;
+localparam int StartWaitOpen = 48;
+localparam int StartWaitSpread = 24;
+localparam int StartWaitSettle = 64;
 
-// page type 6 has no table entries, so its ladder goes from tier 0 to the valley search
-localparam int StartWaitSweepType = 6;
-localparam int StartWaitEntries = 32'h044_4444;
+// minimum stimulus
+localparam int StartWaitMetMin = 40;
+localparam int StartWaitHeldMin = 20;
 
 bit start_watch;
 bit start_on_offer;
+bit start_met_grant;
 longint start_offer_cycle;
 int start_offer_tag;
 longint start_offer_room;
-int start_read_tier[32];
-longint start_low_run;
+longint start_grant_run;
 
 // figures for the log
 int start_count;
 int start_withdrawn;
 int start_over_bound;
+int start_beside_grant;
+int start_held;
+int start_at_grant;
+int start_late_after_hold;
+int start_waits[StartWaitBound+2];
 longint start_wait_longest = -1;
 longint start_room_wait_longest = -1;
 int start_longest_tag = -1;
 longint start_longest_at = -1;
 longint start_offer_cycles;
 longint start_offer_full;
-longint start_held_by_read;
-longint start_offer_at_command;
-longint start_commands;
-longint start_low_commands;
-longint start_low_offers;
-longint start_low_run_longest;
+longint start_offer_at_grant;
+longint start_grants;
+longint start_hard_grants;
+longint start_long_runs;
+longint start_grant_run_longest;
 longint start_watch_cycles;
 
 // Sampled on the falling edge, so every value is the one the next rising edge takes.
 always @(negedge clk)
   if (!rst_n || !start_watch) begin
-    start_on_offer = 0;
-    start_low_run  = 0;
+    start_on_offer  = 0;
+    start_grant_run = 0;
   end else begin
+    bit low_grant;
+    bit room;
     start_watch_cycles++;
 
-    // tier of each read ID from its grant, for the flash command that carries it
-    if (dut.read_alloc.valid && dut.read_alloc.ready)
-      start_read_tier[dut.read_alloc.read_id] = int'(dut.read_alloc.tier);
-    if (fcmd_valid && fcmd_ready) begin
-      start_commands++;
-      if (start_read_tier[fcmd_read_id] <= TierRetry) start_low_commands++;
-    end
-    if (dut.read_alloc.valid && dut.read_alloc.tier <= TierRetry) begin
-      start_low_offers++;
-      start_low_run++;
-      if (start_low_run > start_low_run_longest) start_low_run_longest = start_low_run;
-    end else start_low_run = 0;
+    // tier 0 or 1 read-ID grants
+    low_grant = dut.read_alloc.valid && dut.read_alloc.ready && dut.read_alloc.tier <= TierRetry;
+    if (low_grant) begin
+      start_grants++;
+      if (dut.read_alloc.tier == TierHard) start_hard_grants++;
+      start_grant_run++;
+      if (start_grant_run > start_grant_run_longest) start_grant_run_longest = start_grant_run;
+      if (start_grant_run == StartWaitBound) start_long_runs++;
+    end else start_grant_run = 0;
 
     // an offer that drops, or changes its tag, without ready was withdrawn
     if (start_on_offer && (!dut.start.valid || int'(dut.start.req.tag) != start_offer_tag)) begin
@@ -433,24 +443,43 @@ always @(negedge clk)
     if (dut.start.valid) begin
       if (!start_on_offer) begin
         start_on_offer = 1;
+        start_met_grant = 0;
         start_offer_cycle = cycle;
         start_offer_tag = int'(dut.start.req.tag);
         start_offer_room = 0;
       end
       start_offer_cycles++;
+      if (low_grant) begin
+        start_offer_at_grant++;
+        start_met_grant = 1;
+      end
 
       // A stalled job or outcome port is taken as a queue without room, and that cycle is
       // left out of the wait that the bound applies to.
-      if ((dut.job.valid && !dut.job.ready) || (dut.outcome.valid && !dut.outcome.ready))
-        start_offer_full++;
-      else if (!dut.start.ready) start_offer_room++;
+      room = !((dut.job.valid && !dut.job.ready) || (dut.outcome.valid && !dut.outcome.ready));
+      if (!room) start_offer_full++;
 
-      if (fcmd_valid && start_read_tier[fcmd_read_id] <= TierRetry) start_offer_at_command++;
-      if (!dut.start.ready && dut.read_alloc.valid && dut.read_alloc.tier <= TierRetry)
-        start_held_by_read++;
+      // record hold
+      if (dut.start.ready && low_grant) begin
+        start_at_grant++;
+        if (start_at_grant <= 4)
+          $display("tb start_wait: start of tag %0d taken in cycle %0d beside a grant to tag %0d",
+                   start_offer_tag, cycle, dut.read_alloc.tag);
+      end
+      if (!dut.start.ready && !low_grant && room && start_offer_room >= StartHoldLimit) begin
+        start_late_after_hold++;
+        if (start_late_after_hold <= 4)
+          $display("tb start_wait: held start of tag %0d not taken in cycle %0d without a grant",
+                   start_offer_tag, cycle);
+      end
+
+      if (room && !dut.start.ready) start_offer_room++;
 
       if (dut.start.ready) begin
         start_count++;
+        if (start_met_grant) start_beside_grant++;
+        if (start_offer_room >= StartHoldLimit) start_held++;
+        start_waits[start_offer_room > StartWaitBound ? StartWaitBound + 1 : start_offer_room]++;
         if (cycle - start_offer_cycle > start_wait_longest) begin
           start_wait_longest = cycle - start_offer_cycle;
           start_longest_tag  = start_offer_tag;
@@ -472,63 +501,57 @@ always @(negedge clk)
     end
   end
 
-function automatic void start_wait_prune_rules();
-  for (int i = rule_request.size() - 1; i >= 0; i--)
-  if (rule_request[i].done) begin
-    rule_request.delete(i);
-    rule_tier.delete(i);
-    rule_index.delete(i);
-    rule_delay.delete(i);
-    rule_fault.delete(i);
-    rule_garbage.delete(i);
+task automatic start_wait_refill();
+  if (cmd_beats.size() > 0) return;
+  for (int tag = 0; tag < StartWaitRetryTags; tag++)
+  if (tag_free(tag)) begin
+    send(clean_request(tag, StartWaitRetryBudget, StartWaitBudget));
+    return;
   end
-endfunction
-
-// Every read of tiers 0 and 1 faults, so a request climbs the table without a decode and
-// ends uncorrectable, or goes on to the valley search of its clean page and completes there.
-function automatic tvn_tb_request start_wait_background(int tag);
-  tvn_tb_request request;
-  if (tag < StartWaitSweepTags)
-    request = clean_request(tag, 63, StartWaitBudget, StartWaitSweepType);
-  else begin
-    request = clean_request(tag, StartWaitRetryBudget, StartWaitBudget,
-                            int'(rng.below(StartWaitSweepType)));
-    for (int entry = 0; entry < StartWaitRetryBudget; entry++)
-    add_rule(request, TierRetry, entry, 0, 1);
-  end
-  add_rule(request, TierHard, 0, 0, 1);
-  return request;
-endfunction
+endtask
 
 task automatic test_start_wait();
-  int fresh;
   longint longest;
   longint budget;
-  tvn_tb_request request;
+  int fresh;
+  int sent;
+  string waits;
 
-  read_time   = 400;
-  read_jitter = 200;
+  read_time   = StartWaitReadTime;
+  read_jitter = 0;
+  short_rate  = 100;
+  short_beats = 1;
   configure(RegRetryEntries, StartWaitEntries);
-  foreach (start_read_tier[i]) start_read_tier[i] = TierFail;
+  fcmd_ready_rate = 0;
   start_watch = 1;
 
-  // background tags are refilled as they complete, fresh reads take the other tags
+  // The command port stays closed while a wave of reads retires. The next read of every tag
+  // then waits behind it, and the reads are granted in consecutive cycles once it opens.
   fresh = 0;
-  while (fresh < StartWaitFresh) begin
-    @(posedge clk);
-    if (cmd_beats.size() > 0) continue;
-    for (int tag = 0; tag < 32; tag++) begin
-      if (!tag_free(tag)) continue;
-      if (tag < StartWaitRetryTags) request = start_wait_background(tag);
-      else begin
-        request = clean_request(tag, 0, StartWaitBudget);
-        fresh++;
-      end
-      send(request);
-      break;
+  for (int wave = 0; wave < StartWaitWaves; wave++) begin
+    do begin
+      @(posedge clk);
+      start_wait_refill();
+    end while (outstanding.size() > 0 || burst_active);
+    repeat (StartWaitSettle) begin
+      @(posedge clk);
+      start_wait_refill();
     end
-    if (cycle % 1024 == 0) start_wait_prune_rules();
+
+    // fresh starts at a later point of each wave
+    fcmd_ready_rate = 100;
+    repeat (wave % StartWaitSpread) @(posedge clk);
+    sent = 0;
+    for (int tag = StartWaitRetryTags; tag < 32 && sent < StartWaitFresh; tag++)
+    if (tag_free(tag)) begin
+      send(clean_request(tag, 0, StartWaitBudget));
+      fresh++;
+      sent++;
+    end
+    repeat (StartWaitOpen) @(posedge clk);
+    fcmd_ready_rate = 0;
   end
+  fcmd_ready_rate = 100;
   drain(2000000);
   start_watch = 0;
 
@@ -537,20 +560,25 @@ task automatic test_start_wait();
   foreach (sb.all[i])
     if (sb.all[i].complete_cycle - sb.all[i].accept_cycle > longest)
       longest = sb.all[i].complete_cycle - sb.all[i].accept_cycle;
-  $display("tb start_wait: %0d starts in %0d cycles, %0d withdrawn", start_count,
-           start_watch_cycles, start_withdrawn);
+  waits = "";
+  foreach (start_waits[w]) waits = {waits, $sformatf(" %0d", start_waits[w])};
+  $display("tb start_wait: %0d starts in %0d cycles, %0d of them fresh, %0d withdrawn",
+           start_count, start_watch_cycles, fresh, start_withdrawn);
   $display("tb start_wait: longest start wait %0d cycles, tag %0d offered in cycle %0d",
            start_wait_longest, start_longest_tag, start_longest_at);
   $display("tb start_wait: longest wait with queue room %0d cycles, bound %0d, %0d starts over it",
            start_room_wait_longest, StartWaitBound, start_over_bound);
-  $display("tb start_wait: a start on offer in %0d cycles, %0d beside a tier 0 or 1 flash command",
-           start_offer_cycles, start_offer_at_command);
-  $display("tb start_wait: %0d of them held by a tier 0 or 1 read-ID request", start_held_by_read);
-  $display("tb start_wait: %0d of them with the job or outcome port stalled", start_offer_full);
-  $display("tb start_wait: tier 0 or 1 read-ID request on offer in %0d cycles, longest run %0d",
-           start_low_offers, start_low_run_longest);
-  $display("tb start_wait: %0d flash commands, %0d of tiers 0 and 1, up to %0d reads outstanding",
-           start_commands, start_low_commands, max_outstanding);
+  $display("tb start_wait: starts by wait of 0 to %0d cycles and over:%s", StartWaitBound, waits);
+  $display("tb start_wait: tier 0 or 1 read-ID grants in %0d cycles, %0d of them of tier 0",
+           start_grants, start_hard_grants);
+  $display("tb start_wait: %0d runs of %0d or more grants in consecutive cycles, longest %0d",
+           start_long_runs, StartWaitBound, start_grant_run_longest);
+  $display("tb start_wait: a start on offer in %0d cycles, %0d of them beside a tier 0 or 1 grant",
+           start_offer_cycles, start_offer_at_grant);
+  $display("tb start_wait: %0d starts waited beside a tier 0 or 1 grant, %0d waited %0d or more",
+           start_beside_grant, start_held, StartHoldLimit);
+  $display("tb start_wait: %0d offer cycles with the job or outcome port stalled",
+           start_offer_full);
   $display("tb start_wait: longest request %0d cycles from acceptance to completion", longest);
 
   foreach (sb.all[i])
@@ -563,10 +591,19 @@ task automatic test_start_wait();
               ));
   expect_that(start_count == sb.all.size(), $sformatf(
               "a start for every request (%0d starts, %0d requests)", start_count, sb.all.size()));
-  expect_that(start_low_run_longest > StartWaitBound, $sformatf(
-              "tier 0 or 1 read-ID requests stay on offer longer than %0d cycles (longest run %0d)",
-              StartWaitBound,
-              start_low_run_longest
+  expect_that(start_at_grant == 0, $sformatf(
+              "no start is taken in a cycle with a tier 0 or 1 read-ID grant (%0d taken)",
+              start_at_grant));
+  expect_that(start_late_after_hold == 0, $sformatf(
+              {"a start that has waited %0d cycles is taken in the first cycle without a tier 0 ",
+               "or 1 grant (%0d cycles missed)"},
+              StartHoldLimit,
+              start_late_after_hold
               ));
-  clear_rules();
+  expect_that(start_beside_grant >= StartWaitMetMin, $sformatf(
+              "at least %0d starts meet a tier 0 or 1 read-ID grant (%0d)", StartWaitMetMin,
+              start_beside_grant));
+  expect_that(start_held >= StartWaitHeldMin, $sformatf(
+              "at least %0d starts wait %0d cycles or more (%0d)", StartWaitHeldMin, StartHoldLimit,
+              start_held));
 endtask

@@ -23,6 +23,7 @@ function automatic void default_knobs();
   read_jitter = 0;
   fault_rate = 0;
   short_rate = 0;
+  short_beats = 0;
   long_rate = 0;
   wrong_page_rate = 0;
   hold_bursts = 0;

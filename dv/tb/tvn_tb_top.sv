@@ -136,6 +136,8 @@ module tvn_tb_top;
   int read_jitter;
   int fault_rate;
   int short_rate;
+  // beats of a short burst, random when 0
+  int short_beats;
   int long_rate;
   int wrong_page_rate;
   bit hold_bursts;
@@ -261,7 +263,8 @@ module tvn_tb_top;
     candidate.fault = forced == 1 || (forced == 0 && percent(fault_rate));
     candidate.length_delta = 0;
     if (forced == 2 || (forced == 0 && !candidate.fault && percent(short_rate)))
-      candidate.length_delta = -rng.range(1, BurstBeats - 1);
+      candidate.length_delta = short_beats > 0 ? short_beats - BurstBeats :
+          -rng.range(1, BurstBeats - 1);
     else if (forced == 3 || (forced == 0 && !candidate.fault && percent(long_rate)))
       candidate.length_delta = rng.range(1, 4);
     if (forced == 4 || (forced == 0 && !candidate.fault && candidate.length_delta == 0 && percent(
