@@ -3,14 +3,16 @@ localparam real Soft2Ber = 1.0e-2;
 localparam int SoftTimeoutFires[6] = '{1500, 2500, 3500, 5000, 7000, 10000};
 localparam real Soft3Ber = 1.6e-2;
 
+// a burst length in beats below BurstBeats makes the read wrong-length, 0 keeps it whole
 function automatic void add_rule(tvn_tb_request request, int tier, int index, int delay = 0,
-                                 bit fault = 0, bit garbage = 0);
+                                 bit fault = 0, bit garbage = 0, int beats = 0);
   rule_request.push_back(request);
   rule_tier.push_back(tier);
   rule_index.push_back(index);
   rule_delay.push_back(delay);
   rule_fault.push_back(fault);
   rule_garbage.push_back(garbage);
+  rule_beats.push_back(beats);
 endfunction
 
 function automatic void clear_rules();
@@ -20,6 +22,21 @@ function automatic void clear_rules();
   rule_delay.delete();
   rule_fault.delete();
   rule_garbage.delete();
+  rule_beats.delete();
+endfunction
+
+// rules of completed requests, dropped so that a long test keeps its rule search short
+function automatic void prune_rules();
+  for (int i = rule_request.size() - 1; i >= 0; i--)
+  if (rule_request[i].done) begin
+    rule_request.delete(i);
+    rule_tier.delete(i);
+    rule_index.delete(i);
+    rule_delay.delete(i);
+    rule_fault.delete(i);
+    rule_garbage.delete(i);
+    rule_beats.delete(i);
+  end
 endfunction
 
 // reads held at the channel until the test returns them

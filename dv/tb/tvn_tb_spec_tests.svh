@@ -461,7 +461,8 @@ always @(negedge clk)
           start_over_bound++;
           if (start_over_bound <= 4)
             $display(
-                "tb start_wait: start of tag %0d offered in cycle %0d waited %0d cycles",
+                "tb %s: start of tag %0d offered in cycle %0d waited %0d cycles",
+                test_name,
                 start_offer_tag,
                 start_offer_cycle,
                 cycle - start_offer_cycle
@@ -471,18 +472,6 @@ always @(negedge clk)
       end
     end
   end
-
-function automatic void start_wait_prune_rules();
-  for (int i = rule_request.size() - 1; i >= 0; i--)
-  if (rule_request[i].done) begin
-    rule_request.delete(i);
-    rule_tier.delete(i);
-    rule_index.delete(i);
-    rule_delay.delete(i);
-    rule_fault.delete(i);
-    rule_garbage.delete(i);
-  end
-endfunction
 
 // Every read of tiers 0 and 1 faults, so a request climbs the table without a decode and
 // ends uncorrectable, or goes on to the valley search of its clean page and completes there.
@@ -527,7 +516,7 @@ task automatic test_start_wait();
       send(request);
       break;
     end
-    if (cycle % 1024 == 0) start_wait_prune_rules();
+    if (cycle % 1024 == 0) prune_rules();
   end
   drain(2000000);
   start_watch = 0;
@@ -567,6 +556,319 @@ task automatic test_start_wait();
               "tier 0 or 1 read-ID requests stay on offer longer than %0d cycles (longest run %0d)",
               StartWaitBound,
               start_low_run_longest
+              ));
+  clear_rules();
+endtask
+
+// sweep result wait behind table-retry traffic and fresh starts
+
+// The *Microarchitecture*, Record hold, grants a sweep result on offer within this many
+// cycles while the sequencer's job and outcome queues have room. An event that has waited
+// StartHoldLimit cycles there (8) is held ahead of the round robin.
+localparam int SweepResultWaitBound = 13;
+localparam int SweepWaitHoldLimit = 8;
+
+// Tags 0 to 5 run valley searches, tags 6 to 13 climb the retry table and tags 14 to 31
+// take fresh reads in batches. Only two valley searches hold a sweep slot at a time, and
+// the others wait for one.
+localparam int SweepWaitValleyTags = 6;
+localparam int SweepWaitRetryTags = 14;
+localparam int SweepWaitRetryBudget = 6;
+localparam int SweepWaitValleyRequests = 80;
+
+// Page types 0 and 2 have two read levels and no table entries, so with two sweep steps
+// a valley search is four sweep reads and a valley read. The other types have 8 entries.
+localparam int SweepWaitValleyTypes[2] = '{0, 2};
+localparam int SweepWaitRetryTypes[5] = '{1, 3, 4, 5, 6};
+localparam int SweepWaitEntries = 32'h888_8080;
+localparam int SweepWaitConfig = 32'h0020_0402;
+
+// A tier 0 or 1 read of one beat is wrong-length and fails at once, so it holds the
+// channel for one beat where a sweep read holds it for BurstBeats.
+localparam int SweepWaitShortBeats = 1;
+
+// A batch of fresh reads is sent 0 to 32 cycles after the last sweep burst of a valley
+// search has ended, so that their starts and tier 0 read-ID grants meet its sweep result.
+// At Z = 64 the result is offered about 30 cycles after that burst.
+localparam int SweepWaitDelayMax = 32;
+
+// sweep results that must lose a cycle to a tier 0 or 1 read-ID grant, and that must be
+// offered beside a start
+localparam int SweepWaitLostMin = 20;
+localparam int SweepWaitStartMin = 20;
+
+bit sweep_watch;
+bit sweep_on_offer;
+longint sweep_offer_cycle;
+tag_t sweep_offer_tag;
+gen_t sweep_offer_gen;
+sweep_slot_t sweep_offer_slot;
+page_offsets_t sweep_offer_offsets;
+longint sweep_offer_room;
+bit sweep_offer_read;
+bit sweep_offer_lost;
+bit sweep_offer_start;
+
+// figures for the log
+int sweep_count;
+int sweep_withdrawn;
+int sweep_over_bound;
+int sweep_held;
+int sweep_beside_read;
+int sweep_lost_to_read;
+int sweep_beside_start;
+longint sweep_wait_longest = -1;
+longint sweep_room_wait_longest = -1;
+int sweep_longest_tag = -1;
+longint sweep_longest_at = -1;
+longint sweep_offer_cycles;
+longint sweep_offer_full;
+longint sweep_lost_cycles;
+longint sweep_low_grants;
+longint sweep_grant_run;
+longint sweep_grant_run_longest;
+longint sweep_watch_cycles;
+
+// sampled on the falling edge, as the start monitor above
+always @(negedge clk)
+  if (!rst_n || !sweep_watch) begin
+    sweep_on_offer  = 0;
+    sweep_grant_run = 0;
+  end else begin
+    sweep_watch_cycles++;
+    if (dut.read_alloc.valid && dut.read_alloc.ready && dut.read_alloc.tier <= TierRetry) begin
+      sweep_low_grants++;
+      sweep_grant_run++;
+      if (sweep_grant_run > sweep_grant_run_longest) sweep_grant_run_longest = sweep_grant_run;
+    end else sweep_grant_run = 0;
+
+    // an offer that drops or changes without ready was withdrawn
+    if (sweep_on_offer && (!dut.sweep.result_valid || dut.sweep.result_tag != sweep_offer_tag ||
+                           dut.sweep.result_gen != sweep_offer_gen ||
+                           dut.sweep.result_slot != sweep_offer_slot ||
+                           dut.sweep.result_offsets != sweep_offer_offsets)) begin
+      sweep_withdrawn++;
+      if (sweep_withdrawn <= 4)
+        $display("tb %s: sweep result of tag %0d offered in cycle %0d withdrawn in cycle %0d",
+                 test_name, sweep_offer_tag, sweep_offer_cycle, cycle);
+      sweep_on_offer = 0;
+    end
+
+    if (dut.sweep.result_valid) begin
+      if (!sweep_on_offer) begin
+        sweep_on_offer = 1;
+        sweep_offer_cycle = cycle;
+        sweep_offer_tag = dut.sweep.result_tag;
+        sweep_offer_gen = dut.sweep.result_gen;
+        sweep_offer_slot = dut.sweep.result_slot;
+        sweep_offer_offsets = dut.sweep.result_offsets;
+        sweep_offer_room = 0;
+        sweep_offer_read = 0;
+        sweep_offer_lost = 0;
+        sweep_offer_start = 0;
+      end
+      sweep_offer_cycles++;
+
+      // a stalled job or outcome port is taken as a queue without room, as for the start
+      if ((dut.job.valid && !dut.job.ready) || (dut.outcome.valid && !dut.outcome.ready))
+        sweep_offer_full++;
+      else if (!dut.sweep.result_ready) sweep_offer_room++;
+
+      if (dut.read_alloc.valid && dut.read_alloc.tier <= TierRetry) sweep_offer_read = 1;
+      if (!dut.sweep.result_ready && dut.read_alloc.valid && dut.read_alloc.ready &&
+          dut.read_alloc.tier <= TierRetry) begin
+        sweep_offer_lost = 1;
+        sweep_lost_cycles++;
+      end
+      if (dut.start.valid) sweep_offer_start = 1;
+
+      if (dut.sweep.result_ready) begin
+        sweep_count++;
+        if (sweep_offer_read) sweep_beside_read++;
+        if (sweep_offer_lost) sweep_lost_to_read++;
+        if (sweep_offer_start) sweep_beside_start++;
+        if (sweep_offer_room >= SweepWaitHoldLimit) sweep_held++;
+        if (cycle - sweep_offer_cycle > sweep_wait_longest) begin
+          sweep_wait_longest = cycle - sweep_offer_cycle;
+          sweep_longest_tag  = int'(sweep_offer_tag);
+          sweep_longest_at   = sweep_offer_cycle;
+        end
+        if (sweep_offer_room > sweep_room_wait_longest) sweep_room_wait_longest = sweep_offer_room;
+        if (sweep_offer_room > SweepResultWaitBound) begin
+          sweep_over_bound++;
+          if (sweep_over_bound <= 4)
+            $display(
+                "tb %s: sweep result of tag %0d offered in cycle %0d waited %0d cycles, %0d with room",
+                test_name,
+                sweep_offer_tag,
+                sweep_offer_cycle,
+                cycle - sweep_offer_cycle,
+                sweep_offer_room
+            );
+        end
+        sweep_on_offer = 0;
+      end
+    end
+  end
+
+// every tier 0 read is one beat long, and so is every table retry
+function automatic tvn_tb_request sweep_wait_request(int tag);
+  tvn_tb_request request;
+  if (tag < SweepWaitValleyTags)
+    request = clean_request(tag, 63, StartWaitBudget,
+                            SweepWaitValleyTypes[rng.below($size(SweepWaitValleyTypes))]);
+  else if (tag < SweepWaitRetryTags) begin
+    request = clean_request(tag, SweepWaitRetryBudget, StartWaitBudget,
+                            SweepWaitRetryTypes[rng.below($size(SweepWaitRetryTypes))]);
+    for (int entry = 0; entry < SweepWaitRetryBudget; entry++)
+    add_rule(request, TierRetry, entry, 0, 0, 0, SweepWaitShortBeats);
+  end else request = clean_request(tag, 0, StartWaitBudget);
+  add_rule(request, TierHard, 0, 0, 0, 0, SweepWaitShortBeats);
+  return request;
+endfunction
+
+// the burst on the channel is the last sweep read of its valley search to arrive
+function automatic bit sweep_wait_last_sweep();
+  tvn_tb_request request;
+  int arrived;
+  if (!burst_active || burst_read == null || burst_read.tier != TierValley) return 0;
+  request = burst_read.request;
+  if (request == null || burst_read.tier_index >= sb.sweep_reads(request)) return 0;
+  arrived = 0;
+  foreach (request.reads[i])
+  if (request.reads[i].tier == TierValley && request.reads[i].tier_index < sb.sweep_reads(request) &&
+      request.reads[i].last_cycle >= 0)
+    arrived++;
+  return arrived == sb.sweep_reads(request) - 1;
+endfunction
+
+task automatic test_sweep_wait();
+  int requests;
+  int valley_sent;
+  int retry_sent;
+  int fresh_sent;
+  int batches;
+  int delay;
+  tvn_tb_read batch_read;
+  tvn_tb_read last_sweep;
+  longint longest;
+  longint budget;
+
+  if (!$value$plusargs("sweep_requests=%d", requests)) requests = SweepWaitValleyRequests;
+  read_time   = 8;
+  read_jitter = 24;
+  configure(RegRetryEntries, SweepWaitEntries);
+  configure(RegSweepConfig, SweepWaitConfig);
+  foreach (start_read_tier[i]) start_read_tier[i] = TierFail;
+  start_watch = 1;
+  sweep_watch = 1;
+
+  // valley and retry tags are refilled as they complete, fresh tags only in a batch
+  valley_sent = 0;
+  retry_sent = 0;
+  fresh_sent = 0;
+  batches = 0;
+  batch_read = null;
+  last_sweep = null;
+  while (valley_sent < requests) begin
+    @(posedge clk);
+    if (sweep_wait_last_sweep() && burst_read != last_sweep) begin
+      last_sweep = burst_read;
+      if (batch_read == null) begin
+        batch_read = burst_read;
+        delay = int'(rng.range(0, SweepWaitDelayMax));
+      end
+    end
+    if (batch_read != null && batch_read.last_cycle >= 0 && cycle >= batch_read.last_cycle + delay)
+    begin
+      batch_read = null;
+      batches++;
+      for (int tag = SweepWaitRetryTags; tag < 32; tag++)
+      if (tag_free(tag)) begin
+        send(sweep_wait_request(tag));
+        fresh_sent++;
+      end
+    end
+    if (cmd_beats.size() > 0) continue;
+    for (int tag = 0; tag < SweepWaitRetryTags; tag++) begin
+      if (!tag_free(tag)) continue;
+      send(sweep_wait_request(tag));
+      if (tag < SweepWaitValleyTags) valley_sent++;
+      else retry_sent++;
+      break;
+    end
+    if (cycle % 1024 == 0) prune_rules();
+  end
+  drain(2000000);
+  start_watch = 0;
+  sweep_watch = 0;
+
+  budget = cfg.budget_cycles(StartWaitBudget);
+  longest = 0;
+  foreach (sb.all[i])
+    if (sb.all[i].complete_cycle - sb.all[i].accept_cycle > longest)
+      longest = sb.all[i].complete_cycle - sb.all[i].accept_cycle;
+  $display("tb sweep_wait: %0d valley and %0d retry requests, %0d fresh reads in %0d batches, %0d cycles",
+           valley_sent, retry_sent, fresh_sent, batches, sweep_watch_cycles);
+  $display("tb sweep_wait: %0d sweep results, %0d withdrawn, on offer in %0d cycles",
+           sweep_count, sweep_withdrawn, sweep_offer_cycles);
+  $display("tb sweep_wait: longest sweep result wait %0d cycles, tag %0d offered in cycle %0d",
+           sweep_wait_longest, sweep_longest_tag, sweep_longest_at);
+  $display("tb sweep_wait: longest sweep result wait with queue room %0d cycles, bound %0d, %0d over it",
+           sweep_room_wait_longest, SweepResultWaitBound, sweep_over_bound);
+  $display("tb sweep_wait: %0d sweep results beside a tier 0 or 1 read-ID request, %0d beside a start",
+           sweep_beside_read, sweep_beside_start);
+  $display("tb sweep_wait: %0d sweep results lost %0d cycles to a tier 0 or 1 grant, %0d waited %0d or more",
+           sweep_lost_to_read, sweep_lost_cycles, sweep_held, SweepWaitHoldLimit);
+  $display("tb sweep_wait: %0d sweep result cycles with the job or outcome port stalled",
+           sweep_offer_full);
+  $display("tb sweep_wait: %0d starts, %0d withdrawn, longest wait %0d cycles, tag %0d offered in cycle %0d",
+           start_count, start_withdrawn, start_wait_longest, start_longest_tag, start_longest_at);
+  $display("tb sweep_wait: longest start wait with queue room %0d cycles, bound %0d, %0d over it",
+           start_room_wait_longest, StartWaitBound, start_over_bound);
+  $display("tb sweep_wait: %0d start cycles held by a tier 0 or 1 read-ID request, %0d with a port stalled",
+           start_held_by_read, start_offer_full);
+  $display("tb sweep_wait: %0d tier 0 or 1 read-ID grants, longest run of grant cycles %0d",
+           sweep_low_grants, sweep_grant_run_longest);
+  $display("tb sweep_wait: tier 0 or 1 read-ID request on offer in %0d cycles, longest run %0d",
+           start_low_offers, start_low_run_longest);
+  $display("tb sweep_wait: %0d flash commands, %0d of tiers 0 and 1, up to %0d reads outstanding",
+           start_commands, start_low_commands, max_outstanding);
+  $display("tb sweep_wait: longest request %0d cycles from acceptance to completion", longest);
+
+  foreach (sb.all[i])
+    expect_that(sb.all[i].status != StatusTimeout, $sformatf(
+                "%s does not time out with a budget of %0d cycles", sb.all[i].name(), budget));
+  expect_that(sweep_over_bound == 0, $sformatf(
+              "every sweep result is granted within %0d cycles (longest %0d)",
+              SweepResultWaitBound,
+              sweep_room_wait_longest
+              ));
+  expect_that(start_over_bound == 0, $sformatf(
+              "every start is granted within %0d cycles (longest %0d)",
+              StartWaitBound,
+              start_room_wait_longest
+              ));
+  expect_that(sweep_withdrawn == 0 && start_withdrawn == 0, $sformatf(
+              "no sweep result or start is withdrawn (%0d and %0d)", sweep_withdrawn,
+              start_withdrawn));
+  expect_that(sweep_count == valley_sent && sb.tier_ok[TierValley] == valley_sent, $sformatf(
+              "one sweep result for each valley request, each OK at tier 2 (%0d results, %0d OK, %0d requests)",
+              sweep_count,
+              sb.tier_ok[TierValley],
+              valley_sent
+              ));
+  expect_that(start_count == sb.all.size(), $sformatf(
+              "a start for every request (%0d starts, %0d requests)", start_count, sb.all.size()));
+  expect_that(sweep_lost_to_read >= SweepWaitLostMin, $sformatf(
+              "at least %0d sweep results lose a cycle to a tier 0 or 1 read-ID grant (%0d)",
+              SweepWaitLostMin,
+              sweep_lost_to_read
+              ));
+  expect_that(sweep_beside_start >= SweepWaitStartMin, $sformatf(
+              "at least %0d sweep results are offered beside a start (%0d)",
+              SweepWaitStartMin,
+              sweep_beside_start
               ));
   clear_rules();
 endtask

@@ -1234,8 +1234,9 @@ int started_index = -1;
 `TVN_TB_TEST(start_wait, 53)
 `TVN_TB_TEST(stress_reset_pulse, 54)
 `TVN_TB_TEST(soft_priority, 55)
+`TVN_TB_TEST(sweep_wait, 56)
 
-localparam string TestNames[56] = '{
+localparam string TestNames[57] = '{
     "clean",
     "erased",
     "hard",
@@ -1291,7 +1292,8 @@ localparam string TestNames[56] = '{
     "spec_id_lookup",
     "start_wait",
     "stress_reset_pulse",
-    "soft_priority"
+    "soft_priority",
+    "sweep_wait"
 };
 
 task automatic run_test();

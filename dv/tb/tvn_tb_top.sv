@@ -153,6 +153,7 @@ module tvn_tb_top;
   int rule_delay[$];
   bit rule_fault[$];
   bit rule_garbage[$];
+  int rule_beats[$];
 
   // command driver
   bit [127:0] cmd_beats[$];
@@ -264,6 +265,8 @@ module tvn_tb_top;
       candidate.length_delta = -rng.range(1, BurstBeats - 1);
     else if (forced == 3 || (forced == 0 && !candidate.fault && percent(long_rate)))
       candidate.length_delta = rng.range(1, 4);
+    if (rule_for(candidate) >= 0 && rule_beats[rule_for(candidate)] > 0)
+      candidate.length_delta = rule_beats[rule_for(candidate)] - BurstBeats;
     if (forced == 4 || (forced == 0 && !candidate.fault && candidate.length_delta == 0 && percent(
             wrong_page_rate
         )))
