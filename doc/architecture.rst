@@ -520,6 +520,19 @@ cycles out of five. Every start there is granted within 9 cycles, most of them
 after the hold. With the hold taken out of a copy of the arbiter, the start
 bound assertion fails in that phase.
 
+At the top level, ``tb_sweep_wait`` measures both waits on the ``sweep`` and
+``start`` interfaces of ``tvn_top`` at Z = 64. Six tags run valley searches
+with two sweep steps, eight climb the retry table with one-beat reads, and
+batches of fresh reads meet the sweep results. Its run had 80 sweep results
+and 887 starts. The longest sweep result wait was 5 cycles and the longest
+start wait 7 cycles. Of the sweep results, 28 lost at least one cycle to a
+tier 0 or tier 1 grant and 45 were offered beside a start, but none waited
+long enough to be held. At Z = 64 the syndrome unit took one hard beat in
+eight cycles and one-beat bursts ended about 15 cycles apart, so the table
+retries that follow their read dones were no denser than that. The longest
+run of back-to-back tier 0 or tier 1 grants was 5 cycles. These runs followed
+runs of starts, and the next starts waited behind them.
+
 Protocol model of the soft tiers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -183,7 +183,8 @@ Second review
      - A start or sweep result held for ``StartHoldLimit`` cycles goes
        ahead of the round robin, and no new tier 0 or tier 1 read is picked
        until it is granted. A read claims the port only in its grant cycle.
-     - ``seq_unit`` (starts beside back-to-back table retries), ``tb_start_wait``
+     - ``seq_unit`` (starts beside back-to-back table retries), ``tb_start_wait``,
+       ``tb_sweep_wait`` (sweep results beside table retries and fresh starts)
 
 Review of the soft path
 -----------------------
