@@ -808,7 +808,6 @@ task automatic test_sweep_wait();
   read_jitter = 24;
   configure(RegRetryEntries, SweepWaitEntries);
   configure(RegSweepConfig, SweepWaitConfig);
-  foreach (start_read_tier[i]) start_read_tier[i] = TierFail;
   start_watch = 1;
   sweep_watch = 1;
 
@@ -875,14 +874,10 @@ task automatic test_sweep_wait();
            start_count, start_withdrawn, start_wait_longest, start_longest_tag, start_longest_at);
   $display("tb sweep_wait: longest start wait with queue room %0d cycles, bound %0d, %0d over it",
            start_room_wait_longest, StartWaitBound, start_over_bound);
-  $display("tb sweep_wait: %0d start cycles held by a tier 0 or 1 read-ID request, %0d with a port stalled",
-           start_held_by_read, start_offer_full);
+  $display("tb sweep_wait: %0d starts met a tier 0 or 1 grant, %0d start cycles with a port stalled",
+           start_beside_grant, start_offer_full);
   $display("tb sweep_wait: %0d tier 0 or 1 read-ID grants, longest run of grant cycles %0d",
            sweep_low_grants, sweep_grant_run_longest);
-  $display("tb sweep_wait: tier 0 or 1 read-ID request on offer in %0d cycles, longest run %0d",
-           start_low_offers, start_low_run_longest);
-  $display("tb sweep_wait: %0d flash commands, %0d of tiers 0 and 1, up to %0d reads outstanding",
-           start_commands, start_low_commands, max_outstanding);
   $display("tb sweep_wait: longest request %0d cycles from acceptance to completion", longest);
 
   foreach (sb.all[i])
