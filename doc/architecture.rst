@@ -1306,19 +1306,13 @@ Synthesis
 
 Synthesis keeps every unit above 20,000 NAND2 equivalents as its own module,
 so the report gives cells by unit. Smaller modules are counted in their
-parent, and the output unit, the syndrome unit, the assembler, the tracker
-and the register block fall into the top level. The table gives standard
-cells (macros not counted) from the synthesis step of the OpenROAD flow at
-the slow corner. The Z = 64 run (``make pnr-block-synth``, 111 minutes to the
-end of the floorplan on a shared machine) is of the design before the min-sum
-core was reduced (Min-sum core), so the min-sum row also gives the reduced
-core synthesized alone by the unit flow of ``make pnr`` at Z = 64, synthesis
-step only. The Z = 512 run (``make synth``, 106 minutes of synthesis and
-5.7 GB) has the reduced core, and it is of this release before the output
-unit was split and the sequencer took the shared lowest-set-bit search, which
-change those units by tens of cells at Z = 64. At Z = 512 the output unit,
-the syndrome unit and the assembler pass the size limit and become modules of
-their own, and they are counted in the last unit row as at Z = 64.
+parent, and the statistics unit, the tracker, the register block and the
+scheduler's own control fall into the top level. The table gives the cells of
+the synthesis report of this release at the slow corner, in which every
+macro counts as one cell. The Z = 64 run (``make pnr-block-synth``) took 51
+minutes to the end of the floorplan, 32 of them in synthesis at 1.1 GB. The
+Z = 512 run (``make synth``) took 90 minutes of synthesis at 5.7 GB and 97
+minutes with its timing. Both ran beside ten unit layouts.
 
 .. list-table::
    :header-rows: 1
@@ -1329,92 +1323,82 @@ their own, and they are counted in the last unit row as at Z = 64.
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 82,348 (71,663 for the reduced core alone)
-     - 589,537
+     - 72,147
+     - 590,505
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
-   * - Scheduler with the bit-flipping decoder
-     - 39,348
-     - 245,232
+   * - Bit-flipping decoder and hard buffer store of the scheduler
+     - 39,209
+     - 244,791
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 26,325
-     - 26,077
+     - 26,275
+     - 25,912
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
-     - 24,700
-     - 24,821
+     - 24,690
+     - 24,581
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
-     - 6,683
-     - 43,560
+     - 6,811
+     - 42,604
      - 7,000
      - Z table lookups a column.
-   * - Statistics (``tvn_stats``)
-     - 8,840
-     - 8,862
-     - within the row below
-     - The low 10 bits of each counter, its flags and the carry engine are
-       flops, the high 22 bits a register file.
-   * - Output unit, syndrome unit, assembler, tracker, registers and the
-       top level
-     - 34,025
-     - 170,365
-     - 75,000 with the statistics
+   * - Output unit, syndrome unit, assembler, tracker, statistics, registers,
+       scheduler control and the top level
+     - 42,141
+     - 178,548
+     - 75,000
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
-       and the tracker's figures and history are register files.
+       and the tracker's figures and history and the statistics high parts
+       are register files.
    * - Total
-     - 222,269
-     - 1,108,454
+     - 211,273
+     - 1,106,941
      - 262,000
      -
 
 The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
 ``fakeregfile_128x64``, 35 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64``) and 29,259 flops. The min-sum core of that run is
-2,348 cells over its budget, and the reduced core is 8,337 under it.
+``fakeregfile_64x64``) and 28,444 flops. At Z = 512 it has 540 macros (48
+``fakeram7_128x64``, 8 ``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 203
+``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``) and 132,729 flops. The
+min-sum core holds 404 of them, among them the 179 tiles of the layer-minimum
+store that both slots share.
 
-At Z = 512 the run has 540 macros (48 ``fakeram7_128x64``, 8
-``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 203 ``fakeregfile_32x46``
-and 3 ``fakeregfile_64x64``) and 132,691 flops. The min-sum core holds 404 of
-the macros, among them the 179 tiles of the layer-minimum store that both
-slots share.
-
-After synthesis at Z = 64 the worst setup slack at the slow corner is +340.7
+After synthesis at Z = 64 the worst setup slack at the slow corner is +304.1
 ps with an ideal clock. The worst path runs from ``fdata_tid`` through the
 read-ID lookup, the compare with the read ID freed in the cycle before and
 the buffer check to ``fdata_tready``, an input-to-output path that the port
 delays of the SDC bound. The worst hold slack before clock-tree synthesis is
 -52.3 ps, from a tracker flop (``figure_weight``) into the write data of the
 sweep-figure macro, a path that the hold repair after clock-tree synthesis
-is there to fix. No path starts at an APB or command input and ends at a
-macro pin. The floorplan of the whole block at Z = 64 runs to the end of its
-power grid.
+is there to fix. The floorplan of the whole block at Z = 64 runs to the end
+of its power grid.
 
 At Z = 512 the data-path timing after synthesis (``syn/timing.tcl``, run on
 the synthesized netlist with an ideal clock and no buffering) meets 320 MHz.
-The worst setup slack is +293.9 ps, on the same input-to-output path as at
-Z = 64, and the worst path between flops has +714.0 ps, into the syndrome
-engine. No endpoint fails, and none of the worst 3,000, down to +1,433 ps,
+The worst setup slack is +297.6 ps, on the same input-to-output path as at
+Z = 64, and the worst path between flops has +703.2 ps, into the syndrome
+engine. No endpoint fails, and none of the worst 3,000, down to +1,505 ps,
 lies in the min-sum core. The reset paths, reported apart because ``rst_n``
-reaches every flop through one net that placement buffers, have +807.9 ps.
+reaches every flop through one net that placement buffers, have +574.4 ps.
 The worst hold slack is -52.3 ps, from the tracker flop into the
-sweep-figure macro as at Z = 64. The run of the core before its reduction
-gave +322.7 ps on the same path and 625,740 cells for the core. An earlier
-run, before every macro input of the core came from a register copy per
-eight tiles, failed by 2,845 ps on the enables of the layer-minimum store,
-which one gate drove into 179 macros.
+sweep-figure macro as at Z = 64. An earlier run, before every macro input of
+the core came from a register copy per eight tiles, failed by 2,845 ps on
+the enables of the layer-minimum store, which one gate drove into 179
+macros.
 
 The whole block at Z = 64 is more than five times the 40,000 cells that one
 layout can take, and the min-sum core alone is twice that, so ``make pnr`` lays out the
@@ -1503,12 +1487,9 @@ and in the LLR mapper (-11.3 ps on the write data of a ``fakeregfile_128x64``),
 and both stopped at the limit of a fifth. That trial has not been repeated with
 the higher limit.
 
-The table gives the units laid out with the 20 ps margin, each measured by
-``make pnr UNITS=<unit> PNR_CORES=2``, two layouts at a time on a shared
-machine with a load average of 10 to 33. The layout runs at niceness 10
-(``PNR_NICE``), like the other builds of the machine. The register block and
-the LLR mapper were laid out at niceness 19 and with the buffer limit of a
-fifth, and the first 20 minutes of the statistics unit ran at niceness 19.
+The table gives the unit layouts of this release, each by ``make pnr
+UNITS=<unit> PNR_CORES=2`` on the RTL of the release, with ten layouts and two
+syntheses side by side on the build machine at a load average of 15 to 21.
 Cells are standard cells after routing, fill, tap and tie cells not counted.
 The run time is the wall time of all flow steps, and the peak memory is that
 of the largest step.
@@ -1531,105 +1512,86 @@ of the largest step.
      - +58.3 / +18.3 ps
      - 0 of 3,618
      - 0
-     - 62 min, 1.9 GB
+     - 16 min, 1.9 GB
    * - Tracker (``tvn_trk``)
-     - 6,151
+     - 6,168
      - 4
-     - +870.9 / +1,051.2 ps
-     - +77.5 / +11.1 ps
-     - 0 of 6,720
+     - +875.3 / +1,053.3 ps
+     - +67.9 / +11.5 ps
+     - 0 of 6,741
      - 0
-     - 123 min, 3.3 GB
+     - 41 min, 2.8 GB
    * - Output unit (``tvn_out``)
-     - 6,703
+     - 6,620
      - 2
-     - +731.3 / +991.6 ps
-     - +79.4 / +14.7 ps
-     - 0 of 7,342
+     - +736.6 / +993.7 ps
+     - +74.0 / +10.1 ps
+     - 0 of 7,259
      - 0
-     - 47 min, 3.3 GB
+     - 42 min, 3.1 GB
    * - LLR mapper (``tvn_llr``)
-     - 8,497
+     - 8,596
      - 4
-     - +1,005.5 / +1,109.3 ps
-     - +55.3 / +4.0 ps
-     - 0 of 9,351
+     - +928.1 / +1,067.1 ps
+     - +73.0 / +15.8 ps
+     - 0 of 9,456
      - 0
-     - 136 min, 3.9 GB
+     - 69 min, 4.0 GB
    * - Statistics (``tvn_stats``)
-     - 9,266
+     - 9,210
      - 1
-     - +1,121.9 / +1,604.4 ps
-     - +80.7 / +4.5 ps
-     - 0 of 9,448
+     - +1,207.2 / +1,641.7 ps
+     - +84.9 / +18.5 ps
+     - 0 of 9,391
      - 0
-     - 158 min, 3.9 GB
+     - 75 min, 3.8 GB
+   * - Syndrome unit (``tvn_syn``)
+     - 16,770
+     - 0
+     - +611.9 / +940.3 ps
+     - +61.0 / +15.1 ps
+     - 0 of 16,945
+     - 0
+     - 111 min, 5.1 GB
 
-The register block passes. Its worst setup path runs from ``paddr[3]``
-through the read multiplexer to ``prdata[20]``, and its worst hold path from
-``pwdata[0]`` into ``irq_enable[0]`` at the fast corner. Hold repair added 413
-buffers after clock-tree synthesis and none after global routing. Detailed
-routing needed four passes (721 violations after the first, none after the
-fourth).
+The assembler, the context manager, the recovery sequencer and the
+scheduler with the bit-flipping decoder have not finished. Their layouts were
+stopped in detailed routing, or at its start for the scheduler, to leave the
+machine to the CI run, because none could have finished before the end of
+the runs. After global routing, on estimated wires, each met setup and hold at
+both corners. The worst setup slack was +870.8 ps in the assembler, +493.4 ps
+in the context manager, +2.5 ps in the sequencer and +676.4 ps in the
+scheduler, and the worst fast-corner hold slack lay between +20.0 and +20.3
+ps in all four.
 
-The tracker passes. Its worst hold path runs from ``figure_valid`` into the
-write enable of the sweep-figure ``fakeregfile_128x64`` at the fast corner, at
-+11.1 ps against +18.4 ps after global routing. Its worst setup path runs from
-``sweep_reserve_gen[3]`` to ``sweep_reserve_ready``. Before repair, 740
-endpoints failed the 20 ps hold target, the worst at -72.8 ps on a read
-address of the history register file. Hold repair added 1,701 buffers after
-clock-tree synthesis and 50 after global routing, and the unit grew from 4,289
-cells after synthesis to 6,151. Detailed routing needed seven passes (1,237
-violations after the first, 154, 81, 7, 5, 5 and none after the seventh) and
-took 93 minutes of the run.
+The sequencer's worst setup path runs from ``rst_n`` through the event
+arbiter's grant to ``start_ready``, an input-to-output path that the port
+delays of the unit top bound on both sides, and it carries three hold buffers
+on ``rst_n``. The reset qualifies the grant directly, ahead of the
+hold-priority select. The margin of +2.5 ps is too thin
+for detailed routing, and the path should be cut in the RTL, for example by
+qualifying the grant with a registered copy of the reset.
 
-The LLR mapper passes, with little hold slack to spare at the fast corner.
-Its worst hold path runs from ``llr_table_wdata[7]`` into the write data of a
-``fakeregfile_128x64`` of the register copy, whose library hold time is 50 ps,
-at +4.0 ps against +20.2 ps after global routing. Its worst setup path runs
-from ``load_ready`` to ``map_ready``. Hold repair added 1,516 buffers after
-clock-tree synthesis and 28 after global routing. Detailed routing needed
-four passes (2,008 violations after the first, 113 after the third, none
-after the fourth) and took 102 minutes of the run.
+Detailed routing took four or five passes in every unit that finished and
+most of each run (10 minutes of 16 in the register block, 61 of 75 in the
+statistics unit).
 
-The statistics unit passes, with as little hold slack at the fast corner as
-the LLR mapper. Its worst hold path runs from ``op_word[5]`` through four hold
-buffers into the write address of the ``fakeregfile_128x64`` that holds the
-high counter parts, at +4.5 ps against +20.1 ps after global routing. Its
-worst setup path runs from ``access_addr[0]`` to ``read_low[8]``. Hold repair
-added 1,154 buffers after clock-tree synthesis and 5 after global routing.
-Detailed routing needed four passes (2,060, 254, 137 and no violations) and
-took 132 minutes of the run.
-
-Detailed routing takes most of every run, and congestion is not the cause.
-After global routing the statistics unit uses 24 % of M2 and 19 % of M3 with
-no overflow, and the violations of the first pass are gone after four to
-seven passes. The second and third passes took as long as the first, and the
-pin access of the standard cells is computed once in global routing and again
-in detailed routing, 2.5 to 10 minutes each with the load. The router runs
-``PNR_CORES`` threads, and on this machine its two threads together used 55 %
-of one core in the statistics unit and 53 % in the tracker. No flow variable shortens these
-steps without changing the result.
-
-The output unit passes. It was laid out as one module, before the unit was
-split in two. Its worst hold path runs from ``partial_valid`` into
-``crc[5]`` at the fast corner, at +14.7 ps against +20.3 ps after global
-routing, and its worst setup path from ``ms_soft_header_valid`` to
-``ms_hard_header_ready``. Hold repair added 1,682 buffers after clock-tree
-synthesis and one after global routing. Detailed routing needed four passes
-(1,152, 120, 50 and no violations) and took 29 minutes at a load average
-of 10, when its two threads used 164 % of a core.
-
-The assembler (``tvn_asm``, 10,088 cells and 12 ``fakeregfile_64x64`` after
-synthesis) was started last and stopped in the first pass of detailed routing.
-After global routing, on estimated wires, its worst setup slack over both
-corners was +870.8 ps and its worst hold slack +20.3 ps, with 3,885 hold
-buffers from the repair after clock-tree synthesis and 16 after global
-routing. That is more than the stock limit of a fifth of its 12,687 instances
-would have allowed. The syndrome unit (12,980 cells, no macros) and the
-context manager (about 25,000 cells) have not been laid out.
-The units over 40,000 cells (the min-sum core, the scheduler and the recovery
-sequencer) would each take many hours on this machine.
+The fast-corner hold slack that detailed routing leaves lies on top of the
+50 ps clock uncertainty of the SDC, and its worst endpoints are of two kinds.
+In the LLR mapper (+15.8 ps) and the statistics unit (+18.5 ps) they are
+enabled flops that load their own output (``stage_cells[84]`` through one
+AO21 back to its D pin), where launch and capture share the clock path, so
+the slack is the clock-to-output and gate delay against the uncertainty and
+the library hold time. In the output unit (+10.1 ps) and the tracker (+11.5
+ps) they are write-data and write-address pins of register-file macros, fed
+from a flop or a unit input. Both repairs aimed at 20 ps on global-route
+parasitics, and the 20 worst endpoints after global routing (written by
+``syn/grt_report.tcl``) all had 17.7 ps or more. On the same tracker endpoint
+(``wdata_in[23]`` of the history register file) extraction lowered the
+required time by 15.2 ps and the arrival by 24.5 ps, so the routed wires
+shorten the data path more than the capture clock path. The stock flow has no
+hold repair after detailed routing, so a larger ``HOLD_SLACK_MARGIN`` is the
+means to more fast-corner hold, at the cost of more hold buffers.
 
 Arrays up to 4,096 bits stay in flops unless their wrapper is asked for
 macros. The tracker's figures and history, the statistics high parts and the
