@@ -1961,6 +1961,12 @@ the processor time of the test and mutant stages was recorded.
      - 4,056 s
      - 7,653 s
 
+A run of this release (commit 1dc2748, 90 tests), in a clean clone with an
+empty ``HOME`` under ``taskset -c 0-5`` beside unit layouts, took 1,389 s and
+7,213 s of processor time: lint 60 s (286 s), elab 17 s (76 s), formal 38 s
+(131 s), test 938 s (4,809 s), coverage 3 s (2 s) and mutants 333 s
+(1,909 s). Its ``build/`` held 1.5 GB at the end.
+
 The two-core run used about 1.9 s of processor time a second of wall time.
 At that rate the 9,360 s of the eight-core run would take about 83 minutes on
 two cores. A CI run holds at most 1.7 GB in ``build/``, the compiler cache

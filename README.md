@@ -33,7 +33,8 @@ As built and tested in this release:
 - Recovery ladder as a pipelined event engine over a 32-entry context table:
   hard read, table retry over a programmable read-retry table, valley
   search, 2-bit and 3-bit soft reads, uncorrectable report, and the
-  retry-budget rule with its tier skip.
+  retry-budget rule with its tier skip. A new request waits at most 9 cycles
+  for its start, however dense the retry traffic of other requests.
 - Soft-read assembler with two buffers, merging the three or seven reads of a
   soft tier into 3-bit counts per cell in any arrival order, one flash beat a
   cycle.
@@ -84,8 +85,8 @@ from Debian, both of which `.ci/run` installs.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, side by side, waivers in `lint/waivers.vlt` |
-| `make elab` | Yosys reads the five builds at Z = 64 and rejects latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, and on the min-sum core's layout top at Z = 32, side by side, waivers in `lint/waivers.vlt` and `syn/unit_lint.vlt` |
+| `make elab` | Yosys reads the five builds at Z = 64 and the min-sum core's layout top at Z = 32 and rejects latches, loops, undriven and multiply driven nets |
 | `make test` | Model, unit and top-level tests and the review-table check; ends with `N passed, N failed` |
 | `make test-<name>` | One test of `make test` with its builds (`make list-tests` names them) |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
@@ -96,10 +97,12 @@ from Debian, both of which `.ci/run` installs.
 | `make ber` | C fixed-point model against the floating-point model at the five soft points of the *Decoding specification*; `BER_FLAGS="--hard --unquantized"` runs the five hard-input points (outside CI) |
 | `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
 | `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
-| `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about four hours and 11 GB |
+| `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about two hours and 6 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
-| `make pnr` | OpenROAD flow to the final report at Z = 64, unit by unit (`UNITS=tvn_llr` lays out one), from the same `syn/config.mk` and SDC |
-| `make gls` | Reset check in Icarus from unknown state and `tb clean` in Verilator on the Z = 64 netlist of `make pnr-block-synth` (outside CI, about two hours on a shared machine) |
+| `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent |
+| `make pnr-summary` | One table of the unit layouts already run, failing for any unit without a finished layout |
+| `make pnr-ms-floorplan` | Synthesis and floorplan of the three parts of the min-sum core at Z = 32 |
+| `make gls` | Reset check in Icarus from unknown state, then `tb clean` and `tb hard` in Verilator, on the Z = 64 netlist of `make pnr-block-synth` (outside CI) |
 
 CI runs `bash .ci/run`, which runs lint, elab, formal, test, coverage and the
 mutants one after the other and prints the wall time and processor time of
@@ -111,57 +114,83 @@ How the builds and tests are scheduled and cached is described in the
 ## Results
 
 Each figure names the target that measured it. Targets at Z = 512 are the
-product's, and the conditions are those of the test. Every figure was
-measured on an earlier commit, as its last column says.
+product's, and the conditions are those of the test. The RTL of every figure
+marked "this release" is that of commit 7f492db, which later commits change
+only in tests, scripts and documents. Figures of an earlier commit say so.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | `make test-tb_latency_z512`, of an earlier commit |
-| Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512`, of an earlier commit |
-| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512`, of an earlier commit |
+| Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512`, this release |
+| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512`, this release |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber`, of an earlier commit |
 | Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 at five raw BER points from 7.5e-3 to 9.0e-3, 2,000 codewords each, Z = 512, reset hard LLR table (table in the *Decoding specification*) | `make ber BER_FLAGS="--hard --unquantized"`, of an earlier commit |
-| Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode, and bit-flipping results likewise | `make test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512`, of an earlier commit |
-| Bounded completion | every request within its budget | held in every top-level test | `make test`, of an earlier commit |
+| Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 32, 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode, and bit-flipping results likewise | `make test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512`, this release |
+| Bounded completion | every request within its budget | held in every top-level test | `make test`, this release |
+| Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 384 starts, 62 of them beside a tier 0 or 1 read grant and 38 held; 1,503 cycles on the RTL before the bound | `make test-tb_start_wait`, this release |
+| Sweep-result wait | 13 cycles | 5 cycles over 80 sweep results beside table retries and 887 starts, none held | `make test-tb_sweep_wait`, this release |
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures`, of an earlier commit |
-| Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule`, of an earlier commit |
-| Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit`, of an earlier commit |
-| Synthesis at Z = 64 | | 222,269 standard cells, 100 macros and 29,259 flops, by unit in the *Microarchitecture*, Synthesis | `make pnr-block-synth`, of an earlier commit |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +340.7 ps with an ideal clock before placement, and -52.3 ps of hold before clock-tree synthesis (*Microarchitecture*, Synthesis) | `make pnr-block-synth`, of an earlier commit |
-| Synthesis at Z = 512 | | 1,108,454 standard cells, 540 macros and 132,691 flops in 1 hour 46 minutes of synthesis at 5.7 GB (*Microarchitecture*, Synthesis) | `make synth`, of an earlier commit |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +293.9 ps with an ideal clock and no buffering, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis (*Microarchitecture*, Synthesis) | `make synth`, of an earlier commit |
-| Unit layout at Z = 64 | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | five units pass, the assembler stopped in detailed routing, and the syndrome unit and the context manager were not laid out (slack by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, of an earlier commit |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset. `tb clean` passes on the netlist (48 requests in 14,079 cycles), and so does `tb hard` (48 requests, 45 decodes, 43 finished by the bit-flipping decoder and two passed on to the min-sum core) | `make gls`, `make gls-tb GLS_TB_TEST=hard`, of an earlier commit |
-| Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.6 % of branches after the listed exclusions, over the 51 Z = 64 top-level tests, every cover point hit | `make coverage`, of an earlier commit |
-| Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal`, of an earlier commit |
-| Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, of an earlier commit |
-| CI wall time on this machine (8 cores) | half an hour | 1,515 s and 9,360 s of processor time with 86 tests, in a clean clone beside one synthesis (stages in the *Microarchitecture*, Build and test flow) | `bash .ci/run`, earlier commit 845384c |
+| Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule`, this release |
+| Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit`, this release |
+| Synthesis at Z = 64 | | 211,273 cells with 100 macros and 28,444 flops, in 51 minutes to the end of the floorplan (by unit in the *Microarchitecture*, Synthesis) | `make pnr-block-synth`, this release |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +304.1 ps with an ideal clock before placement, from `fdata_tid` to `fdata_tready`, and -52.3 ps of hold before clock-tree synthesis, from a tracker flop into a macro pin | `make pnr-block-synth`, this release |
+| Synthesis at Z = 512 | | 1,106,941 cells with 540 macros and 132,729 flops, in 90 minutes of synthesis at 5.7 GB (by unit in the *Microarchitecture*, Synthesis) | `make synth`, this release |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock and no buffering, from `fdata_tid` to `fdata_tready`, +703.2 ps between flops, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis | `make synth`, this release |
+| Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | six of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit and syndrome unit, with fast-corner hold from +10.1 to +18.5 ps. The assembler, context manager, sequencer and scheduler did not finish detailed routing, and the min-sum core's three parts at Z = 32 have been run to their floorplans only (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-summary`, this release |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 7 minutes | `make gls-reset`, this release |
+| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass | `make gls-tb`, of an earlier commit |
+| Line and branch coverage of `rtl/` | 90 % | 95.8 % of lines and 97.5 % of branches after 7 exclusion rules (91.2 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
+| Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal`, this release |
+| Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy on an earlier commit whose lines and files they still match (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, this release |
+| CI wall time | half an hour on eight cores | 1,389 s and 7,213 s of processor time with 90 tests, every stage passing, on six cores (`taskset -c 0-5`) in a clean clone with an empty `HOME`, beside unit layouts (lint 60 s, elab 17 s, formal 38 s, test 938 s, coverage 3 s, mutants 333 s) | `bash .ci/run`, commit 1dc2748 of this release |
 | CI wall time on two cores | two hours | 4,056 s and 7,653 s of processor time with 79 tests, every stage passing, in a clean clone under `taskset -c 6,7` on a loaded machine | `bash .ci/run`, earlier commit df48ffa |
-| Disk use of one CI run | | 1.7 GB at most in `build/`, the compiler cache included | `bash .ci/run`, of an earlier commit |
 
 ## Known issues
 
 Each line is a missed target, a gap in the tests or a weakness, and its reason.
+The block is not released as 1.0, because `make pnr` has not yet passed on
+every unit.
 
-- `make pnr` passes five units only, because a small unit takes one to
-  three hours on this machine. The assembler stopped in detailed routing,
-  and the units near or over 40,000 cells would take many hours each.
-- The LLR mapper (+4.0 ps), the statistics unit (+4.5 ps) and the tracker
-  (+11.1 ps) keep little fast-corner hold slack, because nothing repairs hold
-  after detailed routing.
+- `make pnr` passes six units only. The assembler, the context manager, the
+  recovery sequencer and the scheduler were stopped in detailed routing
+  because they could not finish in the time of the run, and the min-sum
+  core's parts have not been laid out.
+- The recovery sequencer has only +2.5 ps of setup slack after global
+  routing, on `rst_n` through the event arbiter's grant to `start_ready`,
+  because the reset qualifies the grant directly, ahead of the start hold's
+  priority select. The path is to be cut in the RTL before its layout.
+- The min-sum core's parts (`make pnr-ms-floorplan`) pass synthesis and
+  floorplan at Z = 32, but their layouts have not been run. The parent uses
+  the slow-corner model of its blocks at both corners, because the stock
+  flow's block abstract gives one timing model, so hold at the block pins is
+  not checked at the fast corner.
+- Fast-corner hold after routing is thin in some units (output unit +10.1 ps,
+  tracker +11.5 ps), because nothing in the stock flow repairs hold after
+  detailed routing. It lies on top of the SDC's 50 ps clock uncertainty.
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only within the unit layouts.
-- The Z = 64 block run has the min-sum core before its reduction, 82,348
-  cells against a budget of 80,000, and has not been repeated since.
+- `make gls-tb` (`tb clean` and `tb hard` on the netlist) has not been run on
+  the netlist of this release, because its flattening and model build took
+  over an hour on the last run. The reset check has been run on it.
+- No test drives a sweep result into the record hold. At Z = 64 the syndrome
+  unit takes one hard beat in eight cycles, so `tb_sweep_wait` never makes
+  table retries dense enough, and the sequencer unit test offers no sweep
+  results in its hold phase. The bound assertion in the sequencer checker
+  covers it in every test.
+- In `tb_start_wait` every request ends uncorrectable, so that test checks no
+  output data, and a lost offsets write of a held read would not be seen.
+- The min-sum core's parameter check allows Z = 8, but the core does not
+  elaborate at Z = 8 (a zero-width copy count in the datapath). No shipped
+  build uses it.
+- The testbench's `reset_now` clears only the request list of the channel
+  fault rules, which would leave the rule lists out of step if a test added a
+  rule after a reset. No test does so today.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
-- `make gls` has not been run since the min-sum core's reduction, because
-  one run took 1 hour 53 minutes. Its `tb clean` takes the zero-syndrome
-  bypass on every page, so the decoders need `tb hard`, run by hand.
-- CI has not been run on two cores since the commit with 79 tests. With
-  86 tests it would take about 83 minutes there.
+- CI has not been run on two cores since the commit with 79 tests.
 - In a clean CI clone the first mutant rows of a unit miss the compiler
-  cache and rebuild most of their model. The cause has not been found.
+  cache and rebuild most of their model (m03 159 s, m23 167 s). The cause
+  has not been found.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
 - A stale burst after a reset is checked only by `tb_reset` and
