@@ -33,8 +33,9 @@ As built and tested in this release:
 - Recovery ladder as a pipelined event engine over a 32-entry context table:
   hard read, table retry over a programmable read-retry table, valley
   search, 2-bit and 3-bit soft reads, uncorrectable report, and the
-  retry-budget rule with its tier skip. A new request waits at most 9 cycles
-  for its start, however dense the retry traffic of other requests.
+  retry-budget rule with its tier skip. While the sequencer's queues have
+  room, a new request waits at most 9 cycles for its start, however dense
+  the retry traffic of other requests.
 - Soft-read assembler with two buffers, merging the three or seven reads of a
   soft tier into 3-bit counts per cell in any arrival order, one flash beat a
   cycle.
