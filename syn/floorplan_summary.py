@@ -8,10 +8,10 @@ import os
 import re
 import sys
 
+from pnr_summary import NO_PATH_SLACK, print_table, read_summary, step_figures
+
 # cells that one layout takes
 CELL_LIMIT = 40000
-# sta reports this slack when a corner has no path of the check
-NO_PATH_SLACK = 1e29
 
 
 def find_one(flow, pattern, failures):
@@ -76,22 +76,10 @@ def floorplan_figures(flow, failures):
     platform, nickname, variant = os.path.relpath(os.path.dirname(path), os.path.join(flow, "logs")).split(os.sep)
     if not os.path.exists(os.path.join(flow, "results", platform, nickname, variant, "2_floorplan.odb")):
         failures.append("no 2_floorplan.odb")
-    figures["steps"] = step_figures(os.path.dirname(path))
+    # a rerun redoes only stale steps, so the steps' own logs give the whole run
+    seconds, peak = step_figures(os.path.join(os.path.dirname(path), "*.log"))
+    figures["steps"] = "steps=%.0fs step_peak=%.1fGB" % (seconds, peak / 1e6)
     return figures
-
-
-# a rerun redoes only stale steps, so the steps' own logs give the whole run
-def step_figures(log_dir):
-    seconds = 0.0
-    peak = 0
-    for path in glob.glob(os.path.join(log_dir, "*.log")):
-        for line in open(path, errors="replace"):
-            match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", line)
-            if match:
-                hours, minutes, secs, memory = match.groups()
-                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-                peak = max(peak, int(memory))
-    return "steps=%.0fs step_peak=%.1fGB" % (seconds, peak / 1e6)
 
 
 def run_figures(flow, stem, failures):
@@ -149,16 +137,10 @@ TABLE_COLUMNS = ("Part", "Z", "Cells", "Macros", "Floorplan cells", "Die (um2)",
 
 
 def table_row(part, path):
-    if not os.path.exists(path):
-        return None, "FAIL %s: no summary at %s" % (part, path)
-    lines = [line for line in open(path).read().splitlines() if line.strip()]
-    if len(lines) != 1:
-        return None, "FAIL %s: %d lines in %s, one expected" % (part, len(lines), path)
-    fields = lines[0].split(" failed: ", 1)[0].split()
-    if len(fields) < 2 or fields[0] not in ("PASS", "FAIL") or fields[1] != part:
-        return None, "FAIL %s: unparsed summary %s" % (part, path)
-    figures = dict(item.split("=", 1) for item in fields[2:] if "=" in item)
-    reason = lines[0].split(" failed: ", 1)[1] if " failed: " in lines[0] else ""
+    summary, failure = read_summary(part, path)
+    if summary is None:
+        return None, failure
+    verdict, figures, reason = summary
 
     def value(key):
         return figures.get(key, "-")
@@ -168,29 +150,8 @@ def table_row(part, path):
         macros += " (%s)" % value("types").replace(",", ", ")
     row = (part, value("z"), value("cells"), macros, value("fp_cells"), value("die"), value("util"),
            "%s / %s" % (value("setup"), value("hold")), "%s, %s" % (value("time"), value("peak")),
-           "%s, %s" % (value("steps"), value("step_peak")), fields[0])
-    return row, "FAIL %s: %s" % (part, reason) if fields[0] == "FAIL" else None
-
-
-def table(entries):
-    rows = []
-    failures = []
-    for entry in entries:
-        part, path = entry.split("=", 1)
-        row, failure = table_row(part, path)
-        if row:
-            rows.append(row)
-        if failure:
-            failures.append(failure)
-    if rows:
-        widths = [max(len(str(row[i])) for row in [TABLE_COLUMNS] + rows) for i in range(len(TABLE_COLUMNS))]
-        for row in [TABLE_COLUMNS] + rows:
-            print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
-    for failure in failures:
-        print(failure)
-    passed = sum(1 for row in rows if row[-1] == "PASS")
-    print("floorplan: %d of %d parts pass" % (passed, len(entries)))
-    return 1 if failures or passed != len(entries) else 0
+           "%s, %s" % (value("steps"), value("step_peak")), verdict)
+    return row, "FAIL %s: %s" % (part, reason) if verdict == "FAIL" else None
 
 
 def main():
@@ -204,7 +165,7 @@ def main():
                         help="one table over the summary lines of these parts")
     args = parser.parse_args()
     if args.table:
-        return table(args.table)
+        return print_table(args.table, table_row, TABLE_COLUMNS, "floorplan", "parts")
     if None in (args.part, args.size, args.flow, args.status):
         parser.error("--part, --size, --flow and --status are needed without --table")
     return summarize(args)

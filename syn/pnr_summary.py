@@ -40,10 +40,11 @@ def route_drc_count(flow, failures):
     return None
 
 
-def step_figures(flow):
+# wall time and peak memory of the flow steps whose logs match the pattern
+def step_figures(pattern):
     seconds = 0.0
     peak = 0
-    for path in glob.glob(os.path.join(flow, "logs/*/*/*/*.log")):
+    for path in glob.glob(pattern):
         for line in open(path, errors="replace"):
             match = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", line)
             if match:
@@ -64,7 +65,7 @@ def run_figures(flow, failures):
     peak = re.findall(r"^(\d+)$", open(peak_path).read(), re.M) if os.path.exists(peak_path) else []
     run = "time=%s peak=%s" % (seconds, "%.1fGB" % (int(peak[-1]) / 1e6) if peak else "unknown")
     # a rerun redoes only stale steps, so the steps' own logs give the whole flow
-    step_seconds, step_peak = step_figures(flow)
+    step_seconds, step_peak = step_figures(os.path.join(flow, "logs/*/*/*/*.log"))
     run += " steps=%.0fs step_peak=%.1fGB" % (step_seconds, step_peak / 1e6)
     return run
 
@@ -143,18 +144,29 @@ TABLE_COLUMNS = ("Unit", "Z", "Routed nets", "DRC", "Setup WC / BC (ps)", "Hold 
                  "Cells", "Macros", "Area (um2)", "Result")
 
 
-def table_row(unit, path):
+# The verdict, the figures and the failure reason of a one-line summary, or the failure
+# when the file is missing or unparsed. The reason is split off first, so that its text
+# is never read as figures.
+def read_summary(name, path):
     if not os.path.exists(path):
-        return None, "FAIL %s: no summary at %s" % (unit, path)
+        return None, "FAIL %s: no summary at %s" % (name, path)
     lines = [line for line in open(path).read().splitlines() if line.strip()]
     if len(lines) != 1:
-        return None, "FAIL %s: %d lines in %s, one expected" % (unit, len(lines), path)
-    fields = lines[0].split()
-    if len(fields) < 2 or fields[0] not in ("PASS", "FAIL") or fields[1] != unit:
-        return None, "FAIL %s: unparsed summary %s" % (unit, path)
+        return None, "FAIL %s: %d lines in %s, one expected" % (name, len(lines), path)
+    text, _, reason = lines[0].partition(" failed: ")
+    fields = text.split()
+    if len(fields) < 2 or fields[0] not in ("PASS", "FAIL") or fields[1] != name:
+        return None, "FAIL %s: unparsed summary %s" % (name, path)
     figures = dict(item.split("=", 1) for item in fields[2:] if "=" in item)
+    return (fields[0], figures, reason), None
+
+
+def table_row(unit, path):
+    summary, failure = read_summary(unit, path)
+    if summary is None:
+        return None, failure
+    verdict, figures, reason = summary
     missing = [key for key in ("z",) + COUNTS + SLACKS + ("area", "drc") if key not in figures]
-    reason = lines[0].split(" failed: ", 1)[1] if " failed: " in lines[0] else ""
     if missing:
         reason = reason or "no " + ", ".join(missing)
         return None, "FAIL %s: %s" % (unit, reason)
@@ -164,28 +176,29 @@ def table_row(unit, path):
 
     row = (unit, value("z"), "%s unrouted of %s" % (value("unrouted"), value("nets")), value("drc"),
            "%s / %s" % (value("setup_WC"), value("setup_BC")), "%s / %s" % (value("hold_WC"), value("hold_BC")),
-           value("cells"), value("macros"), value("area"), fields[0])
-    return row, "FAIL %s: %s" % (unit, reason) if fields[0] == "FAIL" else None
+           value("cells"), value("macros"), value("area"), verdict)
+    return row, "FAIL %s: %s" % (unit, reason) if verdict == "FAIL" else None
 
 
-def table(entries):
+# one table over the summaries of entries NAME=PATH, the last column of a row its verdict
+def print_table(entries, table_row, columns, tool, noun):
     rows = []
     failures = []
     for entry in entries:
-        unit, path = entry.split("=", 1)
-        row, failure = table_row(unit, path)
+        name, path = entry.split("=", 1)
+        row, failure = table_row(name, path)
         if row:
             rows.append(row)
         if failure:
             failures.append(failure)
     if rows:
-        widths = [max(len(str(row[i])) for row in [TABLE_COLUMNS] + rows) for i in range(len(TABLE_COLUMNS))]
-        for row in [TABLE_COLUMNS] + rows:
+        widths = [max(len(str(row[i])) for row in [columns] + rows) for i in range(len(columns))]
+        for row in [columns] + rows:
             print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
     for failure in failures:
         print(failure)
     passed = sum(1 for row in rows if row[-1] == "PASS")
-    print("pnr: %d of %d units pass" % (passed, len(entries)))
+    print("%s: %d of %d %s pass" % (tool, passed, len(entries), noun))
     return 1 if failures or passed != len(entries) else 0
 
 
@@ -199,7 +212,7 @@ def main():
                         help="one table over the summary lines of these units")
     args = parser.parse_args()
     if args.table:
-        return table(args.table)
+        return print_table(args.table, table_row, TABLE_COLUMNS, "pnr", "units")
     if None in (args.unit, args.size, args.flow, args.status):
         parser.error("--unit, --size, --flow and --status are needed without --table")
     return summarize(args)
