@@ -146,7 +146,7 @@ module tvn_seq_arbiter
     granted_source = '0;
     wide_index     = '0;
     index          = '0;
-    if (rst_n && queue_room) begin
+    if (queue_room) begin
       if (start_hold && source_open[SourceStart]) begin
         source_grant[SourceStart] = 1'b1;
         granted_source = SourceStart;
@@ -169,15 +169,17 @@ module tvn_seq_arbiter
     end
   end
 
-  assign grant_valid = source_grant != '0;
+  // The reset closes the grant at its outputs only, so that rst_n reaches them through one
+  // gate and not through the priority select.
+  assign grant_valid = rst_n && source_grant != '0;
   assign grant_event = source_event[granted_source];
-  assign start.ready = source_grant[SourceStart];
-  assign read_done.ready = source_grant[SourceReadDone];
-  assign decode_result.ready = source_grant[SourceDecode];
-  assign crc_result.ready = source_grant[SourceCrc];
-  assign soft_grant_ready = source_grant[SourceSoftGrant];
-  assign sweep_grant_ready = source_grant[SourceSweepGrant];
-  assign sweep_result_ready = source_grant[SourceSweepResult];
+  assign start.ready = rst_n && source_grant[SourceStart];
+  assign read_done.ready = rst_n && source_grant[SourceReadDone];
+  assign decode_result.ready = rst_n && source_grant[SourceDecode];
+  assign crc_result.ready = rst_n && source_grant[SourceCrc];
+  assign soft_grant_ready = rst_n && source_grant[SourceSoftGrant];
+  assign sweep_grant_ready = rst_n && source_grant[SourceSweepGrant];
+  assign sweep_result_ready = rst_n && source_grant[SourceSweepResult];
 
   // waits of the record writers
   // A start or sweep result that has waited StartHoldLimit cycles with queue room is granted
