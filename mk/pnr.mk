@@ -59,7 +59,7 @@ $(PNR_OWN_SIZE_TOPS): $(BUILD)/flow_z%/top.sv: $(PNR_BUILD)/unit_ports_z%.txt sy
 # A second nice on top of "nice make pnr" put every flow step at 19, below the
 # other builds of the machine, and the router then got a small share of its cores.
 PNR_LAYOUT = start=$$(date +%s); step=$$(( $(PNR_NICE) - $$(nice) )); \
-	/usr/bin/time -f "%M" -o $(@D)/peak_kb.txt nice -n $$(( step > 0 ? step : 0 )) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	/usr/bin/time -f "%M" -o $(@D)/peak_kb.txt nice -n $$(( step > 0 ? step : 0 )) $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) \
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(@D) FLOW_VARIANT=z$(call stem_size,$*) \
 		Z=$(call stem_size,$*) UNIT=$(call stem_unit,$*) UNIT_TOP=$(CURDIR)/$< NUM_CORES=$(PNR_CORES) finish >$(@D)/flow.log 2>&1; \
 	status=$$?; echo $$(( $$(date +%s) - start )) >$(@D)/seconds.txt; \
@@ -68,8 +68,9 @@ PNR_LAYOUT = start=$$(date +%s); step=$$(( $(PNR_NICE) - $$(nice) )); \
 	mv $@.tmp $@
 
 # Make runs a line that names $(MAKE) even under make -n, so the flow line names it
-# only through PNR_LAYOUT, and in a real run a "+" marks it as recursive to hand the
-# flow the job server.
+# only through PNR_LAYOUT, and in a real run a "+" marks it as recursive.
+# The flow itself always runs with -j1. Under a parallel make the stock flow asks for
+# 2_1_floorplan.sdc, which has no rule, before the floorplan step has written it.
 $(BUILD)/flow_z%/summary.txt: $(BUILD)/flow_z%/top.sv syn/config.mk syn/constraint.sdc syn/pnr_report.tcl pnr-force
 	@echo "layout $(call stem_unit,$*) at Z = $(call stem_size,$*), log in $(@D)/flow.log"
 ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
@@ -84,7 +85,7 @@ pnr-force:
 # the whole block at Z = 64 to synthesis and floorplan timing, too large to lay out
 .PHONY: pnr-block-synth
 pnr-block-synth:
-	nice $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow_z$(PNR_Z) \
+	nice $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow_z$(PNR_Z) \
 		FLOW_VARIANT=z$(PNR_Z) Z=$(PNR_Z) NUM_CORES=$(PNR_CORES) synth floorplan
 
 # min-sum core in parts, outside CI
@@ -114,7 +115,7 @@ PNR_MS_PARENT_ARGS = UNIT=tvn_ms UNIT_TOP=$(CURDIR)/$(PNR_MS_PARENT_TOP) BLOCKS=
 	VERILOG_FILES="$(addprefix $(CURDIR)/,$(PNR_MS_PARENT_RTL) $(PNR_MS_PARENT_TOP))" \
 	SYNTH_SLANG_ARGS=-Wno-error=undefined-param-override MACRO_PLACEMENT_TCL=$(CURDIR)/syn/ms_macro_place.tcl
 pnr_ms_args = $(if $(filter tvn_ms,$(1)),$(PNR_MS_PARENT_ARGS),$(call pnr_ms_block_args,$(1)))
-pnr_ms_flow = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+pnr_ms_flow = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(call pnr_ms_folder,$(1)) FLOW_VARIANT=z$(PNR_MS_Z) Z=$(PNR_MS_Z) \
 	NUM_CORES=$(PNR_CORES) PDN_TCL=$(CURDIR)/syn/ms_pdn.tcl POST_MACRO_PLACE_TCL=$(CURDIR)/syn/macro_check.tcl \
 	$(call pnr_ms_args,$(1))
