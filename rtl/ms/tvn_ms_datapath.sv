@@ -38,7 +38,7 @@ module tvn_ms_datapath
 
   localparam int unsigned LaneShiftWidth = $clog2(Z);
   localparam int unsigned Copies = Z / LanesPerCopy;
-  localparam int unsigned PositionCopies = Z / LanesPerPositionCopy;
+  localparam int unsigned PositionCopies = Z >= LanesPerPositionCopy ? Z / LanesPerPositionCopy : 1;
   localparam int unsigned RunCopies = Z / LanesPerRunCopy;
 
   typedef logic signed [AppWidth-1:0] app_t;

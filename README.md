@@ -180,9 +180,6 @@ every unit.
   covers it in every test.
 - In `tb_start_wait` every request ends uncorrectable, so that test checks no
   output data, and a lost offsets write of a held read would not be seen.
-- The min-sum core's parameter check allows Z = 8, but the core does not
-  elaborate at Z = 8 (a zero-width copy count in the datapath). No shipped
-  build uses it.
 - The testbench's `reset_now` clears only the request list of the channel
   fault rules, which would leave the rule lists out of step if a test added a
   rule after a reset. No test does so today.
