@@ -86,7 +86,8 @@ top_params = EnableBitFlip=$(word 1,$(OPTIONS_$(1))) EnableTracker=$(word 2,$(OP
 LINT_SIZES := 64 512
 # every unit that make pnr lays out at a size of its own, behind its flat-port top
 UNIT_SIZE_RUNS := $(foreach unit,$(PNR_ALL_UNITS),$(if $(PNR_Z_$(unit)),unit-z$(PNR_Z_$(unit))_$(unit)))
-LINT_RUNS := $(foreach z,$(LINT_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b))) $(UNIT_SIZE_RUNS)
+LINT_RUNS := $(foreach z,$(LINT_SIZES),$(foreach b,$(TOP_BUILDS),z$(z)-$(b))) $(UNIT_SIZE_RUNS) \
+	$(LINT_UNIT_RUNS)
 LINT_BUILD := $(BUILD)/lint
 LINT_JOBS ?= $(words $(LINT_RUNS))
 TOP_FILES := -f rtl/tvn_top.f -f rtl/tvn_checkers.f $(wildcard rtl/macros/*.sv)

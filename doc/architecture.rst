@@ -1015,6 +1015,12 @@ each copy decodes about half of the ROM. Each readout's beat FIFO
 pointer for every 32 bits of a beat, 17 copies at Z = 512, and each copy
 selects its own slice of the entry.
 
+At Z = 8 the core has fewer lanes than one position copy serves, so the
+datapath keeps a single position copy for all eight lanes. Yosys writes the
+same netlist for the datapath alone at Z = 16, 32 and 64 with this rule as
+without it. The unit test at Z = 8 (``make test-ms_z8``) compares the core
+bit-exactly with the C model, as at the larger sizes.
+
 The load of each flop is counted by ``make ms-loads`` (``MS_LOADS_Z``, 128 by
 default), a Yosys synthesis of the core alone (``read_slang``,
 ``synth -flatten``, macros as black boxes), as the number of cell inputs and

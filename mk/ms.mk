@@ -1,4 +1,4 @@
-# min-sum core: schedule ROM, unit testbench at Z = 32, 64 and 512
+# min-sum core: schedule ROM, unit testbench at Z = 8, 32, 64 and 512
 MS_BUILD := $(BUILD)/ms
 
 LINT_FILES_MS := \
@@ -40,11 +40,12 @@ MS_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) 
 MS_SOURCES := $(MS_COMMON_FILES) dv/model/tvn_model_dpi_pkg.sv $(LINT_FILES_MS) rtl/ms/tvn_ms_bind.sv \
 	dv/ms/tvn_ms_tb.sv
 
-TESTS += ms_schedule ms_z32 ms_z64 ms_z512
-TEST_BUILDS += $(MS_BUILD)/z32/Vtvn_ms_tb $(MS_BUILD)/z64/Vtvn_ms_tb $(MS_BUILD)/z512/Vtvn_ms_tb
+TESTS += ms_schedule ms_z8 ms_z32 ms_z64 ms_z512
+TEST_BUILDS += $(MS_BUILD)/z8/Vtvn_ms_tb $(MS_BUILD)/z32/Vtvn_ms_tb $(MS_BUILD)/z64/Vtvn_ms_tb \
+	$(MS_BUILD)/z512/Vtvn_ms_tb
 TEST_SOURCES += $(MS_CODE_HEADER)
 
-.PHONY: test-ms_schedule test-ms_z32 test-ms_z64 test-ms_z512 test-ms_long
+.PHONY: test-ms_schedule test-ms_z8 test-ms_z32 test-ms_z64 test-ms_z512 test-ms_long
 
 $(MS_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)
@@ -70,6 +71,10 @@ define ms_run
 		>$(MS_BUILD)/$(4).log 2>&1; status=$$?; grep -v "^-" $(MS_BUILD)/$(4).log | tail -n 30; \
 		test $$status -eq 0 && grep -q "ms_z$(1): PASS" $(MS_BUILD)/$(4).log
 endef
+
+# the smallest size that the core's parameter check accepts
+test-ms_z8: $(MS_BUILD)/z8/Vtvn_ms_tb
+	$(call ms_run,8,44,,ms_z8)
 
 # the size at which make pnr lays out the core
 test-ms_z32: $(MS_BUILD)/z32/Vtvn_ms_tb

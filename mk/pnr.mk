@@ -9,6 +9,9 @@ PNR_Z_tvn_ms := 32
 pnr_size = $(or $(PNR_Z_$(1)),$(PNR_Z))
 pnr_folder = $(BUILD)/flow_z$(call pnr_size,$(1))_$(1)
 PNR_OWN_SIZE_TOPS := $(foreach unit,$(PNR_ALL_UNITS),$(if $(PNR_Z_$(unit)),$(call pnr_folder,$(unit))/top.sv))
+# lint also reads the min-sum core alone at Z = 8, the smallest size its parameter check accepts
+LINT_UNIT_RUNS := unit-z8_tvn_ms
+LINT_UNIT_TOPS := $(patsubst unit-z%,$(BUILD)/flow_z%/top.sv,$(LINT_UNIT_RUNS))
 
 # size and unit of a folder stem such as 64_tvn_llr
 stem_size = $(firstword $(subst _, ,$(1)))
@@ -48,7 +51,7 @@ $(PNR_BUILD)/unit_ports_z%.txt: $(PNR_RTL) $(wildcard rtl/macros/*.sv) syn/unit_
 		--top $(call stem_unit,$*)_shell $(PNR_RTL) $(wildcard rtl/macros/*.sv) $(PNR_BUILD)/shell_z$*.sv; \
 		tee -q -o $@.tmp portlist $(call stem_unit,$*)\$$*" >/dev/null && mv $@.tmp $@
 
-$(PNR_OWN_SIZE_TOPS): $(BUILD)/flow_z%/top.sv: $(PNR_BUILD)/unit_ports_z%.txt syn/unit_top.py rtl/top/tvn_top.sv
+$(PNR_OWN_SIZE_TOPS) $(LINT_UNIT_TOPS): $(BUILD)/flow_z%/top.sv: $(PNR_BUILD)/unit_ports_z%.txt syn/unit_top.py rtl/top/tvn_top.sv
 	@mkdir -p $(@D)
 	@$(PYTHON) syn/unit_top.py --unit $(call stem_unit,$*) --top rtl/top/tvn_top.sv --ports $< \
 		--param Z=$(call stem_size,$*) --output $@

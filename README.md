@@ -86,7 +86,7 @@ from Debian, both of which `.ci/run` installs.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, and on the min-sum core's layout top at Z = 32, side by side, waivers in `lint/waivers.vlt` and `syn/unit_lint.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, and on the min-sum core's flat-port top at Z = 8 and at Z = 32, its layout size, side by side, waivers in `lint/waivers.vlt` and `syn/unit_lint.vlt` |
 | `make elab` | Yosys reads the five builds at Z = 64 and the min-sum core's layout top at Z = 32 and rejects latches, loops, undriven and multiply driven nets |
 | `make test` | Model, unit and top-level tests and the review-table check; ends with `N passed, N failed` |
 | `make test-<name>` | One test of `make test` with its builds (`make list-tests` names them) |
