@@ -86,7 +86,7 @@ from Debian, both of which `.ci/run` installs.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, and on the min-sum core's layout top at Z = 32, side by side, waivers in `lint/waivers.vlt` and `syn/unit_lint.vlt` |
+| `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, and on the min-sum core's flat-port top at Z = 8 and at Z = 32, its layout size, side by side, waivers in `lint/waivers.vlt` and `syn/unit_lint.vlt` |
 | `make elab` | Yosys reads the five builds at Z = 64 and the min-sum core's layout top at Z = 32 and rejects latches, loops, undriven and multiply driven nets |
 | `make test` | Model, unit and top-level tests and the review-table check; ends with `N passed, N failed` |
 | `make test-<name>` | One test of `make test` with its builds (`make list-tests` names them) |
@@ -180,9 +180,6 @@ every unit.
   covers it in every test.
 - In `tb_start_wait` every request ends uncorrectable, so that test checks no
   output data, and a lost offsets write of a held read would not be seen.
-- The min-sum core's parameter check allows Z = 8, but the core does not
-  elaborate at Z = 8 (a zero-width copy count in the datapath). No shipped
-  build uses it.
 - The testbench's `reset_now` clears only the request list of the channel
   fault rules, which would leave the rule lists out of step if a test added a
   rule after a reset. No test does so today.
