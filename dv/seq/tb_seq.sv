@@ -17,8 +17,10 @@ module tb_seq #(
   localparam int MeetIdleLimit = 20;
   localparam int MeetResultIdleLimit = 400;
   localparam int HeldFreeLimit = 64;
-  // start wait bound of the specification, and the wait at which the record hold engages
+  localparam int SweepsLive = 2;
+  // wait bounds of the specification, and the wait at which the record hold engages
   localparam int StartWaitBound = 9;
+  localparam int SweepResultWaitBound = 13;
   localparam int StartHoldLimit = 8;
 
   // phases of a request as the reference sees it
@@ -85,6 +87,7 @@ module tb_seq #(
     CaseMeetRetry,
     CaseMeetSweepResult,
     CaseStartHeld,
+    CaseSweepResultHeld,
     CaseKinds
   } case_e;
 
@@ -266,6 +269,7 @@ module tb_seq #(
   bit traffic_on = 1'b0;
   bit debug = 1'b0;
   int starts_left = 0;
+  bit kills_on = 1'b1;
   int kill_per_mille = 8;
   int fcmd_ready_pct = 80;
   int job_ready_pct = 75;
@@ -303,6 +307,15 @@ module tb_seq #(
   int flood_wait_longest = 0;
   longint flood_cycles = 0;
   longint flood_claims = 0;
+
+  // sweep results beside back-to-back table retries of other tags
+  bit result_flood_on = 1'b0;
+  longint result_offered_at = -1;
+  int result_flood_results = 0;
+  int result_flood_held = 0;
+  int result_flood_wait_longest = 0;
+  longint result_flood_cycles = 0;
+  longint result_flood_claims = 0;
 
   function automatic int unsigned next_random();
     rng_state ^= rng_state << 13;
@@ -590,6 +603,17 @@ module tb_seq #(
     return 1;
   endfunction
 
+  function automatic int sweeps_live();
+    int count;
+    count = 0;
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone &&
+          entry_limit(int'(requests[tag].req.page_type)) == 0)
+        count++;
+    end
+    return count;
+  endfunction
+
   function automatic request_t new_request(input int tag);
     request_t req;
     int mode;
@@ -602,6 +626,16 @@ module tb_seq #(
     req.page_type = PageTypeWidth'(pick(7));
     req.wl_group = WlGroupWidth'(pick(8));
     mode = budget_mode == 0 ? pick(5) : budget_mode - 1;
+
+    // a few sweeps at a time, and every other request climbs the table
+    if (mode == 6) begin
+      int fitting[$];
+      bit sweeper;
+      sweeper = sweeps_live() < SweepsLive;
+      for (int p = 0; p < 7; p++) if ((entry_limit(p) == 0) == sweeper) fitting.push_back(p);
+      if (fitting.size() > 0) req.page_type = PageTypeWidth'(fitting[pick(fitting.size())]);
+    end
+
     case (mode)
       0: req.retry_budget = '0;
       1: req.retry_budget = RetryBudgetWidth'(1 + pick(3));
@@ -609,6 +643,12 @@ module tb_seq #(
       3: req.retry_budget = RetryBudgetWidth'(3 + pick(12));
       // one read for each of eight retry entries, and nothing after
       5: req.retry_budget = RetryBudgetWidth'(8);
+      // the same for a page type with retry entries, else one sweep and its valley read
+      6: begin
+        if (entry_limit(int'(req.page_type)) > 0) req.retry_budget = RetryBudgetWidth'(8);
+        else
+          req.retry_budget = RetryBudgetWidth'(level_count(int'(req.page_type)) * sweep_count() + 1);
+      end
       default: req.retry_budget = RetryBudgetWidth'(pick(64));
     endcase
     return req;
@@ -637,6 +677,7 @@ module tb_seq #(
     start_held_free = -1;
     sweep_held_free = -1;
     start_offered_at = -1;
+    result_offered_at = -1;
   endtask
 
   task automatic record_kill_coverage(input int tag);
@@ -1469,7 +1510,7 @@ module tb_seq #(
   endtask
 
   // Every start is granted within the start wait bound while the job and outcome queues have
-  // room. The flood phase takes every job and outcome at once, so they always have room there.
+  // room. The flood phases take every job and outcome at once, so they always have room there.
   task automatic observe_start_wait();
     if (flood_on) begin
       flood_cycles++;
@@ -1493,12 +1534,46 @@ module tb_seq #(
         end
         if (waited > flood_wait_longest) flood_wait_longest = waited;
       end
-    end else if (flood_on && cycle - start_offered_at >= StartWaitBound) begin
+    end else if ((flood_on || result_flood_on) && cycle - start_offered_at >= StartWaitBound) begin
       fail($sformatf(
            "start of tag %0d offered in cycle %0d not granted within %0d cycles",
            start.req.tag,
            start_offered_at,
            StartWaitBound
+           ));
+    end
+  endtask
+
+  // The same for sweep results, which may also lose a cycle to a held start and up to three
+  // behind an event of their own tag in stage 1.
+  task automatic observe_result_wait();
+    if (result_flood_on) begin
+      result_flood_cycles++;
+      if (record_claimed_now()) result_flood_claims++;
+    end
+    if (!sweep.result_valid) begin
+      result_offered_at = -1;
+      return;
+    end
+    if (result_offered_at < 0) result_offered_at = cycle;
+    if (sweep.result_ready) begin
+      int waited;
+      waited = int'(cycle - result_offered_at);
+      result_offered_at = -1;
+      if (result_flood_on) begin
+        result_flood_results++;
+        if (waited >= StartHoldLimit) begin
+          result_flood_held++;
+          case_hits[CaseSweepResultHeld]++;
+        end
+        if (waited > result_flood_wait_longest) result_flood_wait_longest = waited;
+      end
+    end else if (result_flood_on && cycle - result_offered_at >= SweepResultWaitBound) begin
+      fail($sformatf(
+           "sweep result of tag %0d offered in cycle %0d not granted within %0d cycles",
+           sweep.result_tag,
+           result_offered_at,
+           SweepResultWaitBound
            ));
     end
   endtask
@@ -1542,6 +1617,7 @@ module tb_seq #(
 
     observe_meet();
     observe_start_wait();
+    observe_result_wait();
 
     // a kill applies before the transfers of its own cycle
     observe_kill();
@@ -1646,7 +1722,7 @@ module tb_seq #(
         tag  = int'(ids[chosen].tag);
         roll = pick(100);
         send = 1'b1;
-        if (ids[chosen].kind == ReadKindHard && flood_on) begin
+        if (ids[chosen].kind == ReadKindHard && (flood_on || result_flood_on)) begin
           result = roll < 50 ? ReadFault : ReadBadLength;
         end else if (ids[chosen].kind == ReadKindHard) begin
           if (roll < 15 - fail_bias / 8) result = ReadClean;
@@ -1706,7 +1782,7 @@ module tb_seq #(
             end
           end
           // now and then a kill lands in the cycle the event is first offered
-          if (traffic_on && chance(3) && live(tag, ids[chosen].gen)) begin
+          if (traffic_on && kills_on && chance(3) && live(tag, ids[chosen].gen)) begin
             offer_kill = 1'b1;
             offer_tag  = ids[chosen].tag;
             offer_gen  = ids[chosen].gen;
@@ -1786,13 +1862,15 @@ module tb_seq #(
 
   task automatic drive_kill(input bit offer_kill, input tag_t offer_tag, input gen_t offer_gen);
     bit alloc_kill;
+    bit killing;
     alloc_kill = 1'b0;
+    killing = traffic_on && kills_on;
     kill.valid <= 1'b0;
     if (offer_kill) begin
       kill.valid <= 1'b1;
       kill.tag   <= offer_tag;
       kill.gen   <= offer_gen;
-    end else if (traffic_on && pick(1000) < kill_per_mille) begin
+    end else if (killing && pick(1000) < kill_per_mille) begin
       int tag;
       tag = pick(Tags);
       if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone &&
@@ -1801,18 +1879,18 @@ module tb_seq #(
         kill.tag   <= tag_t'(tag);
         kill.gen   <= requests[tag].gen;
       end
-    end else if (traffic_on && read_alloc.valid && !read_alloc.ready && chance(10)) begin
+    end else if (killing && read_alloc.valid && !read_alloc.ready && chance(10)) begin
       // grant the held request in the cycle of its kill
       kill.valid <= 1'b1;
       kill.tag   <= read_alloc.tag;
       kill.gen   <= read_alloc.gen;
       alloc_kill = 1'b1;
-    end else if (traffic_on && (soft_reserve.valid || sweep.reserve_valid) && chance(4)) begin
+    end else if (killing && (soft_reserve.valid || sweep.reserve_valid) && chance(4)) begin
       // a reservation meets its kill, granted or not
       kill.valid <= 1'b1;
       kill.tag   <= soft_reserve.valid ? soft_reserve.tag : sweep.reserve_tag;
       kill.gen   <= soft_reserve.valid ? soft_reserve.gen : sweep.reserve_gen;
-    end else if (traffic_on && job.valid && !job.ready && job.job.op != JobRelease && live(
+    end else if (killing && job.valid && !job.ready && job.job.op != JobRelease && live(
             int'(job.job.tag), job.job.gen
         ) && chance(
             job.job.op == JobSoft ? 60 : 20
@@ -1821,7 +1899,7 @@ module tb_seq #(
       kill.valid <= 1'b1;
       kill.tag   <= job.job.tag;
       kill.gen   <= job.job.gen;
-    end else if (traffic_on && chance(3)) begin
+    end else if (killing && chance(3)) begin
       // kill a request in a phase of the sweep or soft tiers, the short ones first
       int chosen;
       chosen = -1;
@@ -1845,7 +1923,7 @@ module tb_seq #(
         kill.tag   <= tag_t'(chosen);
         kill.gen   <= requests[chosen].gen;
       end
-    end else if (traffic_on && chance(2)) begin
+    end else if (killing && chance(2)) begin
       // kill an event that has just been taken
       for (int tag = 0; tag < Tags; tag++) begin
         if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone &&
@@ -1897,12 +1975,14 @@ module tb_seq #(
     if (traffic_on && starts_left > 0 && meet_gate(
             MeetIdleLimit
         ) && chance(
-            meet_now || flood_on ? 100 : 30
+            meet_now || flood_on || result_flood_on ? 100 : 30
         )) begin
       int first;
       // a meeting or a flood looks for any free tag, other starts try one
       first = pick(Tags);
-      for (int offset = 0; offset < (meet_now || flood_on ? Tags : 1); offset++) begin
+      for (
+          int offset = 0; offset < (meet_now || flood_on || result_flood_on ? Tags : 1); offset++
+      ) begin
         int tag;
         tag = (first + offset) % Tags;
         if ((!requests[tag].started || requests[tag].killed || requests[tag].phase == PhDone) &&
@@ -2196,6 +2276,36 @@ module tb_seq #(
         flood_starts, flood_claims, flood_cycles, flood_held, flood_wait_longest);
     if (flood_held < 20) fail("too few starts waited for the record hold");
 
+    // Sweep results of two tags at a time beside the table retries of all the others, so that
+    // results wait for the record hold. Kills are left out, because they would end most sweeps
+    // before their result.
+    if (EnableTracker) begin
+      entries = '{0, 8, 0, 8, 8, 8, 8};
+      set_config(entries, 12, 3, 4, 4, 2);
+      fcmd_ready_pct = 100;
+      job_ready_pct = 100;
+      outcome_ready_pct = 100;
+      alloc_ready_pct = 100;
+      flash_latency = 3;
+      kills_on = 1'b0;
+      result_flood_on = 1'b1;
+      run_phase("sweep results beside back-to-back table retries", 300, 7, 0);
+      result_flood_on = 1'b0;
+      kills_on = 1'b1;
+      fcmd_ready_pct = 80;
+      job_ready_pct = 75;
+      outcome_ready_pct = 80;
+      alloc_ready_pct = 80;
+      flash_latency = 60;
+      $display(
+          "  %0d sweep results beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
+          result_flood_results, result_flood_claims, result_flood_cycles, result_flood_held,
+          result_flood_wait_longest);
+      if (result_flood_held == 0) fail("no sweep result waited for the record hold");
+    end else begin
+      $display("  sweep results beside back-to-back table retries: skipped, no read-level tracker");
+    end
+
     // summary
     $display("  starts %0d, reads %0d, OK %0d, erased %0d, uncorrectable %0d, killed %0d",
              starts_total, reads_total, ok_total, outcome_count[StatusErased],
@@ -2223,7 +2333,7 @@ module tb_seq #(
       bit needs_sweep;
       tracker_case = kind == CaseOkValley || kind == CaseSkipValley || kind == CaseSweepFault ||
           kind == CaseSweepRefused || kind == CaseResultFirst || kind == CaseHistoryWrite ||
-          kind == CaseMeetSweepResult;
+          kind == CaseMeetSweepResult || kind == CaseSweepResultHeld;
       // only a sweep has more than 7 reads, and only history offsets reach saturation
       needs_sweep = kind == CaseInFlightCap || kind == CaseSaturated;
       if ((EnableTracker || !(tracker_case || needs_sweep)) && case_hits[kind] == 0)
