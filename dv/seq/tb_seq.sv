@@ -311,6 +311,9 @@ module tb_seq #(
   // sweep results beside back-to-back table retries of other tags
   bit result_flood_on = 1'b0;
   longint result_offered_at = -1;
+  int start_taken_wait = -1;
+  bit stage1_seen = 1'b0;
+  tag_t stage1_seen_tag;
   int result_flood_results = 0;
   int result_flood_held = 0;
   int result_flood_wait_longest = 0;
@@ -607,9 +610,9 @@ module tb_seq #(
     int count;
     count = 0;
     for (int tag = 0; tag < Tags; tag++) begin
-      if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone &&
-          entry_limit(int'(requests[tag].req.page_type)) == 0)
-        count++;
+      int page_type;
+      page_type = int'(requests[tag].req.page_type);
+      if (live(tag, requests[tag].gen) && entry_limit(page_type) == 0) count++;
     end
     return count;
   endfunction
@@ -629,7 +632,7 @@ module tb_seq #(
 
     // a few sweeps at a time, and every other request climbs the table
     if (mode == 6) begin
-      int fitting[$];
+      int fitting [$];
       bit sweeper;
       sweeper = sweeps_live() < SweepsLive;
       for (int p = 0; p < 7; p++) if ((entry_limit(p) == 0) == sweeper) fitting.push_back(p);
@@ -645,9 +648,10 @@ module tb_seq #(
       5: req.retry_budget = RetryBudgetWidth'(8);
       // the same for a page type with retry entries, else one sweep and its valley read
       6: begin
-        if (entry_limit(int'(req.page_type)) > 0) req.retry_budget = RetryBudgetWidth'(8);
-        else
-          req.retry_budget = RetryBudgetWidth'(level_count(int'(req.page_type)) * sweep_count() + 1);
+        int page_type;
+        page_type = int'(req.page_type);
+        if (entry_limit(page_type) > 0) req.retry_budget = RetryBudgetWidth'(8);
+        else req.retry_budget = RetryBudgetWidth'(level_count(page_type) * sweep_count() + 1);
       end
       default: req.retry_budget = RetryBudgetWidth'(pick(64));
     endcase
@@ -678,6 +682,7 @@ module tb_seq #(
     sweep_held_free = -1;
     start_offered_at = -1;
     result_offered_at = -1;
+    stage1_seen = 1'b0;
   endtask
 
   task automatic record_kill_coverage(input int tag);
@@ -1512,6 +1517,7 @@ module tb_seq #(
   // Every start is granted within the start wait bound while the job and outcome queues have
   // room. The flood phases take every job and outcome at once, so they always have room there.
   task automatic observe_start_wait();
+    start_taken_wait = -1;
     if (flood_on) begin
       flood_cycles++;
       if (record_claimed_now()) flood_claims++;
@@ -1525,6 +1531,7 @@ module tb_seq #(
       int waited;
       waited = int'(cycle - start_offered_at);
       start_offered_at = -1;
+      start_taken_wait = waited;
       if (waited > start_wait_longest) start_wait_longest = waited;
       if (flood_on) begin
         flood_starts++;
@@ -1545,7 +1552,9 @@ module tb_seq #(
   endtask
 
   // The same for sweep results, which may also lose a cycle to a held start and up to three
-  // behind an event of their own tag in stage 1.
+  // behind an event of their own tag in stage 1. A held result must also be taken in the first
+  // cycle without a tier 0 or tier 1 read grant, a held start or an event of its tag in stage 1.
+  // The bound alone cannot tell a grant by the hold from a few more cycles in the round robin.
   task automatic observe_result_wait();
     if (result_flood_on) begin
       result_flood_cycles++;
@@ -1553,29 +1562,46 @@ module tb_seq #(
     end
     if (!sweep.result_valid) begin
       result_offered_at = -1;
-      return;
-    end
-    if (result_offered_at < 0) result_offered_at = cycle;
-    if (sweep.result_ready) begin
-      int waited;
-      waited = int'(cycle - result_offered_at);
-      result_offered_at = -1;
-      if (result_flood_on) begin
-        result_flood_results++;
-        if (waited >= StartHoldLimit) begin
-          result_flood_held++;
-          case_hits[CaseSweepResultHeld]++;
+    end else begin
+      if (result_offered_at < 0) result_offered_at = cycle;
+      if (sweep.result_ready) begin
+        int waited;
+        waited = int'(cycle - result_offered_at);
+        result_offered_at = -1;
+        if (result_flood_on) begin
+          result_flood_results++;
+          if (waited >= StartHoldLimit) begin
+            result_flood_held++;
+            case_hits[CaseSweepResultHeld]++;
+          end
+          if (waited > result_flood_wait_longest) result_flood_wait_longest = waited;
         end
-        if (waited > result_flood_wait_longest) result_flood_wait_longest = waited;
+      end else if (result_flood_on && cycle - result_offered_at >= SweepResultWaitBound) begin
+        fail($sformatf(
+             "sweep result of tag %0d offered in cycle %0d not granted within %0d cycles",
+             sweep.result_tag,
+             result_offered_at,
+             SweepResultWaitBound
+             ));
+      end else if (result_flood_on && cycle - result_offered_at >= StartHoldLimit &&
+                   !record_claimed_now() && start_taken_wait < StartHoldLimit &&
+                   !(stage1_seen && stage1_seen_tag == sweep.result_tag)) begin
+        fail($sformatf(
+             "held sweep result of tag %0d offered in cycle %0d passed over in a free cycle",
+             sweep.result_tag,
+             result_offered_at
+             ));
       end
-    end else if (result_flood_on && cycle - result_offered_at >= SweepResultWaitBound) begin
-      fail($sformatf(
-           "sweep result of tag %0d offered in cycle %0d not granted within %0d cycles",
-           sweep.result_tag,
-           result_offered_at,
-           SweepResultWaitBound
-           ));
     end
+
+    // the event taken now is in stage 1 next cycle
+    stage1_seen = 1'b1;
+    if (start.valid && start.ready) stage1_seen_tag = start.req.tag;
+    else if (read_done.valid && read_done.ready) stage1_seen_tag = read_done.tag;
+    else if (decode_result.valid && decode_result.ready) stage1_seen_tag = decode_result.tag;
+    else if (crc_result.valid && crc_result.ready) stage1_seen_tag = crc_result.tag;
+    else if (sweep.result_valid && sweep.result_ready) stage1_seen_tag = sweep.result_tag;
+    else stage1_seen = 1'b0;
   endtask
 
   // In the meeting phase a tier 0 or tier 1 read is held on offer for a few cycles, and then
