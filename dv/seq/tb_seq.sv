@@ -665,7 +665,11 @@ module tb_seq #(
       requests[tag].killed = 1'b0;
       requests[tag].release_due = -1;
     end
-    for (int id = 0; id < ReadIds; id++) ids[id].state = IdFree;
+    // a read granted in its kill cycle just before a reset is never discarded
+    for (int id = 0; id < ReadIds; id++) begin
+      ids[id].state = IdFree;
+      ids[id].expect_discard = 1'b0;
+    end
     for (int b = 0; b < Buffers; b++) buffers[b].state = BufFree;
     for (int b = 0; b < SoftBuffers; b++) soft_units[b].held = 1'b0;
     for (int s = 0; s < Slots; s++) slots[s].held = 1'b0;
