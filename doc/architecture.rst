@@ -520,6 +520,19 @@ cycles out of five. Every start there is granted within 9 cycles, most of them
 after the hold. With the hold taken out of a copy of the arbiter, the start
 bound assertion fails in that phase.
 
+A last phase of the unit test, in the build with the tracker, runs valley
+searches of at most two tags beside requests that climb all eight table
+retries, with every ready high and no kills. The record port is claimed in
+about three cycles out of four. The testbench fails a sweep result that waits
+past 13 cycles, a held sweep result that is passed over in a cycle that its
+hold allows, and a run in which no sweep result is held. On seeds 1 to 3, 25
+to 27 sweep results were offered, 11 to 15 were held and the longest wait was
+10 cycles. With only the sweep-result branch of the held grant taken out of a
+copy of the arbiter, every seed fails on the passed-over check. The 13-cycle
+bound alone does not catch that copy, because ``record_hold`` still stops new
+tier 0 and tier 1 reads and the round robin then reaches the result within 11
+cycles.
+
 At the top level, ``tb_sweep_wait`` measures both waits on the ``sweep`` and
 ``start`` interfaces of ``tvn_top`` at Z = 64. Six tags run valley searches
 with two sweep steps, eight climb the retry table with one-beat reads, and

@@ -173,11 +173,6 @@ every unit.
 - `make gls-tb` (`tb clean` and `tb hard` on the netlist) has not been run on
   the netlist of this release, because its flattening and model build took
   over an hour on the last run. The reset check has been run on it.
-- No test drives a sweep result into the record hold. At Z = 64 the syndrome
-  unit takes one hard beat in eight cycles, so `tb_sweep_wait` never makes
-  table retries dense enough, and the sequencer unit test offers no sweep
-  results in its hold phase. The bound assertion in the sequencer checker
-  covers it in every test.
 - In `tb_start_wait` every request ends uncorrectable, so that test checks no
   output data, and a lost offsets write of a held read would not be seen.
 - The testbench's `reset_now` clears only the request list of the channel
