@@ -15,7 +15,11 @@ FORMAL_PROOFS := \
 	tvn_ctx-cover \
 	tvn_bf_popcount-w64 \
 	tvn_bf_popcount-w128 \
-	tvn_bf_popcount-w576
+	tvn_bf_popcount-w576 \
+	tvn_stats-prove \
+	tvn_stats-cover \
+	tvn_regs-prove \
+	tvn_regs-cover
 
 FORMAL_TIMEOUT := 600
 

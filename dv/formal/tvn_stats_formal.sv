@@ -1,0 +1,287 @@
+module tvn_stats_formal
+  import tvn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [6:0] watched,
+
+    input logic done_valid,
+    input logic [DieWidth-1:0] done_die,
+    input status_e done_status,
+    input tier_e done_tier,
+    input logic bf_valid,
+    input logic [BfPassWidth-1:0] bf_passes,
+    input logic ms_valid,
+    input logic [IterWidth-1:0] ms_iterations,
+
+    input logic access_read,
+    input logic access_write,
+    input logic [6:0] access_addr,
+    input logic [ApbDataWidth-1:0] access_wdata
+);
+
+  localparam int unsigned CounterWidth = ApbDataWidth;
+  localparam int unsigned LowWidth = 10;
+  localparam int unsigned HighWidth = CounterWidth - LowWidth;
+  localparam int unsigned Words = 128;
+
+  tvn_stats_if events ();
+  tvn_table_if #(.AddrWidth(7)) access ();
+
+  tvn_stats u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .events(events),
+      .access(access)
+  );
+
+  assign events.done_valid = done_valid;
+  assign events.done_die = done_die;
+  assign events.done_status = done_status;
+  assign events.done_tier = done_tier;
+  assign events.bf_valid = bf_valid;
+  assign events.bf_passes = bf_passes;
+  assign events.ms_valid = ms_valid;
+  assign events.ms_iterations = ms_iterations;
+
+  assign access.read = access_read;
+  assign access.write = access_write;
+  assign access.addr = access_addr;
+  assign access.wdata = access_wdata;
+
+  // watched counter, from the window's word map
+  logic [2:0] group;
+  logic [4:0] index;
+  logic listed;
+
+  always_comb begin
+    group  = 3'd0;
+    index  = watched[4:0];
+    listed = 1'b0;
+    if (watched < 7'd6) begin
+      group  = 3'd0;
+      listed = 1'b1;
+    end else if (watched >= 7'd8 && watched < 7'd13) begin
+      group  = 3'd1;
+      index  = 5'(watched - 7'd8);
+      listed = 1'b1;
+    end else if (watched >= 7'd16 && watched < 7'd25) begin
+      group  = 3'd2;
+      index  = 5'(watched - 7'd16);
+      listed = 1'b1;
+    end else if (watched >= 7'd32 && watched < 7'd53) begin
+      group  = 3'd3;
+      index  = 5'(watched - 7'd32);
+      listed = 1'b1;
+    end else if (watched >= 7'd64 && watched < 7'd96) begin
+      group  = 3'd4;
+      index  = 5'(watched - 7'd64);
+      listed = 1'b1;
+    end
+  end
+
+  // events of the watched counter, from the counter table
+  logic counted;
+
+  always_comb begin
+    case (group)
+      3'd0: counted = done_valid && 32'(done_tier) == 32'(index);
+      3'd1: counted = done_valid && 32'(done_status) == 32'(index);
+      3'd2: counted = bf_valid && 32'(bf_passes) == 32'(index);
+      3'd3: counted = ms_valid && 32'(ms_iterations) == 32'(index);
+      default: counted = done_valid && 32'(done_die) == 32'(index);
+    endcase
+  end
+
+  // state of the watched counter inside the unit
+  logic [LowWidth-1:0] low;
+  logic carry;
+  logic known;
+  logic full;
+  logic [HighWidth-1:0] high;
+  logic [CounterWidth-1:0] value;
+
+  always_comb begin
+    case (group)
+      3'd0: begin
+        low   = u_stats.g_group[0].u_group.low[index[2:0]];
+        carry = u_stats.g_group[0].u_group.carry[index[2:0]];
+        known = u_stats.g_group[0].u_group.known[index[2:0]];
+        full  = u_stats.g_group[0].u_group.full[index[2:0]];
+      end
+      3'd1: begin
+        low   = u_stats.g_group[1].u_group.low[index[2:0]];
+        carry = u_stats.g_group[1].u_group.carry[index[2:0]];
+        known = u_stats.g_group[1].u_group.known[index[2:0]];
+        full  = u_stats.g_group[1].u_group.full[index[2:0]];
+      end
+      3'd2: begin
+        low   = u_stats.g_group[2].u_group.low[index[3:0]];
+        carry = u_stats.g_group[2].u_group.carry[index[3:0]];
+        known = u_stats.g_group[2].u_group.known[index[3:0]];
+        full  = u_stats.g_group[2].u_group.full[index[3:0]];
+      end
+      3'd3: begin
+        low   = u_stats.g_group[3].u_group.low[index];
+        carry = u_stats.g_group[3].u_group.carry[index];
+        known = u_stats.g_group[3].u_group.known[index];
+        full  = u_stats.g_group[3].u_group.full[index];
+      end
+      default: begin
+        low   = u_stats.g_group[4].u_group.low[index];
+        carry = u_stats.g_group[4].u_group.carry[index];
+        known = u_stats.g_group[4].u_group.known[index];
+        full  = u_stats.g_group[4].u_group.full[index];
+      end
+    endcase
+  end
+
+  assign high = u_stats.u_high.g_macros.g_row[0].g_group[0].g_column[0].u_tile.g_128x64.u_macro
+      .memory[watched][HighWidth-1:0];
+
+  // count as a read would return it
+  assign value = {(known ? high : '0) + HighWidth'(carry), low};
+
+  // carries waiting anywhere in the unit, by word
+  logic [Words-1:0] waiting;
+  logic lowest;
+
+  always_comb begin
+    waiting = '0;
+    for (int k = 0; k < 6; k++) waiting[k] = u_stats.g_group[0].u_group.carry[k];
+    for (int k = 0; k < 5; k++) waiting[8+k] = u_stats.g_group[1].u_group.carry[k];
+    for (int k = 0; k < 9; k++) waiting[16+k] = u_stats.g_group[2].u_group.carry[k];
+    for (int k = 0; k < 21; k++) waiting[32+k] = u_stats.g_group[3].u_group.carry[k];
+    for (int k = 0; k < 32; k++) waiting[64+k] = u_stats.g_group[4].u_group.carry[k];
+    if (u_stats.op_valid) waiting[u_stats.op_word] = 1'b0;
+
+    lowest = waiting[watched];
+    for (int k = 0; k < Words; k++) begin
+      if (7'(k) < watched && waiting[k]) lowest = 1'b0;
+    end
+  end
+
+  // reference counter
+  logic started = 1'b1;
+  logic [6:0] watched_q;
+  logic pending;
+  logic [CounterWidth-1:0] expected;
+  logic clear;
+  logic read;
+  logic taken;
+
+  assign clear = access_write && access_addr == watched;
+  assign read  = access_read && access_addr == watched;
+  assign taken = lowest && !access_read && !clear;
+
+  always_ff @(posedge clk) begin
+    started   <= 1'b0;
+    watched_q <= watched;
+  end
+
+  // the increment of an event lands one cycle after it, and a clear drops it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending  <= 1'b0;
+      expected <= '0;
+    end else begin
+      pending <= counted;
+      if (clear) expected <= '0;
+      else if (pending && expected != '1) expected <= expected + 1'b1;
+    end
+  end
+
+  // The counter, its flags and the high parts in the register file start free.
+  // The event register starts in step with the reference, and the carry engine
+  // and the read port start idle.
+  always_comb begin
+    assume (listed);
+    assume (!(access_read && access_write));
+    if (!started) assume (watched == watched_q);
+    if (started) begin
+      assume (expected == value);
+      assume (pending == (u_stats.hit_valid[group] && u_stats.hit_index[group] == index));
+      assume (!u_stats.hit_valid[0] || u_stats.hit_index[0] < 5'd6);
+      assume (!u_stats.hit_valid[1] || u_stats.hit_index[1] < 5'd5);
+      assume (!u_stats.hit_valid[2] || u_stats.hit_index[2] < 5'd9);
+      assume (!u_stats.hit_valid[3] || u_stats.hit_index[3] < 5'd21);
+      assume (!u_stats.op_valid && !u_stats.read_pending);
+      assume (known || !full);
+      assume (!known || full == &high);
+      assume (!full || !carry);
+    end
+  end
+
+  // The unit relies on every carry reaching the register file before the low
+  // part wraps again, 1,024 events later. That margin is taken as given here.
+  always_comb begin
+    if (rst_n && pending && !clear && &low && !full) assume (!carry);
+  end
+
+  // previous cycle
+  logic last_rst_n;
+  logic last_clear;
+  logic last_pending;
+  logic last_read = 1'b0;
+  logic last_taken = 1'b0;
+  logic committing = 1'b0;
+  logic [CounterWidth-1:0] last_value;
+
+  always_ff @(posedge clk) begin
+    last_rst_n <= rst_n;
+    last_clear <= clear;
+    last_pending <= pending;
+    last_read <= read && rst_n;
+    last_taken <= taken && rst_n;
+    committing <= last_taken && rst_n && !clear;
+    last_value <= value;
+  end
+
+  // counting rules
+  always_comb begin
+    tracks_reference : assert (value == expected);
+    if (!started && last_rst_n) begin
+      if (last_clear) begin
+        clear_zeroes : assert (value == '0);
+      end else begin
+        never_decreases : assert (value >= last_value);
+        if (last_value == '1) begin
+          saturated_holds : assert (value == '1);
+        end else if (last_pending) begin
+          event_adds_one : assert (value == last_value + 1'b1);
+        end else begin
+          idle_holds : assert (value == last_value);
+        end
+      end
+    end
+    if (!started && !last_rst_n) begin
+      reset_zeroes : assert (value == '0);
+    end
+  end
+
+  // read answers and the carry engine
+  always_comb begin
+    if (!started && last_read) begin
+      read_returns_count : assert (access.rdata == value);
+    end
+    if (!started && committing) begin
+      carry_committed : assert (!carry && known);
+    end
+    full_only_known : assert (known || !full);
+    full_when_high_saturated : assert (!known || full == &high);
+    no_carry_when_full : assert (!full || !carry);
+  end
+
+  // reachability
+  always_comb begin
+    if (!started && last_rst_n) begin
+      event_at_saturation : cover (last_value == '1 && last_pending && !last_clear);
+      clear_at_saturation : cover (last_clear && last_value == '1);
+      carry_fills_high : cover (committing && full);
+      saturated_read : cover (last_read && access.rdata == '1);
+      read_across_wrap :
+      cover (last_read && last_value[LowWidth-1:0] == '1 && value[LowWidth-1:0] == '0);
+    end
+  end
+
+endmodule
