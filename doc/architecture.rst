@@ -1841,6 +1841,75 @@ only: ``completion_after_end``, ``status_from_first_event``,
 induction invariants read the completion queue's storage and are kept in the
 proof harness only.
 
+The statistics proof follows one counter, whose word the solver chooses among
+the 73 listed words of the window, against a reference count. The count is
+taken as a read would return it, from the low part, the carry flag and the
+high part (zero while the known flag is low). Nothing resets the counter at
+the start. Its low part, flags and high part start at any value that a
+counter can hold, where a full flag is set only together with the known flag,
+a high part of all ones and no waiting carry. The count can therefore start at
+0xFFFFFFFF, just below it or just below a carry. The event register starts in step with the
+reference, and the carry engine and the read port start idle. Reset, events,
+clears and reads are free after that, except that a read and a write never
+share a cycle. The proof closes by k-induction at depth 3 (task ``prove``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+   * - ``tracks_reference``
+     - The count equals the reference count in every cycle.
+   * - ``saturated_holds``
+     - A count of 0xFFFFFFFF stays there in every cycle without a clear,
+       whatever the events.
+   * - ``event_adds_one``
+     - Below 0xFFFFFFFF an event adds exactly 1, in the cycle after it
+       reaches the unit.
+   * - ``clear_zeroes``
+     - A write clears the counter and drops the increment that lands in the
+       cycle of its strobe.
+   * - ``never_decreases``, ``idle_holds``
+     - Without a clear or a reset the count never falls, and without an event
+       it holds.
+   * - ``reset_zeroes``
+     - Reset clears the count.
+   * - ``read_returns_count``
+     - A read returns the count as it stands after its strobe cycle.
+   * - ``carry_committed``
+     - The lowest waiting carry, in a cycle without a register read or a
+       clear of its counter, has reached the register file two cycles later.
+   * - ``full_only_known``, ``full_when_high_saturated``,
+       ``no_carry_when_full``
+     - The flags agree with the high part.
+
+The proof takes as given that a low part never wraps while its own carry
+waits. The unit relies on the 1,024 events between two carries of one counter
+for this, and the group checker asserts it in the simulation tests, but no
+proof bounds how long a carry can wait behind the others. The words outside
+the groups, the read data held between reads and the event timing of the
+context manager and the scheduler are left to the unit and top-level tests.
+The cover task (``cover``) reaches an event and a clear at 0xFFFFFFFF, a carry
+that fills the high part, a read of 0xFFFFFFFF and a read just after the low
+part wraps. The unit's arrays are mapped to flops before the proof. With array
+reads Bitwuzla had not finished a run at depth 4 after ten minutes, and with
+the arrays mapped the proof took 19 s (30 s of processor time).
+
+The register block proof follows one of the eight error counters at 0x040 to
+0x05C, chosen by the solver, from any count. It proves by k-induction at
+depth 2 that an event adds 1 modulo 2^32, so that 0xFFFFFFFF wraps to 0, and
+that a write leaves the counter at 0, or at 1 when an event comes in the same
+cycle. It also proves that the counter holds otherwise, that reset clears it
+and that an APB read of it returns the count without wait states or
+PSLVERR. The APB inputs, the events, ``STATUS.IDLE`` and the table read data
+are free.
+
+On a copy of the tree, the statistics proof fails at step 1 when the
+counters wrap instead of saturating or the groups ignore the clear, and at
+step 2 on ``carry_committed`` when the carry engine never issues. The register
+block proof fails at step 1 when its counters saturate instead of wrapping or
+ignore the clear.
+
 Build and test flow
 -------------------
 

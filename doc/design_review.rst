@@ -262,7 +262,8 @@ requirements and the plan alone.
      - A completion taken in the write's access cycle or later counts after
        the clear. A read includes every completion taken before its access.
        Decodes dropped by a kill are not counted.
-     - ``tb_stats`` (completions from 3 cycles before to 4 after the clear), ``stats_unit``
+     - ``tb_stats`` (completions from 3 cycles before to 4 after the clear), ``stats_unit``,
+       ``make test-formal-tvn_stats`` (clear and event register from any count)
    * - 8
      - Statistics counters in a RAM would hold old counts after reset.
      - Medium
@@ -295,7 +296,8 @@ requirements and the plan alone.
        statistics counters.
      - Low
      - The wrap rule names the counters at 0x040 to 0x05C.
-     - ``tb_registers``
+     - ``tb_registers``, ``make test-formal-tvn_regs`` (wrap from any count),
+       ``make test-formal-tvn_stats`` (saturation from any count)
    * - 13
      - A write to an unlisted statistics word, and the window without the
        statistics counters, had no stated outcome.

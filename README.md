@@ -141,7 +141,7 @@ only in tests, scripts and documents. Figures of an earlier commit say so.
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 7 minutes | `make gls-reset`, this release |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass | `make gls-tb`, of an earlier commit |
 | Line and branch coverage of `rtl/` | 90 % | 95.8 % of lines and 97.5 % of branches after 7 exclusion rules (91.2 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
-| Formal proofs | all pass | 13 of 13, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager and bit-flipping popcount) | `make formal`, this release |
+| Formal proofs | all pass | 17 of 17, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager, bit-flipping popcount, statistics counters and error counters), in 89 s on two jobs | `make formal JOBS=2`, this release |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy on an earlier commit whose lines and files they still match (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, this release |
 | CI wall time | half an hour on eight cores | 1,389 s and 7,213 s of processor time with 90 tests, every stage passing, on six cores (`taskset -c 0-5`) in a clean clone with an empty `HOME`, beside unit layouts (lint 60 s, elab 17 s, formal 38 s, test 938 s, coverage 3 s, mutants 333 s) | `bash .ci/run`, commit 1dc2748 of this release |
 | CI wall time on two cores | two hours | 4,056 s and 7,653 s of processor time with 79 tests, every stage passing, in a clean clone under `taskset -c 6,7` on a loaded machine | `bash .ci/run`, earlier commit df48ffa |
@@ -200,4 +200,8 @@ every unit.
 - Most seeds of the aggressive stress mode, which is outside `make test`,
   were run before the scheduler checker's fix for seed 203 and not since.
 - The 32-bit counter wrap and the statistics saturation are not tested at
-  the top level, because they take 2^32 counted events.
+  the top level, because they take 2^32 counted events. Both are proved at
+  the unit level from any count (*Microarchitecture*, Formal proofs). The
+  statistics proof takes as given that a carry reaches the register file
+  before its counter's low part wraps again, which only the simulation
+  checker asserts.
