@@ -1991,11 +1991,18 @@ now resets its channel model with the block. What the block does with a stale
 burst is checked by ``tb_reset`` and ``tb_meet_reset``.
 
 With ``+stress_aggressive=1`` (cancels at completions, faulted and late soft
-reads, resets aimed at soft decodes), ``tb_stress`` and ``tb_stress_soft``
-passed on seed 201 and ``tb_stress_reset`` on 10 of seeds 201 to 211. Seed 203
-stopped on the scheduler checker's soft response latency just after a short
-reset. This was a fault of the checker, which is fixed and covered by
-``tb_stress_reset_pulse``. After the fix ``tb_stress_reset`` passed on seeds
-203, 212 and 213 in that mode, ``tb_stress_soft`` on seed 202 with
-``+stress_requests=20`` and ``tb_stress`` on seed 202 with
-``+stress_waves=6``. The other seeds were not run again.
+reads, and in ``tb_stress_reset`` soft waves with resets aimed at soft
+decodes), ``tb_stress``, ``tb_stress_soft`` and ``tb_stress_reset`` passed on
+seeds 201 to 215, all 45 runs, on the RTL of commit 3624b3d. The longest run
+took 583,441 cycles, against the testbench's limit of 5,000,000. Over these
+runs the tests sent 149 cancels at a completion and planned 1,617 faulted or
+late soft reads, and ``tb_stress_reset`` pulsed 52 resets, 32 of them aimed at
+a soft decode. Run two at a time on a loaded machine, a ``tb_stress`` run took
+44 to 232 s, a ``tb_stress_soft`` run 32 to 84 s and a ``tb_stress_reset`` run
+38 to 197 s. ``make test-tb_stress_aggressive`` runs the same set, and
+``STRESS_SEEDS`` names other seeds.
+
+An earlier run of this mode stopped ``tb_stress_reset`` on seed 203 at the
+scheduler checker's soft response latency just after a short reset. This was
+a fault of the checker, which is fixed and covered by
+``tb_stress_reset_pulse``.

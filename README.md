@@ -98,6 +98,7 @@ from Debian, both of which `.ci/run` installs.
 | `make ber` | C fixed-point model against the floating-point model at the five soft points of the *Decoding specification*; `BER_FLAGS="--hard --unquantized"` runs the five hard-input points (outside CI) |
 | `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
 | `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
+| `make test-tb_stress_aggressive` | The three stress tests with `+stress_aggressive=1` on seeds 201 to 215, or on `STRESS_SEEDS`, ending with `N passed, N failed` (outside CI) |
 | `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about two hours and 6 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
 | `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent |
@@ -197,7 +198,5 @@ every unit.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with
   the block, as the *Interface specification*, Reset, requires.
-- Most seeds of the aggressive stress mode, which is outside `make test`,
-  were run before the scheduler checker's fix for seed 203 and not since.
 - The 32-bit counter wrap and the statistics saturation are not tested at
   the top level, because they take 2^32 counted events.
