@@ -26,12 +26,15 @@ VERILATOR_BUILD := bash scripts/verilate.sh -MAKEFLAGS OPT_FAST=-Og
 
 # Compiler cache of the model builds, the mutant copies included. Paths under the tree are
 # hashed relative to it, so that a copy of the tree hits the objects of the tree. The mutant
-# runner names the cache of the tree on the command line of every copy.
+# runner names the cache of the tree on the command line of every copy. Objects are keyed on
+# the checksum that scripts/objcache.sh writes beside each precompiled header, not on the
+# header itself, whose bytes differ from one compile to the next.
 ifneq ($(shell command -v ccache),)
-export OBJCACHE := ccache
+export OBJCACHE := bash $(CURDIR)/scripts/objcache.sh
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_PCH_EXTSUM := true
 endif
 
 # an elaboration-time $error stops every simulation build, as it stops slang and Yosys

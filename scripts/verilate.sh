@@ -9,4 +9,4 @@ arguments=("$@")
 for ((i = 0; i + 1 < ${#arguments[@]}; i++)); do
   [ "${arguments[i]}" = --Mdir ] && folder=${arguments[i + 1]}
 done
-rm -f "$folder"/*.o "$folder"/*.a "$folder"/*.gch
+rm -f "$folder"/*.o "$folder"/*.a "$folder"/*.gch "$folder"/*.gch.sum
