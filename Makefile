@@ -14,9 +14,10 @@ TEST_SOURCES =
 # cores that one make run uses; a Verilator build under a make job server takes its
 # compile jobs from that server and ignores --build-jobs
 JOBS ?= $(shell nproc)
-# Verilator groups the C++ files of a model into as many compile units as --build-jobs by
-# default. The count is fixed, so that a model compiles alike on any machine and a rebuild
-# with one changed file finds the other units in the compiler cache.
+# The count of output groups is pinned, so that a model compiles alike on any machine and a
+# rebuild with one changed file finds the other units in the compiler cache. With Verilator 5.052
+# the sequencer model came out as the same 60 C++ files, each its own compile unit, with
+# --output-groups 0 or 8 and with --build-jobs 8 alone.
 VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1 --output-groups 8
 
 # Every simulation model, see scripts/verilate.sh. The fast path compiles at -Og. Against -O1 it
