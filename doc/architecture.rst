@@ -1868,13 +1868,64 @@ Model builds
 
 Every simulation model is compiled through ccache, with its cache in
 ``build/ccache``. Paths under the tree are hashed relative to it, so that a
-copy of the tree finds the objects of the tree. Verilator groups the C++ files
-of a model into eight compile units on any machine, and a rebuild after a
-change to one file finds the other units in the cache. Once a model is linked,
-its objects, archives and precompiled headers are removed, because they take
+copy of the tree finds the objects of the tree. Verilator 5.052 writes a model
+as many C++ files, each compiled on its own (60 for the sequencer model, the
+same with ``--output-groups`` 0 or 8), and a rebuild after a change to one
+module finds the unchanged files in the cache. Once a model is linked, its
+objects, archives and precompiled headers are removed, because they take
 hundreds of megabytes a model and a rebuild verilates anew. Before this rule,
 the eight model folders measured held 163 to 289 MB each, against 2 to 49 MB
 with it.
+
+Every generated file is compiled with the model's precompiled header, which
+holds the declarations of all its classes. GCC does not write the same file
+twice for one header. Two compiles of the sequencer model's header gave
+78,822,518 and 78,822,460 bytes. ccache hashes the precompiled header into the
+key of each object that uses it, so a header compiled again instead of taken
+from the cache would make every object of the model miss, unchanged ones
+included. To avoid this, every model compile runs through
+``scripts/objcache.sh``, which writes a checksum beside each precompiled header
+(``.gch.sum``), and ccache hashes the checksum in place of the header
+(``CCACHE_PCH_EXTSUM``). The checksum covers the compile flags without include
+paths and the preprocessed header with its macros (``-E -P -dD``). It is
+therefore the same in the tree and in a copy, and it changes with any
+declaration or macro. Writing it takes about 0.16 s of processor time per
+header, against 3 to 4 s to compile the header.
+
+The table gives the compiles of mutant m03, which rebuilds both sequencer
+builds (130 compiles), in a clean clone after ``make -j2 JOBS=2
+build-seq_unit``. For the last two rows the two precompiled headers of the
+tracker build were compiled once more into the cache (``CCACHE_RECACHE``)
+before the row ran. The machine was shared with other builds, so the times are
+rough.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checksum
+     - Headers compiled again
+     - Compiles missed
+     - Build of the row
+   * - no
+     - no
+     - 2 of 130
+     - 30 s, 26 s processor
+   * - no
+     - yes
+     - 62 of 130 (61 of the tracker build's 66)
+     - 49 s, 46 s processor
+   * - yes
+     - yes
+     - 2 of 130
+     - 16 s, 14 s processor
+
+A fault that changes a declaration in a generated header also changes the
+precompiled header itself, and then every object of its model misses, with or
+without the checksum. Mutant m35 of the assembler is such a row, with 23 of its
+26 compiles missed. Compiling without precompiled headers would not help,
+because every generated file includes every class header, and it raised the
+processor time of the sequencer's tracker build from 38 s to 72 s (two jobs,
+no cache).
 
 The fast path of every model is compiled at ``-Og`` (Verilator's
 ``OPT_FAST``), the cold path without optimization, and Verilator's own
@@ -1892,7 +1943,8 @@ Mutant runner
 own copy of the committed tree under ``build/mutants``, builds the row's test
 and then runs it. Each row holds one core and builds with one job. The copies
 share the compiler cache of the tree, so a copy need compile only the units
-that its fault changes. Each test also runs once without a mutant, ahead of
+that its fault changes, or all the units of a model whose generated headers
+the fault changes. Each test also runs once without a mutant, ahead of
 the rows, and a failure counts as a kill only when that run passes.
 
 A build or a test that runs past the wall-clock limit (``--limit``, 3,600 s
@@ -1975,8 +2027,18 @@ included, and on two cores 374 MB of it were mutant copies.
 In the two-core run the first mutant rows of a unit rebuilt most of their
 model (m23 192 s, m03 181 s and m27 176 s of processor time), while some later
 rows mostly hit the cache (m25 18 s, m36 13 s, m40 21 s). In a separate run
-from a built tree, 95 % of the compiles were found in the cache. Why the
-copies of a clean clone miss has not been found.
+from a built tree, 95 % of the compiles were found in the cache. This was not
+reproduced in a clean clone of this release. There ``make test`` of
+``seq_unit``, ``sched_unit``, ``asm_z64`` and ``asm_z512`` on two jobs,
+followed by the ten mutant rows of those units on two jobs, found 94 % of the
+rows' compiles in the cache, and no row but m35 missed more than 7 (m03 2 of
+130, m23 4 of 100, m27 5 of 100, m33 1 of 26). A precompiled header compiled
+again after its objects were stored gives a whole-model rebuild like those seen
+in CI, as the table under Model builds shows, and the checksum removes it.
+Whether that is what happened in CI is not known. With and without the
+checksum these runs missed the same compiles, and ``make test`` took 315 s and
+295 s of processor time on the shared machine. A full CI run with the checksum
+has not been made.
 
 Stress runs outside the test list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
