@@ -14,9 +14,10 @@ TEST_SOURCES =
 # cores that one make run uses; a Verilator build under a make job server takes its
 # compile jobs from that server and ignores --build-jobs
 JOBS ?= $(shell nproc)
-# Verilator groups the C++ files of a model into as many compile units as --build-jobs by
-# default. The count is fixed, so that a model compiles alike on any machine and a rebuild
-# with one changed file finds the other units in the compiler cache.
+# The count of output groups is pinned, so that a model compiles alike on any machine and a
+# rebuild with one changed file finds the other units in the compiler cache. With Verilator 5.052
+# the sequencer model came out as the same 60 C++ files, each its own compile unit, with
+# --output-groups 0 or 8 and with --build-jobs 8 alone.
 VERILATOR_JOBS := --build-jobs $(JOBS) --verilate-jobs 1 --output-groups 8
 
 # Every simulation model, see scripts/verilate.sh. The fast path compiles at -Og. Against -O1 it
@@ -26,12 +27,15 @@ VERILATOR_BUILD := bash scripts/verilate.sh -MAKEFLAGS OPT_FAST=-Og
 
 # Compiler cache of the model builds, the mutant copies included. Paths under the tree are
 # hashed relative to it, so that a copy of the tree hits the objects of the tree. The mutant
-# runner names the cache of the tree on the command line of every copy.
+# runner names the cache of the tree on the command line of every copy. Objects are keyed on
+# the checksum that scripts/objcache.sh writes beside each precompiled header, not on the
+# header itself, whose bytes differ from one compile to the next.
 ifneq ($(shell command -v ccache),)
-export OBJCACHE := ccache
+export OBJCACHE := bash $(CURDIR)/scripts/objcache.sh
 export CCACHE_DIR := $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros
+export CCACHE_PCH_EXTSUM := true
 endif
 
 # an elaboration-time $error stops every simulation build, as it stops slang and Yosys
