@@ -3,9 +3,33 @@ localparam real Soft2Ber = 1.0e-2;
 localparam int SoftTimeoutFires[6] = '{1500, 2500, 3500, 5000, 7000, 10000};
 localparam real Soft3Ber = 1.6e-2;
 
+// rule_for takes the position of a request in rule_request as the position of its rule in
+// every other list, so all seven lists must have the same length
+function automatic bit rules_in_step();
+  int count;
+  count = rule_request.size();
+  return rule_tier.size() == count && rule_index.size() == count && rule_delay.size() == count &&
+      rule_fault.size() == count && rule_garbage.size() == count && rule_beats.size() == count;
+endfunction
+
+function automatic string rule_sizes();
+  return $sformatf(
+      "%0d requests, %0d tiers, %0d indices, %0d delays, %0d faults, %0d garbage, %0d lengths",
+      rule_request.size(),
+      rule_tier.size(),
+      rule_index.size(),
+      rule_delay.size(),
+      rule_fault.size(),
+      rule_garbage.size(),
+      rule_beats.size()
+  );
+endfunction
+
 // a burst length in beats below BurstBeats makes the read wrong-length, 0 keeps it whole
 function automatic void add_rule(tvn_tb_request request, int tier, int index, int delay = 0,
                                  bit fault = 0, bit garbage = 0, int beats = 0);
+  if (!rules_in_step())
+    sb.error($sformatf("fault rule lists out of step before a rule is added (%s)", rule_sizes()));
   rule_request.push_back(request);
   rule_tier.push_back(tier);
   rule_index.push_back(index);
@@ -739,7 +763,13 @@ task automatic reset_now();
   clear_channel();
   cmd_beats.delete();
   cmd_requests.delete();
-  rule_request.delete();
+  forced_errors.delete();
+  clear_rules();
+  expect_that(rule_request.size() == 0 && rules_in_step() && forced_errors.size() == 0, $sformatf(
+              "no fault rule or forced error is left after reset (%s, %0d forced errors)",
+              rule_sizes(),
+              forced_errors.size()
+              ));
   sb.on_reset();
   cfg.reset();
 endtask
@@ -803,6 +833,31 @@ task automatic test_soft_reset();
   expect_that(fresh.status == StatusOk && request.status == StatusOk && request.tier == TierSoft2,
               "soft and hard reads work after reset");
   expect_idle("reset in a soft decode");
+
+  // a rule of a read held at reset, then a rule added after it
+  request = make_request(6, CellsClean);
+  add_rule(request, TierHard, 0, HeldReadDelay);
+  send(request);
+  for (int waited = 0; waited < 20000 && outstanding.size() == 0; waited++) @(posedge clk);
+  expect_that(outstanding.size() == 1, "a held hard read is at the channel when reset asserts");
+  reset_now();
+  fresh = make_request(7, CellsClean);
+  add_rule(fresh, TierHard, 0, 0, 1);
+  release_with_access(fresh);
+  wait_done(fresh, 20000);
+  expect_that(fresh.status == StatusOk && fresh.tier == TierRetry && fresh.reads_used == 2 &&
+              fresh.reads.size() == 2, $sformatf(
+              "a request with a fault rule on its hard read completes OK at its first table retry (%s)",
+              sb.history(
+                  fresh
+              )));
+  if (fresh.reads.size() == 2)
+    expect_that(fresh.reads[0].fault && !fresh.reads[1].fault &&
+                fresh.reads[0].ready_cycle - fresh.reads[0].issue_cycle == read_time, $sformatf(
+                "the rule added after reset faults the hard read with no delay (%s)", sb.history(
+                fresh)));
+  clear_rules();
+  expect_idle("a rule added after reset");
 endtask
 
 // a counter write lands around the cycle its counter is incremented; a completion taken in
