@@ -33,6 +33,8 @@ class tvn_tb_history_version;
   longint earliest;
   longint latest;
   tvn_tb_request writer;
+  // the history can hold these offsets once every write so far has landed
+  bit settled;
 endclass
 
 class tvn_tb_scoreboard;
@@ -64,6 +66,10 @@ class tvn_tb_scoreboard;
   // offset history by die, every version with the window in which its write can land
   tvn_tb_history_version offset_history[32][$];
   bit history_unknown[32];
+  // settled versions before the last write, and that write's request and window end
+  tvn_tb_history_version history_before[32][$];
+  tvn_tb_request history_writer[32];
+  longint history_latest[32];
 
   int completions[8];
   int tier_ok[6];
@@ -114,8 +120,12 @@ class tvn_tb_scoreboard;
       foreach (version.offsets[i]) version.offsets[i] = 0;
       version.earliest = -1;
       version.latest = -1;
+      version.settled = 1;
       offset_history[d].push_back(version);
       history_unknown[d] = 0;
+      history_before[d].delete();
+      history_writer[d] = null;
+      history_latest[d] = -1;
     end
   endfunction
 
@@ -365,22 +375,45 @@ class tvn_tb_scoreboard;
     return version;
   endfunction
 
-  // two writes of one die close together may land in either order, so both orders are kept
+  function void push_settled(int die, tvn_tb_history_version version);
+    foreach (offset_history[die][v])
+    if (offset_history[die][v].settled && same_offsets(offset_history[die][v].offsets, version.offsets))
+      return;
+    version.settled = 1;
+    offset_history[die].push_back(version);
+  endfunction
+
+  // Two writes of one die close together may land in either order, so both orders are kept.
+  // Every later write is then applied to each settled version, because either order can
+  // have been the one that happened.
   function void write_history(tvn_tb_request request, longint cycle);
-    tvn_tb_history_version last;
-    tvn_tb_history_version base;
+    tvn_tb_history_version ends[$];
     tvn_tb_history_version swapped;
     longint earliest;
+    int die;
     if (!tracker_built) return;
+    die = request.die;
     earliest = request.outcome_read.last_cycle;
-    last = offset_history[request.die][$];
-    offset_history[request.die].push_back(history_after(last, request, earliest, cycle));
-    if (last.writer == null || last.latest < earliest || offset_history[request.die].size() < 3)
-      return;
-    base = offset_history[request.die][offset_history[request.die].size()-3];
-    swapped = history_after(base, request, earliest, cycle);
-    offset_history[request.die].push_back(swapped);
-    offset_history[request.die].push_back(history_after(swapped, last.writer, earliest, cycle));
+    foreach (offset_history[die][v])
+    if (offset_history[die][v].settled) begin
+      ends.push_back(offset_history[die][v]);
+      offset_history[die][v].settled = 0;
+    end
+
+    // this write after the last one
+    foreach (ends[e]) push_settled(die, history_after(ends[e], request, earliest, cycle));
+
+    // this write ahead of the last one
+    if (history_writer[die] != null && history_latest[die] >= earliest)
+      foreach (history_before[die][b]) begin
+        swapped = history_after(history_before[die][b], request, earliest, cycle);
+        offset_history[die].push_back(swapped);
+        push_settled(die, history_after(swapped, history_writer[die], earliest, cycle));
+      end
+
+    history_before[die] = ends;
+    history_writer[die] = request;
+    history_latest[die] = cycle;
   endfunction
 
   function bit same_offsets(int left[ReadLevelCount], int right[ReadLevelCount]);
