@@ -77,6 +77,7 @@ class tvn_tb_scoreboard;
   int attempts[AttemptMerged+1];
   int max_iterations;
   int bit_flip_ok;
+  int pages_compared;
   int bit_flip_solved;
   int bit_flip_failed;
   int soft_decodes;
@@ -1005,8 +1006,11 @@ class tvn_tb_scoreboard;
                   outcome.iterations,
                   outcome.corrected
                   ));
-          if (request.beats == cfg.k / 128 && !same_bits(request.data, outcome.data))
-            error($sformatf("%s data differs from the model decode", request.name()));
+          if (request.beats == cfg.k / 128) begin
+            pages_compared++;
+            if (!same_bits(request.data, outcome.data))
+              error($sformatf("%s data differs from the model decode", request.name()));
+          end
           if (request.outcome_tier >= TierRetry) write_history(request, presented);
         end
       end

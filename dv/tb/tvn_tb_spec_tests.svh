@@ -367,8 +367,8 @@ localparam int StartWaitBound = 9;
 // budget code of every request, 262,144 cycles, far above the longest ladder of the test
 localparam int StartWaitBudget = 4095;
 
-// Tags 0 to 23 climb the retry table and tags 24 to 31 take fresh requests. Every burst is
-// one beat long, so every read fails on its length and a wave of reads retires in a few
+// Tags 0 to 23 climb the retry table and tags 24 to 31 take fresh requests. Bursts are one
+// beat long, so most reads fail on their length and a wave of reads retires in a few
 // hundred cycles at Z = 64.
 localparam int StartWaitRetryTags = 24;
 localparam int StartWaitRetryBudget = 4;
@@ -380,9 +380,18 @@ localparam int StartWaitOpen = 48;
 localparam int StartWaitSpread = 24;
 localparam int StartWaitSettle = 64;
 
+// Every fresh request and one table-retry request in six are given one whole burst, on the
+// hard read or on a random table retry, so that they complete OK with data to compare. A
+// table retry that delivers writes the die's history, which later tier 0 reads must carry.
+// Each whole burst added about 270 cycles to the run at Z = 64, so the share is kept near
+// the third of the requests that the data check asks for.
+localparam int StartWaitWholeShare = 6;
+localparam real StartWaitBer = 1.0e-3;
+
 // minimum stimulus
 localparam int StartWaitMetMin = 40;
 localparam int StartWaitHeldMin = 20;
+localparam int StartWaitHistoryMin = 20;
 
 bit start_watch;
 bit start_on_offer;
@@ -413,6 +422,8 @@ longint start_hard_grants;
 longint start_long_runs;
 longint start_grant_run_longest;
 longint start_watch_cycles;
+tvn_tb_request start_met_requests[$];
+tvn_tb_request start_held_requests[$];
 
 // Sampled on the falling edge, so every value is the one the next rising edge takes.
 always @(negedge clk)
@@ -477,8 +488,15 @@ always @(negedge clk)
 
       if (dut.start.ready) begin
         start_count++;
-        if (start_met_grant) start_beside_grant++;
-        if (start_offer_room >= StartHoldLimit) start_held++;
+        if (start_met_grant) begin
+          start_beside_grant++;
+          if (sb.busy.exists(start_offer_tag)) start_met_requests.push_back(sb.busy[start_offer_tag]);
+        end
+        if (start_offer_room >= StartHoldLimit) begin
+          start_held++;
+          if (sb.busy.exists(start_offer_tag))
+            start_held_requests.push_back(sb.busy[start_offer_tag]);
+        end
         start_waits[start_offer_room > StartWaitBound ? StartWaitBound + 1 : start_offer_room]++;
         if (cycle - start_offer_cycle > start_wait_longest) begin
           start_wait_longest = cycle - start_offer_cycle;
@@ -502,20 +520,42 @@ always @(negedge clk)
     end
   end
 
+function automatic tvn_tb_request start_wait_whole(int tag, int retry_budget);
+  tvn_tb_request request;
+  request = make_request(tag, CellsNormal, StartWaitBer, 0.0, retry_budget, StartWaitBudget);
+  if (retry_budget == 0) add_rule(request, TierHard, 0, 0, 0, 0, BurstBeats);
+  else
+    add_rule(request, TierRetry, int'(rng.below(cfg.retry_count(request.page_type))), 0, 0, 0,
+             BurstBeats);
+  return request;
+endfunction
+
 task automatic start_wait_refill();
   if (cmd_beats.size() > 0) return;
   for (int tag = 0; tag < StartWaitRetryTags; tag++)
   if (tag_free(tag)) begin
-    send(clean_request(tag, StartWaitRetryBudget, StartWaitBudget));
+    if (rng.below(StartWaitWholeShare) == 0) send(start_wait_whole(tag, StartWaitRetryBudget));
+    else send(clean_request(tag, StartWaitRetryBudget, StartWaitBudget));
     return;
   end
 endtask
+
+function automatic int start_wait_ok(tvn_tb_request requests[$]);
+  int count;
+  count = 0;
+  foreach (requests[i]) if (requests[i].done && requests[i].status == StatusOk) count++;
+  return count;
+endfunction
 
 task automatic test_start_wait();
   longint longest;
   longint budget;
   int fresh;
   int sent;
+  int ok;
+  int decoded;
+  int history_reads;
+  int zero[ReadLevelCount];
   string waits;
 
   read_time   = StartWaitReadTime;
@@ -534,6 +574,7 @@ task automatic test_start_wait();
       @(posedge clk);
       start_wait_refill();
     end while (outstanding.size() > 0 || burst_active);
+    prune_rules();
     repeat (StartWaitSettle) begin
       @(posedge clk);
       start_wait_refill();
@@ -545,7 +586,7 @@ task automatic test_start_wait();
     sent = 0;
     for (int tag = StartWaitRetryTags; tag < 32 && sent < StartWaitFresh; tag++)
     if (tag_free(tag)) begin
-      send(clean_request(tag, 0, StartWaitBudget));
+      send(start_wait_whole(tag, 0));
       fresh++;
       sent++;
     end
@@ -561,6 +602,18 @@ task automatic test_start_wait();
   foreach (sb.all[i])
     if (sb.all[i].complete_cycle - sb.all[i].accept_cycle > longest)
       longest = sb.all[i].complete_cycle - sb.all[i].accept_cycle;
+  ok = 0;
+  decoded = 0;
+  history_reads = 0;
+  foreach (zero[i]) zero[i] = 0;
+  foreach (sb.all[i]) begin
+    if (sb.all[i].status == StatusOk) ok++;
+    if (sb.all[i].status == StatusOk && sb.all[i].outcome != null &&
+        sb.all[i].outcome.kind == AttemptDecoded)
+      decoded++;
+    if (sb.all[i].reads.size() > 0 && !sb.same_offsets(sb.all[i].reads[0].offsets, zero))
+      history_reads++;
+  end
   waits = "";
   foreach (start_waits[w]) waits = {waits, $sformatf(" %0d", start_waits[w])};
   $display("tb start_wait: %0d starts in %0d cycles, %0d of them fresh, %0d withdrawn",
@@ -581,6 +634,13 @@ task automatic test_start_wait();
   $display("tb start_wait: %0d offer cycles with the job or outcome port stalled",
            start_offer_full);
   $display("tb start_wait: longest request %0d cycles from acceptance to completion", longest);
+  $display("tb start_wait: %0d of %0d requests completed OK, %0d at tier 0 and %0d at tier 1, %0d decoded",
+           ok, sb.all.size(), sb.tier_ok[TierHard], sb.tier_ok[TierRetry], decoded);
+  $display("tb start_wait: %0d output pages compared with the model decode", sb.pages_compared);
+  $display("tb start_wait: %0d of %0d starts beside a grant and %0d of %0d held starts completed OK",
+           start_wait_ok(start_met_requests), start_met_requests.size(),
+           start_wait_ok(start_held_requests), start_held_requests.size());
+  $display("tb start_wait: %0d tier 0 reads carried offsets from the die history", history_reads);
 
   foreach (sb.all[i])
     expect_that(sb.all[i].status != StatusTimeout, $sformatf(
@@ -592,6 +652,23 @@ task automatic test_start_wait();
               ));
   expect_that(start_count == sb.all.size(), $sformatf(
               "a start for every request (%0d starts, %0d requests)", start_count, sb.all.size()));
+  expect_that(3 * ok >= sb.all.size(), $sformatf(
+              "at least a third of the requests complete OK (%0d of %0d)", ok, sb.all.size()));
+  expect_that(sb.pages_compared == ok, $sformatf(
+              "the output page of every OK request is compared with the model decode (%0d of %0d)",
+              sb.pages_compared,
+              ok
+              ));
+  expect_that(2 * start_wait_ok(start_held_requests) >= start_held_requests.size(), $sformatf(
+              "at least half of the held starts belong to requests that complete OK (%0d of %0d)",
+              start_wait_ok(start_held_requests),
+              start_held_requests.size()
+              ));
+  expect_that(history_reads >= StartWaitHistoryMin, $sformatf(
+              "at least %0d tier 0 reads carry offsets from the die history (%0d)",
+              StartWaitHistoryMin,
+              history_reads
+              ));
   expect_that(start_at_grant == 0, $sformatf(
               "no start is taken in a cycle with a tier 0 or 1 read-ID grant (%0d taken)",
               start_at_grant));
@@ -607,6 +684,7 @@ task automatic test_start_wait();
   expect_that(start_held >= StartWaitHeldMin, $sformatf(
               "at least %0d starts wait %0d cycles or more (%0d)", StartWaitHeldMin, StartHoldLimit,
               start_held));
+  clear_rules();
 endtask
 
 // sweep result wait behind table-retry traffic and fresh starts
