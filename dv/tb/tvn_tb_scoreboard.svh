@@ -378,7 +378,8 @@ class tvn_tb_scoreboard;
 
   function void push_settled(int die, tvn_tb_history_version version);
     foreach (offset_history[die][v])
-    if (offset_history[die][v].settled && same_offsets(offset_history[die][v].offsets, version.offsets))
+    if (offset_history[die][v].settled &&
+        same_offsets(offset_history[die][v].offsets, version.offsets))
       return;
     version.settled = 1;
     offset_history[die].push_back(version);

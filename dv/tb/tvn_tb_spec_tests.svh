@@ -383,7 +383,7 @@ localparam int StartWaitSettle = 64;
 // Every fresh request and one table-retry request in six are given one whole burst, on the
 // hard read or on a random table retry, so that they complete OK with data to compare. A
 // table retry that delivers writes the die's history, which later tier 0 reads must carry.
-// Each whole burst added about 270 cycles to the run at Z = 64, so the share is kept near
+// Each whole burst added about 260 cycles to the run at Z = 64, so the share is kept near
 // the third of the requests that the data check asks for.
 localparam int StartWaitWholeShare = 6;
 localparam real StartWaitBer = 1.0e-3;
@@ -490,7 +490,8 @@ always @(negedge clk)
         start_count++;
         if (start_met_grant) begin
           start_beside_grant++;
-          if (sb.busy.exists(start_offer_tag)) start_met_requests.push_back(sb.busy[start_offer_tag]);
+          if (sb.busy.exists(start_offer_tag))
+            start_met_requests.push_back(sb.busy[start_offer_tag]);
         end
         if (start_offer_room >= StartHoldLimit) begin
           start_held++;
