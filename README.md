@@ -128,7 +128,7 @@ only in tests, scripts and documents. Figures of an earlier commit say so.
 | Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 at five raw BER points from 7.5e-3 to 9.0e-3, 2,000 codewords each, Z = 512, reset hard LLR table (table in the *Decoding specification*) | `make ber BER_FLAGS="--hard --unquantized"`, of an earlier commit |
 | Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 32, 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode, and bit-flipping results likewise | `make test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512`, this release |
 | Bounded completion | every request within its budget | held in every top-level test | `make test`, this release |
-| Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 384 starts, 62 of them beside a tier 0 or 1 read grant and 38 held; 1,503 cycles on the RTL before the bound | `make test-tb_start_wait`, this release |
+| Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 394 starts, 62 of them beside a tier 0 or 1 read grant and 37 held. 188 of the requests, every held start among them, complete OK and their 188 output pages match the model decode. 1,503 cycles on the RTL before the bound | `make test-tb_start_wait`, this release |
 | Sweep-result wait | 13 cycles | 5 cycles over 80 sweep results beside table retries and 887 starts, none held | `make test-tb_sweep_wait`, this release |
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures`, of an earlier commit |
 | Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule`, this release |
@@ -178,14 +178,9 @@ every unit.
   table retries dense enough, and the sequencer unit test offers no sweep
   results in its hold phase. The bound assertion in the sequencer checker
   covers it in every test.
-- In `tb_start_wait` every request ends uncorrectable, so that test checks no
-  output data, and a lost offsets write of a held read would not be seen.
 - The min-sum core's parameter check allows Z = 8, but the core does not
   elaborate at Z = 8 (a zero-width copy count in the datapath). No shipped
   build uses it.
-- The testbench's `reset_now` clears only the request list of the channel
-  fault rules, which would leave the rule lists out of step if a test added a
-  rule after a reset. No test does so today.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
 - CI has not been run on two cores since the commit with 79 tests.
