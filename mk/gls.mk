@@ -16,12 +16,13 @@ GLS_IDLE_CYCLES ?= 500
 GLS_TB_TESTS ?= clean hard
 
 # the top-level testbench files, listed here because tb.mk is read after this file
+# TVN_GLS leaves out the monitors of tb_start_wait and tb_sweep_wait, which probe inside tvn_top
 GLS_TB_PACKAGES := rtl/common/tvn_pkg.sv dv/model/tvn_model_dpi_pkg.sv dv/tb/tvn_tb_pkg.sv
 GLS_TB_FILES := $(GLS_TB_PACKAGES) dv/tb/tvn_tb_top.sv $(wildcard dv/tb/*.svh)
 GLS_TB_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c
 
 GLS_IVERILOG := iverilog -g2012 -Wno-timescale
-GLS_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --x-assign unique --x-initial unique \
+GLS_VERILATOR := verilator --binary --timing --assert -j 4 -O1 --x-assign unique --x-initial unique +define+TVN_GLS \
 	-Wno-fatal -Wno-lint -Wno-style $(VERILATOR_ELAB_ERRORS) --timescale 1ns/1ps -Idv/tb \
 	-CFLAGS "-O1 -I$(abspath dv/model) -I$(abspath $(GLS_BUILD)/include)"
 

@@ -425,6 +425,8 @@ longint start_watch_cycles;
 tvn_tb_request start_met_requests[$];
 tvn_tb_request start_held_requests[$];
 
+// The monitors read interfaces inside tvn_top, which the netlist does not have.
+`ifndef TVN_GLS
 // Sampled on the falling edge, so every value is the one the next rising edge takes.
 always @(negedge clk)
   if (!rst_n || !start_watch) begin
@@ -520,6 +522,7 @@ always @(negedge clk)
       end
     end
   end
+`endif
 
 function automatic tvn_tb_request start_wait_whole(int tag, int retry_budget);
   tvn_tb_request request;
@@ -758,6 +761,7 @@ longint sweep_grant_run_longest;
 longint sweep_watch_cycles;
 
 // sampled on the falling edge, as the start monitor above
+`ifndef TVN_GLS
 always @(negedge clk)
   if (!rst_n || !sweep_watch) begin
     sweep_on_offer  = 0;
@@ -838,6 +842,7 @@ always @(negedge clk)
       end
     end
   end
+`endif
 
 // every tier 0 read is one beat long, and so is every table retry
 function automatic tvn_tb_request sweep_wait_request(int tag);
