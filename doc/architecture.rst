@@ -1583,13 +1583,18 @@ in the context manager, +2.5 ps in the sequencer and +676.4 ps in the
 scheduler, and the worst fast-corner hold slack lay between +20.0 and +20.3
 ps in all four.
 
-The sequencer's worst setup path runs from ``rst_n`` through the event
-arbiter's grant to ``start_ready``, an input-to-output path that the port
-delays of the unit top bound on both sides, and it carries three hold buffers
-on ``rst_n``. The reset qualifies the grant directly, ahead of the
-hold-priority select. The margin of +2.5 ps is too thin
-for detailed routing, and the path should be cut in the RTL, for example by
-qualifying the grant with a registered copy of the reset.
+The sequencer's worst setup path in that run went from ``rst_n`` through the
+event arbiter's grant to ``start_ready``, an input-to-output path that the
+port delays of the unit top bound on both sides, with three hold buffers on
+``rst_n``. The reset qualified the grant ahead of the hold-priority select,
+so it passed through the whole select. The arbiter now computes its grant
+without the reset and closes each ready output and ``grant_valid`` with
+``rst_n`` at the last gate, which keeps every handshake closed in reset as
+before. After global routing of the changed RTL the worst setup slack is
++132.2 ps. That path still starts at ``rst_n``, which enters the grant
+through the record claim, because the claim is formed from the read-ID
+port's valid and that valid is closed by ``rst_n``. It ends at
+``sweep_result_ready``.
 
 Detailed routing took four or five passes in every unit that finished and
 most of each run (10 minutes of 16 in the register block, 61 of 75 in the
