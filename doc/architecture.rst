@@ -1483,13 +1483,22 @@ of clock latency at either end moves their hold slack as much as the data
 wires do, and no saved report tells the two apart. The unit flow therefore
 writes the 20 worst hold endpoints at the fast corner, with the clock paths of
 the worst three expanded, after global routing (``syn/grt_report.tcl``) and in
-the final report. The stock flow of this version repairs hold only at
-clock-tree synthesis and global routing, and after detailed routing it offers
-just the ``POST_DETAIL_ROUTE_TCL`` hook, where a repair would also need
-extraction, legalization, an incremental global route and a second detailed
-route. A larger margin is the safer fix, but the margin stays at 20 ps, which
-covered the largest loss seen (16.2 ps), until a trial at 30 ps has run with
-the buffer limit of half.
+the final report.
+
+The stock flow of this version repairs hold with ``repair_timing`` in two
+steps of ``finish``, after clock-tree synthesis unless
+``SKIP_CTS_REPAIR_TIMING`` is set and after global routing unless
+``SKIP_INCREMENTAL_REPAIR`` is set, both with ``HOLD_SLACK_MARGIN``,
+``SETUP_SLACK_MARGIN`` and ``TNS_END_PERCENT``. The repair at floorplan is for
+setup only, and the ``place_repair_timing`` target repairs on placement
+parasitics ahead of clock-tree synthesis without the margins and is not part of
+``finish``. The detailed-route step repairs only antennas and extracts nothing,
+and it removes the repair variables, ``HOLD_SLACK_MARGIN`` among them, from its
+environment. Its ``POST_DETAIL_ROUTE_TCL`` hook is the only place for a repair
+on routed wires, which would also need extraction with the OpenRCX rules,
+legalization, an incremental global route and a second detailed route. The
+margin stays at 20 ps, which covered the largest loss seen (16.2 ps), until a
+layout at a larger margin has finished with the buffer limit of half.
 
 Every input of a unit top has a minimum delay of 20 ps against a clock
 uncertainty of 50 ps, and the write pins of the register-file macros have a
@@ -1611,6 +1620,23 @@ required time by 15.2 ps and the arrival by 24.5 ps, so the routed wires
 shorten the data path more than the capture clock path. The stock flow has no
 hold repair after detailed routing, so a larger ``HOLD_SLACK_MARGIN`` is the
 means to more fast-corner hold, at the cost of more hold buffers.
+
+A larger margin was tried on the output unit at commit 8f5ba9f, whose output
+unit and flow configuration are those of the release, by ``make pnr
+UNITS=tvn_out PNR_CORES=2`` with ``HOLD_SLACK_MARGIN`` given on the command
+line, which overrides the flow configuration. At 40 ps the repair after
+clock-tree synthesis reached the buffer limit with 2,882 hold buffers, and the
+flow stopped there (RSZ-0060). From 2,017 buffers on, the only endpoint below
+zero was ``wdata_in[46]`` of a ``fakeregfile_64x64``, at -3.9 ps on placement
+parasitics, and it stayed there through the last 865 buffers. At 30 ps the
+repair after clock-tree synthesis met the margin with 2,295 buffers and the
+repair after global routing added 2, against 1,613 and 9 at 20 ps, and the
+worst fast-corner hold slack after global routing was +30.3 ps, against +20.3
+ps. The worst setup slack after global routing was +698.5 ps, against +698.1
+ps. The kernel stopped the detailed routing of that layout for lack of memory
+on the shared machine, so its hold after extraction has not been measured.
+A margin of 40 ps is out of reach of the output unit at a buffer limit of
+half, and 30 ps is not adopted before a layout at that margin has finished.
 
 Arrays up to 4,096 bits stay in flops unless their wrapper is asked for
 macros. The tracker's figures and history, the statistics high parts and the
