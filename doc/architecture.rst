@@ -1638,8 +1638,8 @@ repair after clock-tree synthesis met the margin with 2,295 buffers and the
 repair after global routing added 2, against 1,613 and 9 at 20 ps, and the
 worst fast-corner hold slack after global routing was +30.3 ps, against +20.3
 ps. The worst setup slack after global routing was +698.5 ps, against +698.1
-ps. The kernel stopped the detailed routing of that layout for lack of memory
-on the shared machine, so its hold after extraction has not been measured.
+ps. Its detailed routing was stopped to leave memory to the release
+layouts, so its hold after extraction has not been measured.
 A margin of 40 ps is out of reach of the output unit at a buffer limit of
 half, and 30 ps is not adopted before a layout at that margin has finished.
 
