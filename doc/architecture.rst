@@ -1327,11 +1327,14 @@ Synthesis keeps every unit above 20,000 NAND2 equivalents as its own module,
 so the report gives cells by unit. Smaller modules are counted in their
 parent, and the statistics unit, the tracker, the register block and the
 scheduler's own control fall into the top level. The table gives the cells of
-the synthesis report of this release at the slow corner, in which every
-macro counts as one cell. The Z = 64 run (``make pnr-block-synth``) took 51
-minutes to the end of the floorplan, 32 of them in synthesis at 1.1 GB. The
-Z = 512 run (``make synth``) took 90 minutes of synthesis at 5.7 GB and 97
-minutes with its timing. Both ran beside ten unit layouts.
+the synthesis report at the slow corner, in which every macro counts as one
+cell. The Z = 64 run (``make pnr-block-synth``) is of the release RTL (commit
+3624b3d) and took 27 minutes to the end of the floorplan at 1.1 GB, beside
+unit layouts. The Z = 512 run (``make synth``) is of commit 7f492db, whose
+RTL differs from the release only in the reset gate of the sequencer's event
+arbiter and in the min-sum datapath's copy count at Z = 8. It took 90 minutes
+of synthesis at 5.7 GB and 97 minutes with its timing. Its rerun on the
+release RTL was stopped in synthesis to leave memory to the unit layouts.
 
 .. list-table::
    :header-rows: 1
@@ -1342,7 +1345,7 @@ minutes with its timing. Both ran beside ten unit layouts.
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 72,147
+     - 72,040
      - 590,505
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
@@ -1355,14 +1358,14 @@ minutes with its timing. Both ran beside ten unit layouts.
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 26,275
+     - 26,003
      - 25,912
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
-     - 24,690
+     - 24,674
      - 24,581
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
@@ -1375,7 +1378,7 @@ minutes with its timing. Both ran beside ten unit layouts.
      - Z table lookups a column.
    * - Output unit, syndrome unit, assembler, tracker, statistics, registers,
        scheduler control and the top level
-     - 42,141
+     - 41,996
      - 178,548
      - 75,000
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
@@ -1383,7 +1386,7 @@ minutes with its timing. Both ran beside ten unit layouts.
        and the tracker's figures and history and the statistics high parts
        are register files.
    * - Total
-     - 211,273
+     - 210,733
      - 1,106,941
      - 262,000
      -
@@ -1396,7 +1399,7 @@ The Z = 64 run has 100 macros (14 ``fakeram7_128x64``, 33
 min-sum core holds 404 of them, among them the 179 tiles of the layer-minimum
 store that both slots share.
 
-After synthesis at Z = 64 the worst setup slack at the slow corner is +304.1
+After synthesis at Z = 64 the worst setup slack at the slow corner is +298.2
 ps with an ideal clock. The worst path runs from ``fdata_tid`` through the
 read-ID lookup, the compare with the read ID freed in the cycle before and
 the buffer check to ``fdata_tready``, an input-to-output path that the port
@@ -1449,8 +1452,21 @@ which places the three block instances as macros and routes the wires between
 them. A block alone sees only the port delays of the SDC, and the parent times
 each block with one model of the slow corner at both corners, because the
 stock flow reads one model per block. ``make pnr-ms-floorplan`` has taken each
-part through synthesis and floorplan, but the layout of the parts has not been
-run.
+part through synthesis and floorplan.
+
+The layouts of the two blocks ran at commit c4d5e6b, whose min-sum RTL at
+Z = 32 gives the same netlist as the release, and neither has finished.
+Both met setup after global routing, with +1,203.0 ps in the datapath and
++1,751.0 ps in the slot memory. The datapath's fast-corner hold was +20.0 ps,
+and the kernel stopped its detailed routing for lack of memory at 6.6 GB. In
+the slot memory, the repair after clock-tree synthesis stopped at -96.6 ps on
+the write data of an APP register file, the repair after global routing
+reported +20.0 ps after 1,143 hold buffers, and the report that follows it
+gave -7.9 ps on the same pins. Its detailed routing was stopped in the first
+pass to leave memory to the unit layouts. The parent needs the abstracts of
+both blocks and has not been run. The flow make of a part runs with ``-j1``,
+because under ``make -j`` the stock flow asks for ``2_1_floorplan.sdc``, which
+has no rule, before the floorplan step writes it.
 
 A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
@@ -1516,8 +1532,12 @@ and both stopped at the limit of a fifth. That trial has not been repeated with
 the higher limit.
 
 The table gives the unit layouts of this release, each by ``make pnr
-UNITS=<unit> PNR_CORES=2`` on the RTL of the release, with ten layouts and two
-syntheses side by side on the build machine at a load average of 15 to 21.
+UNITS=<unit> PNR_CORES=2``. The first six rows ran at commit da4adf8, with ten
+layouts and two syntheses side by side at a load average of 15 to 21. The
+assembler and the context manager ran at commit c4d5e6b and the sequencer at
+3624b3d, beside up to six other layouts, two syntheses and test runs, with
+part of their memory swapped out. Each unit's RTL, flow configuration and
+SDC are those of the release.
 Cells are standard cells after routing, fill, tap and tie cells not counted.
 The run time is the wall time of all flow steps, and the peak memory is that
 of the largest step.
@@ -1581,29 +1601,54 @@ of the largest step.
      - 0 of 16,945
      - 0
      - 111 min, 5.1 GB
+   * - Assembler (``tvn_asm``)
+     - 14,161
+     - 12
+     - +883.0 / +1,053.3 ps
+     - +69.3 / +16.7 ps
+     - 0 of 15,821
+     - 0
+     - 95 min, 7.7 GB
+   * - Context manager (``tvn_ctx``)
+     - 27,674
+     - 1
+     - +515.3 / +866.1 ps
+     - +54.8 / +1.8 ps
+     - 0 of 28,173
+     - 0
+     - 109 min, 8.7 GB
+   * - Recovery sequencer (``tvn_seq``)
+     - 31,622
+     - 10
+     - +181.0 / +730.6 ps
+     - +63.7 / +16.7 ps
+     - 0 of 33,004
+     - 0
+     - 120 min, 9.9 GB
 
-The assembler, the context manager, the recovery sequencer and the
-scheduler with the bit-flipping decoder have not finished. Their layouts were
-stopped in detailed routing, or at its start for the scheduler, to leave the
-machine to the CI run, because none could have finished before the end of
-the runs. After global routing, on estimated wires, each met setup and hold at
-both corners. The worst setup slack was +870.8 ps in the assembler, +493.4 ps
-in the context manager, +2.5 ps in the sequencer and +676.4 ps in the
-scheduler, and the worst fast-corner hold slack lay between +20.0 and +20.3
-ps in all four.
+The scheduler with the bit-flipping decoder (39,171 cells after synthesis)
+has not finished. Its first run at commit c4d5e6b was stopped by the kernel
+for lack of memory early in detailed routing, and its second run, from the
+same global route, was still in detailed routing when the runs ended. After
+global routing it met setup and hold at both corners, with +676.4 ps of setup
+slack and +20.0 ps of fast-corner hold slack. Its detailed routing started
+with far more violations than that of any unit that finished (10,632 at the
+start of the second pass) and took 14 GB.
 
-The sequencer's worst setup path in that run went from ``rst_n`` through the
-event arbiter's grant to ``start_ready``, an input-to-output path that the
-port delays of the unit top bound on both sides, with three hold buffers on
-``rst_n``. The reset qualified the grant ahead of the hold-priority select,
-so it passed through the whole select. The arbiter now computes its grant
-without the reset and closes each ready output and ``grant_valid`` with
-``rst_n`` at the last gate, which keeps every handshake closed in reset as
-before. After global routing of the changed RTL the worst setup slack is
-+132.2 ps. That path still starts at ``rst_n``, which enters the grant
-through the record claim, because the claim is formed from the read-ID
-port's valid and that valid is closed by ``rst_n``. It ends at
-``sweep_result_ready``.
+An earlier layout of the sequencer, on the RTL of commit da4adf8, had only
++2.5 ps of setup slack after global routing, on a path from ``rst_n`` through
+the event arbiter's grant to ``start_ready``. This input-to-output path is
+bound on both sides by the port delays of the unit top, and it carried three
+hold buffers on ``rst_n``. The reset qualified the grant ahead of the
+hold-priority select, so it passed through the whole select. The arbiter now
+computes its grant without the reset and closes each ready output and
+``grant_valid`` with ``rst_n`` at the last gate, which keeps every handshake
+closed in reset as before. The worst setup path of the release layout still
+starts at ``rst_n`` and ends at a ready output, with +132.2 ps after global
+routing (``sweep_result_ready``) and +181.0 ps after extraction
+(``crc_result_ready``). The reset now
+enters the grant through the record claim, which is formed from the read-ID
+port's valid, and that valid is closed by ``rst_n``.
 
 Detailed routing took four or five passes in every unit that finished and
 most of each run (10 minutes of 16 in the register block, 61 of 75 in the
@@ -1615,8 +1660,8 @@ In the LLR mapper (+15.8 ps) and the statistics unit (+18.5 ps) they are
 enabled flops that load their own output (``stage_cells[84]`` through one
 AO21 back to its D pin), where launch and capture share the clock path, so
 the slack is the clock-to-output and gate delay against the uncertainty and
-the library hold time. In the output unit (+10.1 ps) and the tracker (+11.5
-ps) they are write-data and write-address pins of register-file macros, fed
+the library hold time. In the context manager (+1.8 ps), the output unit (+10.1 ps) and the tracker
+(+11.5 ps) they are write-data and write-address pins of register-file macros, fed
 from a flop or a unit input. Both repairs aimed at 20 ps on global-route
 parasitics, and the 20 worst endpoints after global routing (written by
 ``syn/grt_report.tcl``) all had 17.7 ps or more. On the same tracker endpoint
@@ -1777,9 +1822,10 @@ macros stay instances of their models. The copy leaves out the 5,297 cells
 whose outputs drive nothing.
 
 The table gives the runs on the Z = 64 netlist of the block run in the
-Synthesis section, on the shared build machine under load. Icarus took 386 s
-to compile the netlist, Yosys 1,648 s to write the flat copy and Verilator
-with its C++ compile 2,904 s.
+Synthesis section (release RTL, commit 3624b3d), with the testbench of the
+release, on the shared build machine beside unit layouts. Icarus took 140 s
+to compile the netlist, Yosys 257 s to write the flat copy and Verilator with
+its C++ compile 399 s.
 
 .. list-table::
    :header-rows: 1
@@ -1788,21 +1834,21 @@ with its C++ compile 2,904 s.
      - Run time
      - Result
    * - Reset, one cycle
-     - 607 s
+     - 76 s
      - Pass. No control output unknown in 508 cycles, and the four
        registers read their reset values.
    * - Reset, eight cycles
-     - 600 s
+     - 52 s
      - Pass, as above.
    * - Without reset
-     - 630 s
+     - 50 s
      - Control outputs unknown in all 508 cycles, as required.
    * - ``tb clean``
-     - 12 s
+     - 4 s
      - Pass. 48 requests complete OK at tier 0 in 14,079 cycles, with output
        data, completions and counters checked.
    * - ``tb hard``
-     - (same build)
+     - 5 s
      - Pass. 48 requests complete OK in 16,595 cycles, 47 at tier 0 and one
        at tier 1 after the CRC miscorrection that the test plants. Of 45
        decodes, 43 end in the bit-flipping decoder and 2 in the min-sum core
@@ -1812,7 +1858,9 @@ Every page of ``tb clean`` takes the zero-syndrome bypass, so that run
 covers the syndrome unit, the descrambler, the CRC and the output path of the
 netlist, but neither decoder. ``make gls`` therefore runs ``tb hard`` after
 it on the same build (``GLS_TB_TESTS``), which brings in both decoders. The
-``tb hard`` result in the table is from a run by hand on that build.
+build defines ``TVN_GLS``, which leaves out the monitors of ``tb_start_wait``
+and ``tb_sweep_wait``, because they probe interfaces inside ``tvn_top`` that
+the netlist does not have. Those two tests cannot pass at gate level.
 
 After reset ``out_tlast`` stays unknown while ``out_tvalid`` is low, because
 it is read from the output skid buffer, whose payload is not reset. The

@@ -101,7 +101,7 @@ from Debian, both of which `.ci/run` installs.
 | `make test-tb_stress_aggressive` | The three stress tests with `+stress_aggressive=1` on seeds 201 to 215, or on `STRESS_SEEDS`, ending with `N passed, N failed` (outside CI) |
 | `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about two hours and 6 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
-| `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent |
+| `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent, because it has 71,663 cells at Z = 64 and 61,677 at Z = 32, its smallest size, against the 40,000 of one layout |
 | `make pnr-summary` | One table of the unit layouts already run, failing for any unit without a finished layout |
 | `make pnr-ms-floorplan` | Synthesis and floorplan of the three parts of the min-sum core at Z = 32 |
 | `make gls` | Reset check in Icarus from unknown state, then `tb clean` and `tb hard` in Verilator, on the Z = 64 netlist of `make pnr-block-synth` (outside CI) |
@@ -117,8 +117,10 @@ How the builds and tests are scheduled and cached is described in the
 
 Each figure names the target that measured it. Targets at Z = 512 are the
 product's, and the conditions are those of the test. The RTL of every figure
-marked "this release" is that of commit 7f492db, which later commits change
+marked "this release" is that of commit 1d7fe36, which later commits change
 only in tests, scripts and documents. Figures of an earlier commit say so.
+Commit 7f492db differs from the release RTL only in the reset gate of the
+sequencer's event arbiter and in the min-sum datapath's copy count at Z = 8.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -127,24 +129,24 @@ only in tests, scripts and documents. Figures of an earlier commit say so.
 | Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512`, this release |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber`, of an earlier commit |
 | Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 at five raw BER points from 7.5e-3 to 9.0e-3, 2,000 codewords each, Z = 512, reset hard LLR table (table in the *Decoding specification*) | `make ber BER_FLAGS="--hard --unquantized"`, of an earlier commit |
-| Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 32, 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode, and bit-flipping results likewise | `make test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512`, this release |
+| Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 8, 32, 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode, and bit-flipping results likewise | `make test-ms_z8 test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512`, this release |
 | Bounded completion | every request within its budget | held in every top-level test | `make test`, this release |
 | Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 394 starts, 62 of them beside a tier 0 or 1 read grant and 37 held. 188 of the requests, every held start among them, complete OK and their 188 output pages match the model decode. 1,503 cycles on the RTL before the bound | `make test-tb_start_wait`, this release |
 | Sweep-result wait | 13 cycles | 5 cycles over 80 sweep results beside table retries and 887 starts, none held | `make test-tb_sweep_wait`, this release |
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures`, of an earlier commit |
 | Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule`, this release |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit`, this release |
-| Synthesis at Z = 64 | | 211,273 cells with 100 macros and 28,444 flops, in 51 minutes to the end of the floorplan (by unit in the *Microarchitecture*, Synthesis) | `make pnr-block-synth`, this release |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +304.1 ps with an ideal clock before placement, from `fdata_tid` to `fdata_tready`, and -52.3 ps of hold before clock-tree synthesis, from a tracker flop into a macro pin | `make pnr-block-synth`, this release |
-| Synthesis at Z = 512 | | 1,106,941 cells with 540 macros and 132,729 flops, in 90 minutes of synthesis at 5.7 GB (by unit in the *Microarchitecture*, Synthesis) | `make synth`, this release |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock and no buffering, from `fdata_tid` to `fdata_tready`, +703.2 ps between flops, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis | `make synth`, this release |
-| Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | six of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit and syndrome unit, with fast-corner hold from +10.1 to +18.5 ps. The assembler, context manager, sequencer and scheduler did not finish detailed routing, and the min-sum core's three parts at Z = 32 have been run to their floorplans only (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-summary`, this release |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 7 minutes | `make gls-reset`, this release |
-| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass | `make gls-tb`, of an earlier commit |
-| Line and branch coverage of `rtl/` | 90 % | 95.8 % of lines and 97.5 % of branches after 7 exclusion rules (91.2 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
+| Synthesis at Z = 64 | | 210,733 cells with 100 macros and 28,444 flops, in 27 minutes to the end of the floorplan (by unit in the *Microarchitecture*, Synthesis) | `make pnr-block-synth`, this release (commit 3624b3d) |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +298.2 ps with an ideal clock before placement, from `fdata_tid` to `fdata_tready`, and -52.3 ps of hold before clock-tree synthesis, from a tracker flop into a macro pin | `make pnr-block-synth`, this release (commit 3624b3d) |
+| Synthesis at Z = 512 | | 1,106,941 cells with 540 macros and 132,729 flops, in 90 minutes of synthesis at 5.7 GB (by unit in the *Microarchitecture*, Synthesis) | `make synth`, commit 7f492db |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock and no buffering, from `fdata_tid` to `fdata_tready`, +703.2 ps between flops, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis | `make synth`, commit 7f492db |
+| Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | nine of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit, syndrome unit, assembler, context manager and sequencer, with fast-corner hold from +1.8 to +18.5 ps. The scheduler did not finish detailed routing, and no part of the min-sum core at Z = 32 has finished its layout (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, this release (commits da4adf8, c4d5e6b and 3624b3d, each with the release RTL of its unit) |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 5 minutes | `make gls-reset`, this release (netlist of commit 3624b3d) |
+| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass, 11 minutes with the model build | `make gls-tb`, this release (netlist of commit 3624b3d) |
+| Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after 7 exclusion rules (91.4 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
 | Formal proofs | all pass | 17 of 17, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager, bit-flipping popcount, statistics counters and error counters), in 89 s on two jobs | `make formal JOBS=2`, this release |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy on an earlier commit whose lines and files they still match (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, this release |
-| CI wall time | half an hour on eight cores | 1,389 s and 7,213 s of processor time with 90 tests, every stage passing, on six cores (`taskset -c 0-5`) in a clean clone with an empty `HOME`, beside unit layouts (lint 60 s, elab 17 s, formal 38 s, test 938 s, coverage 3 s, mutants 333 s) | `bash .ci/run`, commit 1dc2748 of this release |
+| CI wall time | half an hour on eight cores | 1,148 s and 4,225 s of processor time with 91 tests, every stage passing, on four cores (`taskset -c 4-7`) in a clean clone with an empty `HOME`, beside a unit layout and the gate-level model build (lint 52 s, elab 12 s, formal 40 s, test 931 s, coverage 2 s, mutants 109 s) | `bash .ci/run`, commit acb03e2 of this release |
 | CI wall time on two cores | two hours | 4,056 s and 7,653 s of processor time with 79 tests, every stage passing, in a clean clone under `taskset -c 6,7` on a loaded machine | `bash .ci/run`, earlier commit df48ffa |
 
 ## Known issues
@@ -153,33 +155,43 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 The block is not released as 1.0, because `make pnr` has not yet passed on
 every unit.
 
-- `make pnr` passes six units only. The assembler, the context manager, the
-  recovery sequencer and the scheduler were stopped in detailed routing
-  because they could not finish in the time of the run, and the min-sum
-  core's parts have not been laid out.
-- The recovery sequencer has only +2.5 ps of setup slack after global
-  routing, on `rst_n` through the event arbiter's grant to `start_ready`,
-  because the reset qualifies the grant directly, ahead of the start hold's
-  priority select. The path is to be cut in the RTL before its layout.
-- The min-sum core's parts (`make pnr-ms-floorplan`) pass synthesis and
-  floorplan at Z = 32, but their layouts have not been run. The parent uses
-  the slow-corner model of its blocks at both corners, because the stock
-  flow's block abstract gives one timing model, so hold at the block pins is
-  not checked at the fast corner.
-- Fast-corner hold after routing is thin in some units (output unit +10.1 ps,
-  tracker +11.5 ps), because nothing in the stock flow repairs hold after
-  detailed routing. It lies on top of the SDC's 50 ps clock uncertainty.
+- `make pnr` passes nine of eleven units. The scheduler with the
+  bit-flipping decoder was still in detailed routing when the runs ended,
+  after a first run that the kernel stopped for lack of memory. It met setup
+  and hold after global routing.
+- The min-sum core's parts pass synthesis and floorplan at Z = 32
+  (`make pnr-ms-floorplan`), but no part has finished its layout. Detailed
+  routing of the datapath was stopped by the kernel for lack of memory, and
+  that of the slot memory was stopped to leave memory to the other layouts.
+  The slot memory had -7.9 ps of fast-corner hold after global routing, on
+  the write data of a register file. The parent, which needs both blocks'
+  abstracts, has not been run. It would use the slow-corner model of its
+  blocks at both corners, because the stock flow's block abstract gives one
+  timing model, so hold at the block pins would not be checked at the fast
+  corner.
+- Fast-corner hold after routing is thin in some units (context manager
+  +1.8 ps, output unit +10.1 ps, tracker +11.5 ps, each at register-file
+  write pins), because nothing in the stock flow repairs hold after detailed
+  routing. It lies on top of the SDC's 50 ps clock uncertainty. A repair
+  margin of 40 ps stops at the buffer limit in the output unit, and a layout
+  at 30 ps has not finished (*Microarchitecture*, Synthesis).
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only within the unit layouts.
-- `make gls-tb` (`tb clean` and `tb hard` on the netlist) has not been run on
-  the netlist of this release, because its flattening and model build took
-  over an hour on the last run. The reset check has been run on it.
+- `tb_start_wait` and `tb_sweep_wait` cannot run at gate level, because
+  their monitors probe interfaces inside `tvn_top`, which the gate-level build
+  leaves out.
+- `make synth` at Z = 512 was last run on commit 7f492db. Its run on the
+  release RTL was stopped in synthesis to leave memory to the unit layouts.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
 - CI has not been run on two cores since the commit with 79 tests.
-- In a clean CI clone the first mutant rows of a unit miss the compiler
-  cache and rebuild most of their model (m03 159 s, m23 167 s). The cause
-  has not been found.
+- In an earlier CI run the first mutant rows of a unit rebuilt most of their
+  model (m03 159 s, m23 167 s). A small clean clone did not reproduce it. A
+  precompiled header compiled again made every object of its model miss, so
+  objects are now keyed on a checksum of the header, and in this release's
+  CI run m03 built in 14 s and m23 in 11 s. The first trigger was not
+  found, and a fault that changes a generated header still rebuilds its
+  whole model.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
   cycles. The tests use the nearest budgets on either side of G.
 - A stale burst after a reset is checked only by `tb_reset` and
