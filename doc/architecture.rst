@@ -1455,11 +1455,12 @@ stock flow reads one model per block. ``make pnr-ms-floorplan`` has taken each
 part through synthesis and floorplan.
 
 The layouts of the two blocks ran at commit c4d5e6b, whose min-sum RTL at
-Z = 32 gives the same netlist as the release, and neither has finished.
-Both met setup after global routing, with +1,203.0 ps in the datapath and
-+1,751.0 ps in the slot memory. The datapath's fast-corner hold was +20.0 ps,
-and the kernel stopped its detailed routing for lack of memory at 6.6 GB. In
-the slot memory, the repair after clock-tree synthesis stopped at -96.6 ps on
+Z = 32 gives the same netlist as the release. The datapath passes, in a second
+run from the global route after the kernel had stopped the first for lack of
+memory. It has 36,203 cells, +1,237.6 / +1,716.1 ps of setup and +73.1 / +9.3
+ps of hold slack at the slow and fast corners, 0 of 37,206 nets unrouted and
+no DRC violation, in 103 minutes over both runs at 11.6 GB. The slot memory
+met setup after global routing with +1,751.0 ps. In the slot memory, the repair after clock-tree synthesis stopped at -96.6 ps on
 the write data of an APP register file, the repair after global routing
 reported +20.0 ps after 1,143 hold buffers, and the report that follows it
 gave -7.9 ps on the same pins. Its detailed routing was stopped in the first
@@ -1534,9 +1535,9 @@ the higher limit.
 The table gives the unit layouts of this release, each by ``make pnr
 UNITS=<unit> PNR_CORES=2``. The first six rows ran at commit da4adf8, with ten
 layouts and two syntheses side by side at a load average of 15 to 21. The
-assembler and the context manager ran at commit c4d5e6b and the sequencer at
-3624b3d, beside up to six other layouts, two syntheses and test runs, with
-part of their memory swapped out. Each unit's RTL, flow configuration and
+assembler, the context manager and the scheduler ran at commit c4d5e6b and
+the sequencer at 3624b3d, beside up to six other layouts, two syntheses and
+test runs, with part of their memory swapped out. Each unit's RTL, flow configuration and
 SDC are those of the release.
 Cells are standard cells after routing, fill, tap and tie cells not counted.
 The run time is the wall time of all flow steps, and the peak memory is that
@@ -1625,15 +1626,22 @@ of the largest step.
      - 0 of 33,004
      - 0
      - 120 min, 9.9 GB
+   * - Scheduler with the bit-flipping decoder (``tvn_sched``)
+     - 48,055
+     - 7
+     - +725.6 / +943.1 ps
+     - +65.5 / +6.4 ps
+     - 0 of 49,035
+     - 0
+     - 155 min in two runs, 15.9 GB
 
-The scheduler with the bit-flipping decoder (39,171 cells after synthesis)
-has not finished. Its first run at commit c4d5e6b was stopped by the kernel
-for lack of memory early in detailed routing, and its second run, from the
-same global route, was still in detailed routing when the runs ended. After
-global routing it met setup and hold at both corners, with +676.4 ps of setup
-slack and +20.0 ps of fast-corner hold slack. Its detailed routing started
-with far more violations than that of any unit that finished (10,632 at the
-start of the second pass) and took 14 GB.
+The scheduler has 39,171 cells after synthesis, and placement and hold repair
+bring it to 48,055. Its first run was stopped by the kernel for lack of
+memory early in detailed routing, and the second run went on from the same
+global route. Its detailed routing started with far more violations than
+that of the other units (10,632 at the start of the second pass), and the
+router peaked at 15.9 GB. Its worst fast-corner hold endpoint (+6.4 ps) is a
+read-address pin of a mask register file of the bit-flipping decoder.
 
 An earlier layout of the sequencer, on the RTL of commit da4adf8, had only
 +2.5 ps of setup slack after global routing, on a path from ``rst_n`` through
