@@ -1662,22 +1662,23 @@ Detailed routing took four or five passes in every unit that finished and
 most of each run (10 minutes of 16 in the register block, 61 of 75 in the
 statistics unit).
 
-The fast-corner hold slack that detailed routing leaves lies on top of the
-50 ps clock uncertainty of the SDC, and its worst endpoints are of two kinds.
-In the LLR mapper (+15.8 ps) and the statistics unit (+18.5 ps) they are
-enabled flops that load their own output (``stage_cells[84]`` through one
-AO21 back to its D pin), where launch and capture share the clock path, so
-the slack is the clock-to-output and gate delay against the uncertainty and
-the library hold time. In the context manager (+1.8 ps), the output unit (+10.1 ps) and the tracker
-(+11.5 ps) they are write-data and write-address pins of register-file macros, fed
-from a flop or a unit input. Both repairs aimed at 20 ps on global-route
-parasitics, and the 20 worst endpoints after global routing (written by
-``syn/grt_report.tcl``) all had 17.7 ps or more. On the same tracker endpoint
-(``wdata_in[23]`` of the history register file) extraction lowered the
-required time by 15.2 ps and the arrival by 24.5 ps, so the routed wires
-shorten the data path more than the capture clock path. The stock flow has no
-hold repair after detailed routing, so a larger ``HOLD_SLACK_MARGIN`` is the
-means to more fast-corner hold, at the cost of more hold buffers.
+The fast-corner hold slack that detailed routing leaves lies on top of the 50
+ps clock uncertainty of the SDC, and its worst endpoints are of two kinds. In
+the LLR mapper (+15.8 ps) and the statistics unit (+18.5 ps) they are enabled
+flops that load their own output (``stage_cells[84]`` through one AO21 back to
+its D pin), where launch and capture share the clock path, so the slack is the
+clock-to-output and gate delay against the uncertainty and the library hold
+time. In the context manager (+1.8 ps), the scheduler (+6.4 ps, a read
+address), the output unit (+10.1 ps) and the tracker (+11.5 ps) they are data
+and address pins of register-file macros, fed from a flop or a unit input.
+Both repairs aimed at 20 ps on global-route parasitics, and the 20 worst
+endpoints after global routing (written by ``syn/grt_report.tcl``) all had
+17.7 ps or more. On the same tracker endpoint (``wdata_in[23]`` of the history
+register file) extraction lowered the required time by 15.2 ps and the arrival
+by 24.5 ps, so the routed wires shorten the data path more than the capture
+clock path. The stock flow has no hold repair after detailed routing, so a
+larger ``HOLD_SLACK_MARGIN`` is the means to more fast-corner hold, at the
+cost of more hold buffers.
 
 A larger margin was tried on the output unit at commit 8f5ba9f, whose output
 unit and flow configuration are those of the release, by ``make pnr
