@@ -147,7 +147,7 @@ sequencer's event arbiter and in the min-sum datapath's copy count at Z = 8.
 | Formal proofs | all pass | 17 of 17, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager, bit-flipping popcount, statistics counters and error counters), in 89 s on two jobs | `make formal JOBS=2`, this release |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy on an earlier commit whose lines and files they still match (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, this release |
 | CI wall time | half an hour on eight cores | 1,148 s and 4,225 s of processor time with 91 tests, every stage passing, on four cores (`taskset -c 4-7`) in a clean clone with an empty `HOME`, beside a unit layout and the gate-level model build (lint 52 s, elab 12 s, formal 40 s, test 931 s, coverage 2 s, mutants 109 s) | `bash .ci/run`, commit acb03e2 of this release |
-| CI wall time on two cores | two hours | 4,056 s and 7,653 s of processor time with 79 tests, every stage passing, in a clean clone under `taskset -c 6,7` on a loaded machine | `bash .ci/run`, earlier commit df48ffa |
+| CI wall time on two cores | two hours | 2,211 s and 4,222 s of processor time with 91 tests, every stage passing, in a clean clone with an empty `HOME` under `taskset -c 6,7`, beside unit layouts (lint 89 s, elab 25 s, formal 69 s, test 1,832 s, coverage 2 s, mutants 193 s) | `bash .ci/run`, commit 81b8669 of this release |
 
 ## Known issues
 
@@ -180,7 +180,6 @@ every unit.
   release RTL was stopped in synthesis to leave memory to the unit layouts.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
-- CI has not been run on two cores since the commit with 79 tests.
 - In an earlier CI run the first mutant rows of a unit rebuilt most of their
   model (m03 159 s, m23 167 s). A small clean clone did not reproduce it. A
   precompiled header compiled again made every object of its model miss, so
