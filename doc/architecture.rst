@@ -1460,11 +1460,18 @@ run from the global route after the kernel had stopped the first for lack of
 memory. It has 36,203 cells, +1,237.6 / +1,716.1 ps of setup and +73.1 / +9.3
 ps of hold slack at the slow and fast corners, 0 of 37,206 nets unrouted and
 no DRC violation, in 103 minutes over both runs at 11.6 GB. The slot memory
-met setup after global routing with +1,751.0 ps. In the slot memory, the repair after clock-tree synthesis stopped at -96.6 ps on
-the write data of an APP register file, the repair after global routing
-reported +20.0 ps after 1,143 hold buffers, and the report that follows it
-gave -7.9 ps on the same pins. Its detailed routing was stopped in the first
-pass to leave memory to the unit layouts. The parent needs the abstracts of
+met setup after global routing with +1,751.0 ps. In the slot memory, the
+repair after clock-tree synthesis stopped at -96.6 ps on the write data of an
+APP register file, and the repair after global routing reported +20.0 ps
+after 1,143 hold buffers, but the report that follows it gave -7.9 ps on the
+same pins. Its first detailed routing was stopped to leave memory to the unit
+layouts. The second, from the same global route, routed every net (0 of
+21,431 unrouted, no DRC violation) with +1,750.2 / +1,838.3 ps of setup and
++11.8 ps of hold at the slow corner, in 60 minutes over all steps at 9.6 GB.
+It fails at the fast corner with -7.8 ps of hold on 15 write-data pins
+(``wdata_in``) of one tile of the APP register file (``u_app``, column 0),
+each fed straight from a flop of the write-data copies
+(``g_write_data[k].data``). The parent needs the abstracts of
 both blocks and has not been run. The flow make of a part runs with ``-j1``,
 because under ``make -j`` the stock flow asks for ``2_1_floorplan.sdc``, which
 has no rule, before the floorplan step writes it.

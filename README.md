@@ -140,7 +140,7 @@ sequencer's event arbiter and in the min-sum datapath's copy count at Z = 8.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +298.2 ps with an ideal clock before placement, from `fdata_tid` to `fdata_tready`, and -52.3 ps of hold before clock-tree synthesis, from a tracker flop into a macro pin | `make pnr-block-synth`, this release (commit 3624b3d) |
 | Synthesis at Z = 512 | | 1,106,941 cells with 540 macros and 132,729 flops, in 90 minutes of synthesis at 5.7 GB (by unit in the *Microarchitecture*, Synthesis) | `make synth`, commit 7f492db |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock and no buffering, from `fdata_tid` to `fdata_tready`, +703.2 ps between flops, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis | `make synth`, commit 7f492db |
-| Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | ten of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit, syndrome unit, assembler, context manager, sequencer and scheduler, with fast-corner hold from +1.8 to +18.5 ps. Of the min-sum core's three parts at Z = 32 the datapath passes (hold +9.3 ps at the fast corner), the slot memory has not finished and the parent has not been run (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms`, this release (commits da4adf8, c4d5e6b and 3624b3d, each with the release RTL of its unit) |
+| Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | ten of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit, syndrome unit, assembler, context manager, sequencer and scheduler, with fast-corner hold from +1.8 to +18.5 ps. Of the min-sum core's three parts at Z = 32 the datapath passes (hold +9.3 ps at the fast corner), the slot memory is routed without DRC violations but fails fast-corner hold by 7.8 ps, and the parent has not been run (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms`, this release (commits da4adf8, c4d5e6b and 3624b3d, each with the release RTL of its unit) |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 5 minutes | `make gls-reset`, this release (netlist of commit 3624b3d) |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass, 11 minutes with the model build | `make gls-tb`, this release (netlist of commit 3624b3d) |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after 7 exclusion rules (91.4 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
@@ -156,12 +156,11 @@ The block is not released as 1.0, because `make pnr` has not yet passed on
 every unit.
 
 - `make pnr` passes ten of eleven units. The min-sum core is the one left.
-- Of the min-sum core's parts at Z = 32 only the datapath has finished its
-  layout, and it passes. Detailed routing of the slot memory was stopped to
-  leave memory to the other layouts. The slot memory had -7.9 ps of
-  fast-corner hold after global routing, on the write data of a register
-  file. The parent, which needs both blocks'
-  abstracts, has not been run. It would use the slow-corner model of its
+- Of the min-sum core's parts at Z = 32 the datapath passes its layout. The
+  slot memory fails with -7.8 ps of fast-corner hold on 15 write-data pins
+  of one APP register-file tile, fed straight from flops, which the hold
+  repair after global routing reported as met. The parent, which needs both
+  blocks' abstracts, has not been run. It would use the slow-corner model of its
   blocks at both corners, because the stock flow's block abstract gives one
   timing model, so hold at the block pins would not be checked at the fast
   corner.
