@@ -119,8 +119,9 @@ Each figure names the target that measured it. Targets at Z = 512 are the
 product's, and the conditions are those of the test. The RTL of every figure
 marked "this release" is that of commit 1d7fe36, which later commits change
 only in tests, scripts and documents. Figures of an earlier commit say so.
-Commit 7f492db differs from the release RTL only in the reset gate of the
-sequencer's event arbiter and in the min-sum datapath's copy count at Z = 8.
+Commit 3624b3d differs from the release RTL only in the min-sum datapath's
+copy count at Z = 8, which leaves its netlist at Z = 16, 32 and 64 as it is,
+and commit 7f492db also in the reset gate of the sequencer's event arbiter.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -160,14 +161,14 @@ every unit.
   slot memory fails with -7.8 ps of fast-corner hold on 15 write-data pins
   of one APP register-file tile, fed straight from flops, which the hold
   repair after global routing reported as met. The parent, which needs both
-  blocks' abstracts, has not been run. It would use the slow-corner model of its
-  blocks at both corners, because the stock flow's block abstract gives one
+  blocks' abstracts, has not been run. It would use the slow-corner model of
+  its blocks at both corners, because the stock flow's block abstract gives one
   timing model, so hold at the block pins would not be checked at the fast
   corner.
 - Fast-corner hold after routing is thin in some units (context manager
   +1.8 ps, scheduler +6.4 ps, output unit +10.1 ps, tracker +11.5 ps, each at
-  register-file pins), because nothing in the stock flow repairs hold after detailed
-  routing. It lies on top of the SDC's 50 ps clock uncertainty. A repair
+  register-file pins), because nothing in the stock flow repairs hold after
+  detailed routing. It lies on top of the SDC's 50 ps clock uncertainty. A repair
   margin of 40 ps stops at the buffer limit in the output unit, and a layout
   at 30 ps has not finished (*Microarchitecture*, Synthesis).
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
