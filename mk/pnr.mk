@@ -104,8 +104,11 @@ pnr_ms_folder = $(BUILD)/flow_z$(PNR_MS_Z)_$(if $(filter tvn_ms,$(1)),tvn_ms_par
 PNR_MS_PARENT := $(call pnr_ms_folder,tvn_ms)
 
 # A block is synthesized from its own module, whose ports are flat already. UNIT still
-# names it, so that its port delays count from the clock at one of its flops.
-pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)"
+# names it, so that its port delays count from the clock at one of its flops. A block
+# routes on M2 to M5 only, the layers of its power grid, because the parent joins that
+# grid with M6 straps across the block, which the abstract of a block routed higher
+# obstructs (PDN-0006).
+pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)" MAX_ROUTING_LAYER=M5
 
 # The parent reads the blocks from their timing models and not from their sources.
 # Yosys rejects a parameter on a cell whose module came from a timing model, and slang

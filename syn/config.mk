@@ -47,8 +47,11 @@ export HOLD_SLACK_MARGIN = 20
 # the stock share. The tracker stopped after clock-tree synthesis at 1,056 buffers,
 # its first repair pass only half done.
 export REPAIR_BUFFER_PERCENT = 50
+# passes of hold repair after the stock repair on global-route parasitics, for
+# the slack that legalization and rerouting of its buffers take (syn/grt_hold_repair.tcl)
+export HOLD_REPAIR_PASSES = 4
 export PRE_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/grt_hold_repair.tcl
 
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.45
