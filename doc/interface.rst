@@ -484,7 +484,7 @@ Tier 2 reserves one of two sweep slots before its first read is sent, with
 the same waiting rule as a soft buffer. For every sweep read with the right
 length and no fault the block counts the one bits of the codeword and its
 syndrome weight (the number of unsatisfied checks of the 8 Z). For page
-level l the bins are b_i = | ones(i + 1) - ones(i) |, i = 0 to S - 2, where
+level l the bins are b_i = abs(ones(i + 1) - ones(i)), i = 0 to S - 2, where
 ones(i) is the count of sweep read i of that level. Bin i qualifies when
 0 < i < S - 2 and b_i + ``SWEEP_MARGIN`` is below both b_(i-1) and
 b_(i+1), so a flat level never qualifies, even with a margin of 0. The
@@ -659,22 +659,23 @@ every request.
      - ``STATUS``
      - RO
      - 0x1
-     - Bit 0 ``IDLE``: no tag busy, no read ID allocated and no work of a
-       finished request left in the block. Bits 13:8 the number of busy
-       tags. A decode of a cancelled or timed-out request is dropped at its
-       next iteration boundary, so ``IDLE`` can return up to 512 cycles
-       after the last completion has been taken and the last burst has
-       ended.
+     - Bit 0 is ``IDLE``, set when no tag is busy, no read ID is allocated
+       and no work of a finished request is left in the block. Bits 13:8
+       hold the number of busy tags. A decode of a cancelled or timed-out
+       request is dropped at its next iteration boundary, so ``IDLE`` can
+       return up to 512 cycles after the last completion has been taken and
+       the last burst has ended.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - One bit per interrupt event, set by the event.
+     - Bits 6:0, one bit per interrupt event, set by the event.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+     - Bits 6:0. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
+       nonzero.
    * - 0x020
      - ``ERASED_THRESHOLD``
      - RW idle
@@ -778,8 +779,9 @@ A read of ``RETRY_TABLE``, ``LLR_TABLE`` or ``STATS`` holds ``pready`` low
 for two cycles. Every other access completes without wait states.
 
 The counters at 0x040 to 0x05C are 32 bits and wrap. A write that clears one
-of them in the cycle of a new event leaves the counter at 1. Interrupt events 0 to 5 are those of the
-table of meeting requests, and event 6 is a timeout completion.
+of them in the cycle of a new event leaves the counter at 1. Interrupt events
+0 to 5 are those of the table of meeting requests, and event 6 is a timeout
+completion.
 
 An unknown read ID, a wrong length or a read fault of a burst is counted,
 and sets its interrupt bit, after the burst's first beat is taken and no
