@@ -37,8 +37,8 @@ lane n mod Z.
 The matrix has 273 blocks and no 4-cycles at Z = 512 or Z = 64. In every row
 the blocks in even and in odd columns differ in count by at most one.
 ``scripts/gen_code.py`` constructed it from a fixed seed and checks these
-properties. The rank of the parity part and systematic encoding are checked
-with galois by the model tests.
+properties when it writes the package. The rank of the parity part and
+systematic encoding are checked with galois by the model tests.
 
 Encoding
 ~~~~~~~~
@@ -116,11 +116,11 @@ otherwise.
 Layered offset min-sum
 ----------------------
 
-Notation: L(n) is the channel LLR of bit n, A(n) its APP value, and R(e) the
+Below, L(n) is the channel LLR of bit n, A(n) its APP value, and R(e) the
 check-to-variable message of edge e, where an edge is one lane of one block.
 sat(x, m) limits x to -m to +m.
 
-Start of a decode: A(n) = 4 L(n) and R(e) = 0 for every edge. The channel
+A decode starts with A(n) = 4 L(n) and R(e) = 0 for every edge. The channel
 LLR enters the APP domain times four, so one APP unit is a quarter of a
 channel step and the offset can be set in quarter steps. The APP value is 8
 bits and saturates at +-127. A message is a sign and a 5-bit magnitude.
@@ -130,9 +130,10 @@ row r in increasing column order, block position k = 0, 1, ... For each check
 i of the layer and each of its edges e at position k, to bit n:
 
 #. Q(k) = sat(A(n) - R(e), 127).
-#. Over all positions of the check, m1 is the smallest |Q|, k1 the lowest
-   position holding it, m2 the smallest |Q| over the other positions, and
-   S the xor of the signs, where the sign of Q is 1 when Q is negative.
+#. Over all positions of the check, m1 is the smallest magnitude of Q, k1
+   the lowest position holding it, m2 the smallest magnitude over the other
+   positions, and S the xor of the signs, where the sign of Q is 1 when Q is
+   negative.
 #. With offset beta from ``MS_CONFIG`` (0 to 3, in APP units), the
    magnitudes are M1 = min(31, max(0, m1 - beta)) and
    M2 = min(31, max(0, m2 - beta)).
@@ -146,12 +147,11 @@ layers but its result equals this sequential order exactly.
 Stop rule and iteration count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The hard decision of bit n is 1 when A(n) is negative. For each layer two
-flags are formed:
-
-* satisfied: every check of the layer is satisfied by the hard decisions of
-  the APP values as read at the start of the layer (before its update);
-* stable: no hard decision changed in the layer's update.
+The hard decision of bit n is 1 when A(n) is negative. Two flags are formed
+for each layer. A layer is satisfied when every check of the layer is
+satisfied by the hard decisions of the APP values as read at the start of the
+layer, before its update. It is stable when no hard decision changed in the
+layer's update.
 
 A counter counts consecutive layers that are both satisfied and stable. It
 starts at zero for each decode, runs across iteration boundaries, and is
@@ -190,7 +190,7 @@ pilot run. A codeword fails unless its decode ends in the written codeword.
 
 The five raw BER points are 1.90e-2, 1.95e-2, 2.00e-2, 2.05e-2 and 2.10e-2,
 with 2,000 codewords each. They span the floating-point waterfall at Z = 512
-from a failure rate near one half (2.10e-2) down to about 3e-3 (1.90e-2),
+from a failure rate near one half (2.10e-2) down to 4.5e-3 (1.90e-2),
 the lowest rate that 2,000 codewords resolve.
 
 The floating-point decode runs in single precision in the C model, with its
@@ -321,9 +321,10 @@ banks (35 words of 9 Z bits each) are shared by both slots.
      - 537,600
 
 The rejected options are listed below with the bits of one slot and the
-worst ratio found. Rows marked Z = 64 were measured on 400 codewords at raw
-BER 2.0e-2 and 2.2e-2 only, near the top of the Z = 64 waterfall, and the
-others on the five points above.
+worst ratio found. ``make ber`` runs such options through ``--arith`` in
+``BER_FLAGS``. Rows marked Z = 64 were measured on 400 codewords at raw BER
+2.0e-2 and 2.2e-2 only, near the top of the Z = 64 waterfall, and the others
+on the five points above.
 
 .. list-table::
    :header-rows: 1
