@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second set of cases was raised against the
-plan later. Each row gives the failing case, its severity, the fix or the
-reason for none, and the test or run that covers it. A test named here is a
-``make test`` target unless the row says otherwise.
+The plan was reviewed before design work from the requirements and the plan
+alone, and a second set of cases was raised against the plan later. Each row
+gives the failing case, its severity, the fix or the reason for none, and the
+test or run that covers it. A test named here is a ``make test`` target unless
+the row says otherwise.
 
 First review
 ------------
@@ -27,7 +27,8 @@ First review
      - A grant is asked only when the buffer is next and the port is free.
        The guard G covers grant to first beat, K/128 beats, the completion
        path and 32 queued completions.
-     - ``tb_timeout`` (watchdog against commit at the fire cycle), ``tb_budget_edges``, ``ctx_unit``
+     - ``tb_timeout`` (watchdog against commit at the fire cycle),
+       ``tb_budget_edges``, ``ctx_unit``
    * - 2
      - A codeword waiting for its grant when the watchdog fires gets no
        answer, so its output buffer is never freed and both buffers, then the
@@ -36,7 +37,8 @@ First review
      - Every grant request is answered with a grant or a refusal matched on
        tag and generation. The kill reaches the decoders and the output unit,
        and everything dropped releases its buffers.
-     - ``tb_timeout``, ``tb_cancel`` (commit cycle), ``ctx_unit``, ``out_unit`` (refusals), ``make formal`` (every grant request answered)
+     - ``tb_timeout``, ``tb_cancel`` (commit cycle), ``ctx_unit``, ``out_unit``
+       (refusals), ``make formal`` (every grant request answered)
    * - 3
      - Erased pages, faults, wrong-length or killed bursts each keep a hard
        buffer, and the fifth hard burst holds ``fdata_tready`` low forever.
@@ -47,7 +49,9 @@ First review
        submitted. A buffer being written is released at its burst's TLAST,
        never at the kill. An assertion checks that every buffer is free when
        the block is idle.
-     - ``tb_erased``, ``tb_flash_errors``, ``tb_cancel`` (mid-burst), the scheduler checker in every top-level test, ``sched_unit``, ``make formal``
+     - ``tb_erased``, ``tb_flash_errors``, ``tb_cancel`` (mid-burst), the
+       scheduler checker in every top-level test, ``sched_unit``,
+       ``make formal``
    * - 4
      - A burst issued before a block reset arrives after it on a reused read
        ID and streams as the new request's data.
@@ -55,7 +59,8 @@ First review
      - The scrambler seed takes die, page address and codeword index, so a
        misrouted page fails its CRC. The channel sequencer must be flushed
        with the block reset.
-     - ``tb_reset`` (reset with reads outstanding, stale bursts, access in the first cycle after reset)
+     - ``tb_reset`` (reset with reads outstanding, stale bursts, access in the
+       first cycle after reset)
    * - 5
      - A budget at or below G wraps the watchdog counter, and a budget of a
        few cycles is shorter than any timeout path.
@@ -71,7 +76,9 @@ First review
      - The schedule generator works from a cycle model with P stated and
        checks every pending write two layers back, across the wrap, and
        every bank pairing. The iteration length comes from the ROM.
-     - ``ms_schedule`` (the generator replays the ROM through its cycle model), the pending-write assertion of the min-sum checker, ``ms_z64`` and ``ms_z512`` bit-exact
+     - ``ms_schedule`` (the generator replays the ROM through its cycle model),
+       the pending-write assertion of the min-sum checker, ``ms_z64`` and
+       ``ms_z512`` bit-exact
    * - 7
      - Phase one writes a Q block and phase two reads one every cycle, which
        a single-port memory cannot serve.
@@ -84,20 +91,24 @@ First review
      - Medium
      - Each row's even and odd counts differ by at most one. Idle cycles of
        the ROM are counted in the iteration length.
-     - ``code_galois``, matrix construction checks
+     - ``ms_schedule`` (the ROM of this matrix keeps the bank rule, with its
+       idle cycles in the iteration length), ``code_galois`` (rank and
+       encoding). The split itself is checked only by the matrix generator
+       when it writes the package, which no test runs.
    * - 9
      - A soft decode preempted by hard iterations would stop at a point set
        by its remaining cycle budget, which the C model cannot predict.
      - Medium
      - Soft decodes stop at success, at their depth's iteration limit or on
        a kill. The cycle budget belongs to the watchdog alone.
-     - ``ms_z64`` and ``ms_z512`` (preemption in mid-decode, compared bit-exactly)
+     - ``ms_z64`` and ``ms_z512`` (preemption in mid-decode, compared
+       bit-exactly)
    * - 10
      - A hard codeword waits for two streams when a soft codeword takes the
        second output buffer.
      - Medium
      - A soft source takes a buffer only when the other is empty and no hard
-       source waits, with the starvation rule of case 2 below.
+       source waits, with the starvation rule of case 2 of the second review.
      - ``out_unit`` (hard before soft, soft waits for an empty buffer)
    * - 11
      - With 32 reads in flight and a 50 us read time the block delivers
@@ -136,7 +147,8 @@ Second review
      - When few checks remain unsatisfied, the bit-flipping decoder solves
        them as parity-only errors by substitution along the dual diagonal and
        lets the CRC decide.
-     - ``bf_z64`` and ``bf_z512`` (adjacent dual-diagonal pairs), ``make bf_figures``, ``make test-tb_latency_z512`` (outside CI)
+     - ``bf_z64`` and ``bf_z512`` (adjacent dual-diagonal pairs),
+       ``make bf_figures``, ``make test-tb_latency_z512`` (outside CI)
    * - 2
      - Clean pages every 288 cycles keep one output buffer busy at all
        times, so a finished soft decode never finds the other buffer empty
@@ -144,14 +156,17 @@ Second review
      - High
      - Once a hard source has been admitted ahead of a waiting soft source,
        the soft source takes the next free buffer.
-     - ``out_unit`` (steady hard traffic with a soft source waiting), ``tb_soft_backpressure``, ``tb_soft_priority`` (a soft codeword passed over by a bypass codeword streams next)
+     - ``out_unit`` (steady hard traffic with a soft source waiting),
+       ``tb_soft_backpressure``, ``tb_soft_priority`` (a soft codeword passed
+       over by a bypass codeword streams next)
    * - 3
      - The retry-budget rule sends a request to the uncorrectable tier when
        valley search does not fit, although the soft tiers would fit.
      - Medium
      - A tier that does not fit the remaining budget is skipped. Table retry
        uses as many entries as the budget allows.
-     - ``seq_unit`` (skips of tiers 2 and 3 by budget), ``tb_soft`` and ``tb_valley`` (the ladder predicted by the reference model)
+     - ``seq_unit`` (skips of tiers 2 and 3 by budget), ``tb_soft`` and
+       ``tb_valley`` (the ladder predicted by the reference model)
    * - 4
      - The scrambler seed needs a codeword index that no port carries.
      - High
@@ -166,14 +181,15 @@ Second review
      - A failed multi-read tier sets the discard bits of its other reads and
        releases its buffer only after any burst being written ends. Every
        soft beat also names its reservation, so the assembler merges a late
-       burst into no other tier (see the review of the soft path).
+       burst into no other tier (case 1 of the review of the soft path).
      - ``tb_soft_fault``, ``seq_unit``, ``asm_z64``
    * - 6
      - A flash command dropped by a kill before it is sent leaks its read ID.
      - High
      - A command whose read ID is allocated is always sent. Its burst is
        dropped on arrival.
-     - ``make model`` (protocol model), ``tb_cancel`` (cancel before the read issues), ``tb_random``
+     - ``make model`` (protocol model), ``tb_cancel`` (cancel before the read
+       issues), ``tb_random``
    * - 7
      - Tier 0 and tier 1 reads of other tags offered back to back keep a
        start from the record write port of the sequencer, so a new request
@@ -183,7 +199,8 @@ Second review
      - A start or sweep result held for ``StartHoldLimit`` cycles goes
        ahead of the round robin, and no new tier 0 or tier 1 read is picked
        until it is granted. A read claims the port only in its grant cycle.
-     - ``seq_unit`` (starts beside back-to-back table retries), ``tb_start_wait``,
+     - ``seq_unit`` (starts beside back-to-back table retries),
+       ``tb_start_wait``,
        ``tb_sweep_wait`` (sweep results beside table retries and fresh starts)
 
 Review of the soft path
@@ -211,7 +228,8 @@ requirements and the plan alone.
      - Every soft beat carries the tag, generation and tier of its
        reservation, and the assembler merges only beats of the owner. A burst
        discarded by its last beat gives no read done.
-     - ``asm_z64`` and ``asm_z512`` (beats of a non-owning reservation), ``syn_unit``, ``tb_soft_fault``
+     - ``asm_z64`` and ``asm_z512`` (beats of a non-owning reservation),
+       ``syn_unit``, ``tb_soft_fault``
    * - 2
      - A buffer or slot granted in the cycle of a kill of its requester is
        never released, so ``STATUS.IDLE`` never returns and the tag never
@@ -221,14 +239,15 @@ requirements and the plan alone.
        own kill. The sequencer drops a reservation of a killed tag, the
        scheduler withdraws a start in the kill cycle, and the core drops a job
        killed in its start cycle.
-     - ``asm_z64`` (reservations that met their kill), ``trk_unit``, ``seq_unit``, ``sched_unit``, ``ms_z64``
+     - ``asm_z64`` (reservations that met their kill), ``trk_unit``,
+       ``seq_unit``, ``sched_unit``, ``ms_z64``
    * - 3
      - The units' busy bits would refuse a read command on a reused tag after
        its completion was taken.
      - High
      - None needed. The busy bits hold back only the first read of the next
        request on the tag and ``STATUS.IDLE``, and acceptance looks at the
-       context alone, as the interface specification states.
+       context alone, as the *Interface specification*, Requests, states.
      - ``tb_tag_reuse``, ``ctx_unit``
    * - 4
      - A hard codeword that fails the bit-flipping decoder while a soft decode
@@ -239,7 +258,8 @@ requirements and the plan alone.
        load already holding the map port (at most 72 column cycles) delays it.
        The bit-flipping decoder leaves 8.0e-4 of hard codewords at raw BER
        1e-3, under the 1e-3 that the percentile allows.
-     - ``tb_latency_short_z512``, ``make test-tb_latency_z512`` (outside CI), ``make bf_figures``
+     - ``tb_latency_short_z512``, ``make test-tb_latency_z512`` (outside CI),
+       ``make bf_figures``
    * - 5
      - The history rule was stated by send time, which a command held at the
        flash port cannot meet, and two close writes to one die had no stated
@@ -254,7 +274,8 @@ requirements and the plan alone.
      - Medium
      - A bin qualifies only when its width plus the margin is below both
        neighbours, and the offset is computed exactly and saturated once.
-     - ``trk_unit`` (margin edges, margin 0, saturated offsets), ``tb_valley_flat``
+     - ``trk_unit`` (margin edges, margin 0, saturated offsets),
+       ``tb_valley_flat``
    * - 7
      - The cycle at which a statistics clear meets a completion, and what a
        read returns during its wait states, were not stated.
@@ -262,13 +283,15 @@ requirements and the plan alone.
      - A completion taken in the write's access cycle or later counts after
        the clear. A read includes every completion taken before its access.
        Decodes dropped by a kill are not counted.
-     - ``tb_stats`` (completions from 3 cycles before to 4 after the clear), ``stats_unit``,
+     - ``tb_stats`` (completions from 3 cycles before to 4 after the clear),
+       ``stats_unit``,
        ``make test-formal-tvn_stats`` (clear and event register from any count)
    * - 8
      - Statistics counters in a RAM would hold old counts after reset.
      - Medium
      - The counters are flops with reset.
-     - ``stats_unit`` (resets), ``tb_soft_reset`` (statistics read zero after reset)
+     - ``stats_unit`` (resets), ``tb_soft_reset`` (statistics read zero after
+       reset)
    * - 9
      - A write to an idle register in the cycle a read command is taken had no
        stated outcome.
