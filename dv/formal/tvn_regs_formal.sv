@@ -150,6 +150,20 @@ module tvn_regs_formal
     end
   end
 
+  // strobes toward the statistics unit, as its proofs take them
+  logic last_stats_read;
+
+  always_ff @(posedge clk) begin
+    last_stats_read <= stats_table.read;
+  end
+
+  always_comb begin
+    if (!started) begin
+      stats_reads_apart : assert (!(stats_table.read && last_stats_read));
+      stats_one_strobe : assert (!(stats_table.read && stats_table.write));
+    end
+  end
+
   // reachability
   always_comb begin
     if (!started && last_rst_n) begin
