@@ -18,6 +18,7 @@ FORMAL_PROOFS := \
 	tvn_bf_popcount-w576 \
 	tvn_stats-prove \
 	tvn_stats-cover \
+	tvn_stats_carry-prove \
 	tvn_regs-prove \
 	tvn_regs-cover
 
