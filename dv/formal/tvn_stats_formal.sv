@@ -212,10 +212,20 @@ module tvn_stats_formal
     end
   end
 
-  // The unit relies on every carry reaching the register file before the low
-  // part wraps again, 1,024 events later. That margin is taken as given here.
+  // tvn_stats_carry_formal proves for every counter, under the same read
+  // spacing, that a low part never wraps while its carry waits.
+  logic last_access_read = 1'b0;
+
+  always_ff @(posedge clk) begin
+    last_access_read <= access_read;
+  end
+
   always_comb begin
-    if (rst_n && pending && !clear && &low && !full) assume (!carry);
+    assume (!(access_read && last_access_read));
+    if (u_stats.hit_valid[group] && u_stats.hit_index[group] == index && &low && !full &&
+        !clear) begin
+      assume (!carry);
+    end
   end
 
   // previous cycle
