@@ -108,7 +108,12 @@ PNR_MS_PARENT := $(call pnr_ms_folder,tvn_ms)
 # routes on M2 to M5 only, the layers of its power grid, because the parent joins that
 # grid with M6 straps across the block, which the abstract of a block routed higher
 # obstructs (PDN-0006).
-pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)" MAX_ROUTING_LAYER=M5
+pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)" MAX_ROUTING_LAYER=M5 \
+	$(PNR_MS_ARGS_$(1))
+
+# The slot memory's six RAM macros sit in a row along the bottom of its core, which
+# is sized at 20 % so that each macro has a 14 um gap for its pin wires.
+PNR_MS_ARGS_tvn_ms_slot_memory = CORE_UTILIZATION=20 MACRO_PLACEMENT_TCL=$(CURDIR)/syn/ms_slot_macro_place.tcl
 
 # The parent reads the blocks from their timing models and not from their sources.
 # Yosys rejects a parameter on a cell whose module came from a timing model, and slang
@@ -175,7 +180,7 @@ $(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt $(
 $(PNR_MS_PARENT)/floorplan.txt $(PNR_MS_PARENT)/summary.txt: PART = tvn_ms
 
 $(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt): $(PNR_RTL) syn/config.mk \
-	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/floorplan_summary.py pnr-force
+	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/ms_slot_macro_place.tcl syn/floorplan_summary.py pnr-force
 	@mkdir -p $(@D)
 	@echo "synthesis and floorplan of $(PART) at Z = $(PNR_MS_Z), log in $(@D)/floorplan_flow.log"
 ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
@@ -198,7 +203,7 @@ else
 endif
 
 $(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/summary.txt): $(PNR_RTL) syn/config.mk \
-	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/pnr_report.tcl pnr-force
+	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/ms_slot_macro_place.tcl syn/pnr_report.tcl pnr-force
 	@mkdir -p $(@D)
 	@echo "layout $(PART) at Z = $(PNR_MS_Z), log in $(@D)/flow.log"
 ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)

@@ -1,0 +1,34 @@
+# The slot memory routes on M2 to M5 only, and its RAM macros block M1 to M4, so no
+# wire crosses a macro horizontally. The macro placer set the macros in pairs with
+# their pin edges 4 um apart, and global routing could not reach their pins. They
+# are therefore set in one row along the bottom of the core, all in R0 with the pin
+# edge to the left, each behind an equal gap for its pin wires and hold buffers.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+
+set macros {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    lappend macros $inst
+  }
+}
+set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
+
+set width 0
+foreach inst $macros {
+  incr width [[$inst getMaster] getWidth]
+}
+set site [lindex [[lindex [$block getRows] 0] getSite] 0]
+set site_width [$site getWidth]
+set gap [expr { (([$core dx] - $width) / [llength $macros] / $site_width) * $site_width }]
+if { $gap <= 0 } {
+  error "the RAM macros are wider than the core"
+}
+
+set x [expr { [$core xMin] + $gap }]
+foreach inst $macros {
+  log_cmd place_macro -macro_name [$inst getName] \
+    -location [list [expr { double($x) / $dbu }] [expr { double([$core yMin]) / $dbu }]] -orientation R0
+  set x [expr { $x + [[$inst getMaster] getWidth] + $gap }]
+}
