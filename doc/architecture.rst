@@ -1997,10 +1997,23 @@ share a cycle. The proof closes by k-induction at depth 3 (task ``prove``).
        ``no_carry_when_full``
      - The flags agree with the high part.
 
-The proof takes as given that a low part never wraps while its own carry
-waits. The unit relies on the 1,024 events between two carries of one counter
-for this, and the group checker asserts it in the simulation tests, but no
-proof bounds how long a carry can wait behind the others. The words outside
+The proof takes as given, for its watched counter, that a low part never
+wraps while its own carry waits, and that register reads never strobe in two
+cycles running. The carry proof (task ``prove`` of ``tvn_stats_carry``) shows
+the first of these. The solver picks one of the 73 counters and follows its
+carry from the cycle it is raised. Events of all five groups, clears and
+resets are free, the high parts are free, and register reads may strobe in
+every second cycle. While a carry waits, each of the other 72 counters leaves
+the queue at most once, and the engine takes or drops the lowest waiting carry
+in every cycle without a read. A carry is therefore written within 146 cycles,
+and its low part stays at or below 146, far short of the 1,023 events of a
+wrap (``carry_written_before_wrap``, ``low_bounded``). The bound is taken as
+given for another counter only in the cycle that writes its carry, which is
+sound because only one carry is written a cycle, and at 145 the proof fails.
+It closes by k-induction at depth 2 in 18 s on one job. The register block
+proof shows the read spacing (``stats_reads_apart``, ``stats_one_strobe``).
+Without that spacing the property is false, because a read in every cycle
+holds the carry engine for ever. The words outside
 the groups, the read data held between reads and the event timing of the
 context manager and the scheduler are left to the unit and top-level tests.
 The cover task (``cover``) reaches an event and a clear at 0xFFFFFFFF, a carry
@@ -2022,7 +2035,12 @@ On a copy of the tree, the statistics proof fails at step 1 when the
 counters wrap instead of saturating or the groups ignore the clear, and at
 step 2 on ``carry_committed`` when the carry engine never issues. The register
 block proof fails at step 1 when its counters saturate instead of wrapping or
-ignore the clear.
+ignore the clear, and on ``stats_reads_apart`` when a table read may start
+beside a statistics strobe. The carry proof no longer closes when a register
+read holds the carry engine for two cycles or when any write holds it, and a
+simulation of either copy's proof model (``yosys sim``) fails
+``carry_written_before_wrap`` at cycle 2049, when the counter wraps a second
+time with its first carry still waiting.
 
 Build and test flow
 -------------------

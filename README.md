@@ -101,7 +101,7 @@ from Debian, both of which `.ci/run` installs.
 | `make test-tb_stress_aggressive` | The three stress tests with `+stress_aggressive=1` on seeds 201 to 215, or on `STRESS_SEEDS`, ending with `N passed, N failed` (outside CI) |
 | `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about two hours and 6 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
-| `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent, because it has 71,663 cells at Z = 64 and 61,677 at Z = 32, its smallest size, against the 40,000 of one layout |
+| `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent, because it has 72,388 cells at Z = 64 and 61,677 at Z = 32, its smallest size, against the 40,000 of one layout |
 | `make pnr-summary` | One table of the unit layouts already run, failing for any unit without a finished layout |
 | `make pnr-ms-floorplan` | Synthesis and floorplan of the three parts of the min-sum core at Z = 32 |
 | `make gls` | Reset check in Icarus from unknown state, then `tb clean` and `tb hard` in Verilator, on the Z = 64 netlist of `make pnr-block-synth` (outside CI) |
@@ -127,14 +127,14 @@ and commit 7f492db also in the reset gate of the sequencer's event arbiter.
 |---|---|---|---|
 | Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request in flight at a time | `make test-tb_latency_z512`, of an earlier commit |
 | Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords at raw BER 1e-3, beside 4 soft decodes of 2-bit soft reads at raw BER 1.3e-2, one soft request at a time | `make test-tb_latency_short_z512`, this release |
-| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 cycles | `make test-tb_throughput_z512`, this release |
-| Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber`, of an earlier commit |
-| Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 at five raw BER points from 7.5e-3 to 9.0e-3, 2,000 codewords each, Z = 512, reset hard LLR table (table in the *Decoding specification*) | `make ber BER_FLAGS="--hard --unquantized"`, of an earlier commit |
+| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 back-to-back requests, raw BER 1e-3, read time 2,000 to 2,200 cycles | `make test-tb_throughput_z512`, this release |
+| Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 at five raw BER points from 1.90e-2 to 2.10e-2, 2,000 codewords each, Z = 512 (table in the *Decoding specification*) | `make ber`, this release (commit 4e38b0e) |
+| Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 at five raw BER points from 7.5e-3 to 9.0e-3, 2,000 codewords each, Z = 512, reset hard LLR table (table in the *Decoding specification*) | `make ber BER_FLAGS="--hard --unquantized"`, this release (commit 4e38b0e) |
 | Bit-exact with the C model | every decode | min-sum decision, iterations and corrected count at Z = 8, 32, 64 and 512 on hard and soft input, with preemption and kills in the start cycle, the load and the decode, and bit-flipping results likewise | `make test-ms_z8 test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512`, this release |
 | Bounded completion | every request within its budget | held in every top-level test | `make test`, this release |
 | Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 394 starts, 62 of them beside a tier 0 or 1 read grant and 37 held. 188 of the requests, every held start among them, complete OK and their 188 output pages match the model decode. 1,503 cycles on the RTL before the bound | `make test-tb_start_wait`, this release |
 | Sweep-result wait | 13 cycles | 5 cycles over 80 sweep results beside table retries and 887 starts, none held | `make test-tb_sweep_wait`, this release |
-| Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures`, of an earlier commit |
+| Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4, 99.9th percentile 7 passes, C model at Z = 512 over 20,000 codewords | `make bf_figures`, this release (commit 4e38b0e) |
 | Min-sum iteration length | | 314 cycles (273 blocks, 41 idle) | `make test-ms_schedule`, this release |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit`, this release |
 | Synthesis at Z = 64 | | 210,733 cells with 100 macros and 28,444 flops, in 27 minutes to the end of the floorplan (by unit in the *Microarchitecture*, Synthesis) | `make pnr-block-synth`, this release (commit 3624b3d) |
@@ -146,7 +146,7 @@ and commit 7f492db also in the reset gate of the sequencer's event arbiter.
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass, 11 minutes with the model build | `make gls-tb`, this release (netlist of commit 3624b3d) |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after 7 exclusion rules (91.4 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
 | Formal proofs | all pass | 17 of 17, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager, bit-flipping popcount, statistics counters and error counters), in 89 s on two jobs | `make formal JOBS=2`, this release |
-| Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy on an earlier commit whose lines and files they still match (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m14, m15, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, this release |
+| Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy on an earlier commit whose lines and files they still match (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m11, m14, m15, m22, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, this release |
 | CI wall time | half an hour on eight cores | 1,148 s and 4,225 s of processor time with 91 tests, every stage passing, on four cores (`taskset -c 4-7`) in a clean clone with an empty `HOME`, beside a unit layout and the gate-level model build (lint 52 s, elab 12 s, formal 40 s, test 931 s, coverage 2 s, mutants 109 s) | `bash .ci/run`, commit acb03e2 of this release |
 | CI wall time on two cores | two hours | 2,211 s and 4,222 s of processor time with 91 tests, every stage passing, in a clean clone with an empty `HOME` under `taskset -c 6,7`, beside unit layouts (lint 89 s, elab 25 s, formal 69 s, test 1,832 s, coverage 2 s, mutants 193 s) | `bash .ci/run`, commit 81b8669 of this release |
 
@@ -194,7 +194,6 @@ every unit.
   the block, as the *Interface specification*, Reset, requires.
 - The 32-bit counter wrap and the statistics saturation are not tested at
   the top level, because they take 2^32 counted events. Both are proved at
-  the unit level from any count (*Microarchitecture*, Formal proofs). The
-  statistics proof takes as given that a carry reaches the register file
-  before its counter's low part wraps again, which only the simulation
-  checker asserts.
+  the unit level from any count (*Microarchitecture*, Formal proofs), under
+  register reads at most every second cycle, which the register block proof
+  shows.
