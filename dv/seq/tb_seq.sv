@@ -183,6 +183,16 @@ module tb_seq #(
     page_offsets_t offsets;
   } history_write_t;
 
+  // an event port from offer to grant, with its figures in a flood phase
+  typedef struct {
+    longint offered_at;
+    int taken;
+    int held;
+    int wait_longest;
+    longint cycles;
+    longint claims;
+  } wait_track_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic fcmd_valid;
@@ -300,25 +310,15 @@ module tb_seq #(
 
   // starts beside back-to-back table retries of other tags
   bit flood_on = 1'b0;
-  longint start_offered_at = -1;
+  wait_track_t start_track = '{offered_at: -1, default: 0};
   int start_wait_longest = 0;
-  int flood_starts = 0;
-  int flood_held = 0;
-  int flood_wait_longest = 0;
-  longint flood_cycles = 0;
-  longint flood_claims = 0;
 
   // sweep results beside back-to-back table retries of other tags
   bit result_flood_on = 1'b0;
-  longint result_offered_at = -1;
+  wait_track_t result_track = '{offered_at: -1, default: 0};
   int start_taken_wait = -1;
   bit stage1_seen = 1'b0;
   tag_t stage1_seen_tag;
-  int result_flood_results = 0;
-  int result_flood_held = 0;
-  int result_flood_wait_longest = 0;
-  longint result_flood_cycles = 0;
-  longint result_flood_claims = 0;
 
   function automatic int unsigned next_random();
     rng_state ^= rng_state << 13;
@@ -684,8 +684,8 @@ module tb_seq #(
     meet_idle = 0;
     start_held_free = -1;
     sweep_held_free = -1;
-    start_offered_at = -1;
-    result_offered_at = -1;
+    start_track.offered_at = -1;
+    result_track.offered_at = -1;
     stage1_seen = 1'b0;
   endtask
 
@@ -1518,41 +1518,47 @@ module tb_seq #(
     end
   endtask
 
+  // wait of the event taken this cycle, or -1
+  function automatic int track_wait(inout wait_track_t track, input bit valid, input bit ready,
+                                    input bit counting, input case_e held_case);
+    int waited;
+    if (counting) begin
+      track.cycles++;
+      if (record_claimed_now()) track.claims++;
+    end
+    if (!valid) begin
+      track.offered_at = -1;
+      return -1;
+    end
+    if (track.offered_at < 0) track.offered_at = cycle;
+    if (!ready) return -1;
+
+    waited = int'(cycle - track.offered_at);
+    track.offered_at = -1;
+    if (counting) begin
+      track.taken++;
+      if (waited >= StartHoldLimit) begin
+        track.held++;
+        case_hits[held_case]++;
+      end
+      if (waited > track.wait_longest) track.wait_longest = waited;
+    end
+    return waited;
+  endfunction
+
   // Every start is granted within the start wait bound while the job and outcome queues have
   // room. The flood phases take every job and outcome at once, so they always have room there.
   task automatic observe_start_wait();
-    start_taken_wait = -1;
-    if (flood_on) begin
-      flood_cycles++;
-      if (record_claimed_now()) flood_claims++;
-    end
-    if (!start.valid) begin
-      start_offered_at = -1;
-      return;
-    end
-    if (start_offered_at < 0) start_offered_at = cycle;
-    if (start.ready) begin
-      int waited;
-      waited = int'(cycle - start_offered_at);
-      start_offered_at = -1;
-      start_taken_wait = waited;
-      if (waited > start_wait_longest) start_wait_longest = waited;
-      if (flood_on) begin
-        flood_starts++;
-        if (waited >= StartHoldLimit) begin
-          flood_held++;
-          case_hits[CaseStartHeld]++;
-        end
-        if (waited > flood_wait_longest) flood_wait_longest = waited;
-      end
-    end else if ((flood_on || result_flood_on) && cycle - start_offered_at >= StartWaitBound) begin
+    start_taken_wait = track_wait(start_track, start.valid, start.ready, flood_on, CaseStartHeld);
+    if (start_taken_wait > start_wait_longest) start_wait_longest = start_taken_wait;
+    if (start.valid && !start.ready && (flood_on || result_flood_on) &&
+        cycle - start_track.offered_at >= StartWaitBound)
       fail($sformatf(
            "start of tag %0d offered in cycle %0d not granted within %0d cycles",
            start.req.tag,
-           start_offered_at,
+           start_track.offered_at,
            StartWaitBound
            ));
-    end
   endtask
 
   // The same for sweep results, which may also lose a cycle to a held start and up to three
@@ -1560,40 +1566,24 @@ module tb_seq #(
   // cycle without a tier 0 or tier 1 read grant, a held start or an event of its tag in stage 1.
   // The bound alone cannot tell a grant by the hold from a few more cycles in the round robin.
   task automatic observe_result_wait();
-    if (result_flood_on) begin
-      result_flood_cycles++;
-      if (record_claimed_now()) result_flood_claims++;
-    end
-    if (!sweep.result_valid) begin
-      result_offered_at = -1;
-    end else begin
-      if (result_offered_at < 0) result_offered_at = cycle;
-      if (sweep.result_ready) begin
-        int waited;
-        waited = int'(cycle - result_offered_at);
-        result_offered_at = -1;
-        if (result_flood_on) begin
-          result_flood_results++;
-          if (waited >= StartHoldLimit) begin
-            result_flood_held++;
-            case_hits[CaseSweepResultHeld]++;
-          end
-          if (waited > result_flood_wait_longest) result_flood_wait_longest = waited;
-        end
-      end else if (result_flood_on && cycle - result_offered_at >= SweepResultWaitBound) begin
+    void'(track_wait(
+        result_track, sweep.result_valid, sweep.result_ready, result_flood_on, CaseSweepResultHeld
+    ));
+    if (sweep.result_valid && !sweep.result_ready && result_flood_on) begin
+      if (cycle - result_track.offered_at >= SweepResultWaitBound) begin
         fail($sformatf(
              "sweep result of tag %0d offered in cycle %0d not granted within %0d cycles",
              sweep.result_tag,
-             result_offered_at,
+             result_track.offered_at,
              SweepResultWaitBound
              ));
-      end else if (result_flood_on && cycle - result_offered_at >= StartHoldLimit &&
-                   !record_claimed_now() && start_taken_wait < StartHoldLimit &&
+      end else if (cycle - result_track.offered_at >= StartHoldLimit && !record_claimed_now() &&
+                   start_taken_wait < StartHoldLimit &&
                    !(stage1_seen && stage1_seen_tag == sweep.result_tag)) begin
         fail($sformatf(
              "held sweep result of tag %0d offered in cycle %0d passed over in a free cycle",
              sweep.result_tag,
-             result_offered_at
+             result_track.offered_at
              ));
       end
     end
@@ -2303,8 +2293,9 @@ module tb_seq #(
     flash_latency = 60;
     $display(
         "  %0d starts beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
-        flood_starts, flood_claims, flood_cycles, flood_held, flood_wait_longest);
-    if (flood_held < 20) fail("too few starts waited for the record hold");
+        start_track.taken, start_track.claims, start_track.cycles, start_track.held,
+        start_track.wait_longest);
+    if (start_track.held < 20) fail("too few starts waited for the record hold");
 
     // Sweep results of two tags at a time beside the table retries of all the others, so that
     // results wait for the record hold. Kills are left out, because they would end most sweeps
@@ -2329,9 +2320,9 @@ module tb_seq #(
       flash_latency = 60;
       $display(
           "  %0d sweep results beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
-          result_flood_results, result_flood_claims, result_flood_cycles, result_flood_held,
-          result_flood_wait_longest);
-      if (result_flood_held == 0) fail("no sweep result waited for the record hold");
+          result_track.taken, result_track.claims, result_track.cycles, result_track.held,
+          result_track.wait_longest);
+      if (result_track.held == 0) fail("no sweep result waited for the record hold");
     end else begin
       $display("  sweep results beside back-to-back table retries: skipped, no read-level tracker");
     end
