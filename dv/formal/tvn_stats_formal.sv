@@ -24,6 +24,12 @@ module tvn_stats_formal
   localparam int unsigned LowWidth = 10;
   localparam int unsigned HighWidth = CounterWidth - LowWidth;
   localparam int unsigned Words = 128;
+  localparam int unsigned Groups = 5;
+  localparam int unsigned GroupSlots = 32;
+
+  // counter groups of the window's word map
+  localparam int unsigned GroupBase[Groups] = '{0, 8, 16, 32, 64};
+  localparam int unsigned GroupSize[Groups] = '{6, 5, 9, 21, 32};
 
   tvn_stats_if events ();
   tvn_table_if #(.AddrWidth(7)) access ();
@@ -49,7 +55,7 @@ module tvn_stats_formal
   assign access.addr = access_addr;
   assign access.wdata = access_wdata;
 
-  // watched counter, from the window's word map
+  // watched counter
   logic [2:0] group;
   logic [4:0] index;
   logic listed;
@@ -58,25 +64,12 @@ module tvn_stats_formal
     group  = 3'd0;
     index  = watched[4:0];
     listed = 1'b0;
-    if (watched < 7'd6) begin
-      group  = 3'd0;
-      listed = 1'b1;
-    end else if (watched >= 7'd8 && watched < 7'd13) begin
-      group  = 3'd1;
-      index  = 5'(watched - 7'd8);
-      listed = 1'b1;
-    end else if (watched >= 7'd16 && watched < 7'd25) begin
-      group  = 3'd2;
-      index  = 5'(watched - 7'd16);
-      listed = 1'b1;
-    end else if (watched >= 7'd32 && watched < 7'd53) begin
-      group  = 3'd3;
-      index  = 5'(watched - 7'd32);
-      listed = 1'b1;
-    end else if (watched >= 7'd64 && watched < 7'd96) begin
-      group  = 3'd4;
-      index  = 5'(watched - 7'd64);
-      listed = 1'b1;
+    for (int g = 0; g < Groups; g++) begin
+      if (32'(watched) >= GroupBase[g] && 32'(watched) < GroupBase[g] + GroupSize[g]) begin
+        group  = 3'(g);
+        index  = 5'(32'(watched) - GroupBase[g]);
+        listed = 1'b1;
+      end
     end
   end
 
@@ -94,6 +87,11 @@ module tvn_stats_formal
   end
 
   // state of the watched counter inside the unit
+  logic [LowWidth-1:0] group_low[Groups];
+  logic [Groups-1:0] group_carry;
+  logic [Groups-1:0] group_known;
+  logic [Groups-1:0] group_full;
+  logic [GroupSlots-1:0] carry_slots[Groups];
   logic [LowWidth-1:0] low;
   logic carry;
   logic known;
@@ -101,40 +99,20 @@ module tvn_stats_formal
   logic [HighWidth-1:0] high;
   logic [CounterWidth-1:0] value;
 
-  always_comb begin
-    case (group)
-      3'd0: begin
-        low   = u_stats.g_group[0].u_group.low[index[2:0]];
-        carry = u_stats.g_group[0].u_group.carry[index[2:0]];
-        known = u_stats.g_group[0].u_group.known[index[2:0]];
-        full  = u_stats.g_group[0].u_group.full[index[2:0]];
-      end
-      3'd1: begin
-        low   = u_stats.g_group[1].u_group.low[index[2:0]];
-        carry = u_stats.g_group[1].u_group.carry[index[2:0]];
-        known = u_stats.g_group[1].u_group.known[index[2:0]];
-        full  = u_stats.g_group[1].u_group.full[index[2:0]];
-      end
-      3'd2: begin
-        low   = u_stats.g_group[2].u_group.low[index[3:0]];
-        carry = u_stats.g_group[2].u_group.carry[index[3:0]];
-        known = u_stats.g_group[2].u_group.known[index[3:0]];
-        full  = u_stats.g_group[2].u_group.full[index[3:0]];
-      end
-      3'd3: begin
-        low   = u_stats.g_group[3].u_group.low[index];
-        carry = u_stats.g_group[3].u_group.carry[index];
-        known = u_stats.g_group[3].u_group.known[index];
-        full  = u_stats.g_group[3].u_group.full[index];
-      end
-      default: begin
-        low   = u_stats.g_group[4].u_group.low[index];
-        carry = u_stats.g_group[4].u_group.carry[index];
-        known = u_stats.g_group[4].u_group.known[index];
-        full  = u_stats.g_group[4].u_group.full[index];
-      end
-    endcase
+  for (genvar g = 0; g < Groups; g++) begin : g_watch
+    localparam int unsigned SlotWidth = $clog2(GroupSize[g]);
+
+    assign group_low[g]   = u_stats.g_group[g].u_group.low[index[SlotWidth-1:0]];
+    assign group_carry[g] = u_stats.g_group[g].u_group.carry[index[SlotWidth-1:0]];
+    assign group_known[g] = u_stats.g_group[g].u_group.known[index[SlotWidth-1:0]];
+    assign group_full[g]  = u_stats.g_group[g].u_group.full[index[SlotWidth-1:0]];
+    assign carry_slots[g] = GroupSlots'(u_stats.g_group[g].u_group.carry);
   end
+
+  assign low = group_low[group];
+  assign carry = group_carry[group];
+  assign known = group_known[group];
+  assign full = group_full[group];
 
   assign high = u_stats.u_high.g_macros.g_row[0].g_group[0].g_column[0].u_tile.g_128x64.u_macro
       .memory[watched][HighWidth-1:0];
@@ -148,11 +126,9 @@ module tvn_stats_formal
 
   always_comb begin
     waiting = '0;
-    for (int k = 0; k < 6; k++) waiting[k] = u_stats.g_group[0].u_group.carry[k];
-    for (int k = 0; k < 5; k++) waiting[8+k] = u_stats.g_group[1].u_group.carry[k];
-    for (int k = 0; k < 9; k++) waiting[16+k] = u_stats.g_group[2].u_group.carry[k];
-    for (int k = 0; k < 21; k++) waiting[32+k] = u_stats.g_group[3].u_group.carry[k];
-    for (int k = 0; k < 32; k++) waiting[64+k] = u_stats.g_group[4].u_group.carry[k];
+    for (int g = 0; g < Groups; g++) begin
+      for (int k = 0; k < GroupSize[g]; k++) waiting[GroupBase[g]+k] = carry_slots[g][k];
+    end
     if (u_stats.op_valid) waiting[u_stats.op_word] = 1'b0;
 
     lowest = waiting[watched];
