@@ -557,6 +557,8 @@ task automatic test_start_wait();
   int fresh;
   int sent;
   int ok;
+  int met_ok;
+  int held_ok;
   int decoded;
   int history_reads;
   int zero[ReadLevelCount];
@@ -606,12 +608,13 @@ task automatic test_start_wait();
   foreach (sb.all[i])
     if (sb.all[i].complete_cycle - sb.all[i].accept_cycle > longest)
       longest = sb.all[i].complete_cycle - sb.all[i].accept_cycle;
-  ok = 0;
+  ok = start_wait_ok(sb.all);
+  met_ok = start_wait_ok(start_met_requests);
+  held_ok = start_wait_ok(start_held_requests);
   decoded = 0;
   history_reads = 0;
   foreach (zero[i]) zero[i] = 0;
   foreach (sb.all[i]) begin
-    if (sb.all[i].status == StatusOk) ok++;
     if (sb.all[i].status == StatusOk && sb.all[i].outcome != null &&
         sb.all[i].outcome.kind == AttemptDecoded)
       decoded++;
@@ -642,8 +645,7 @@ task automatic test_start_wait();
            ok, sb.all.size(), sb.tier_ok[TierHard], sb.tier_ok[TierRetry], decoded);
   $display("tb start_wait: %0d output pages compared with the model decode", sb.pages_compared);
   $display("tb start_wait: %0d of %0d starts beside a grant and %0d of %0d held starts completed OK",
-           start_wait_ok(start_met_requests), start_met_requests.size(),
-           start_wait_ok(start_held_requests), start_held_requests.size());
+           met_ok, start_met_requests.size(), held_ok, start_held_requests.size());
   $display("tb start_wait: %0d tier 0 reads carried offsets from the die history", history_reads);
 
   foreach (sb.all[i])
@@ -663,9 +665,9 @@ task automatic test_start_wait();
               sb.pages_compared,
               ok
               ));
-  expect_that(2 * start_wait_ok(start_held_requests) >= start_held_requests.size(), $sformatf(
+  expect_that(2 * held_ok >= start_held_requests.size(), $sformatf(
               "at least half of the held starts belong to requests that complete OK (%0d of %0d)",
-              start_wait_ok(start_held_requests),
+              held_ok,
               start_held_requests.size()
               ));
   expect_that(history_reads >= StartWaitHistoryMin, $sformatf(
