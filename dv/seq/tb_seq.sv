@@ -1450,6 +1450,23 @@ module tb_seq #(
     return record_read_offered() && read_alloc.ready;
   endfunction
 
+  // held start or sweep result, until taken
+  task automatic track_hold(inout int held_free, input bit valid, input bit ready,
+                            input bit claimed, input string name, input int tag);
+    if (held_free < 0) return;
+    if (valid && ready) begin
+      if (held_free > held_longest) held_longest = held_free;
+      held_free = -1;
+    end else if (!valid) begin
+      fail($sformatf("held %s withdrawn", name));
+      held_free = -1;
+    end else if (!claimed && ++held_free > HeldFreeLimit) begin
+      fail($sformatf(
+           "%s of tag %0d still held %0d cycles after the read's grant", name, tag, HeldFreeLimit));
+      held_free = -1;
+    end
+  endtask
+
   // A start or sweep result must wait in the grant cycle of a tier 0 or tier 1 read, and go
   // through after it. Cycles of a later read grant do not count against it.
   task automatic observe_meet();
@@ -1470,38 +1487,9 @@ module tb_seq #(
            read_alloc.tag
            ));
 
-    if (start_held_free >= 0) begin
-      if (start.valid && start.ready) begin
-        if (start_held_free > held_longest) held_longest = start_held_free;
-        start_held_free = -1;
-      end else if (!start.valid) begin
-        fail("held start withdrawn");
-        start_held_free = -1;
-      end else if (!claimed && ++start_held_free > HeldFreeLimit) begin
-        fail($sformatf(
-             "start of tag %0d still held %0d cycles after the read's grant",
-             start.req.tag,
-             HeldFreeLimit
-             ));
-        start_held_free = -1;
-      end
-    end
-    if (sweep_held_free >= 0) begin
-      if (sweep.result_valid && sweep.result_ready) begin
-        if (sweep_held_free > held_longest) held_longest = sweep_held_free;
-        sweep_held_free = -1;
-      end else if (!sweep.result_valid) begin
-        fail("held sweep result withdrawn");
-        sweep_held_free = -1;
-      end else if (!claimed && ++sweep_held_free > HeldFreeLimit) begin
-        fail($sformatf(
-             "sweep result of tag %0d still held %0d cycles after the read's grant",
-             sweep.result_tag,
-             HeldFreeLimit
-             ));
-        sweep_held_free = -1;
-      end
-    end
+    track_hold(start_held_free, start.valid, start.ready, claimed, "start", int'(start.req.tag));
+    track_hold(sweep_held_free, sweep.result_valid, sweep.result_ready, claimed, "sweep result",
+               int'(sweep.result_tag));
 
     // the grant of the read meets the events offered in its cycle
     if (claimed) begin
