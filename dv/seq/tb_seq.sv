@@ -2088,6 +2088,16 @@ module tb_seq #(
     end
   endtask
 
+  // ready percentages of the command, job, outcome, read-ID and reservation ports
+  task automatic set_readiness(input int fcmd_pct, input int job_pct, input int outcome_pct,
+                               input int alloc_pct, input int reserve_pct);
+    fcmd_ready_pct = fcmd_pct;
+    job_ready_pct = job_pct;
+    outcome_ready_pct = outcome_pct;
+    alloc_ready_pct = alloc_pct;
+    reserve_ready_pct = reserve_pct;
+  endtask
+
   task automatic run_phase(input string label, input int count, input int budgets, input int bias);
     int reads_before;
     int starts_before;
@@ -2213,21 +2223,13 @@ module tb_seq #(
     run_phase("random table, large budgets", 300, 3, 80);
 
     // backpressure on every output
-    fcmd_ready_pct = 20;
-    job_ready_pct = 25;
-    outcome_ready_pct = 20;
-    alloc_ready_pct = 30;
-    reserve_ready_pct = 30;
+    set_readiness(20, 25, 20, 30, 30);
     kill_per_mille = 20;
     multi_fault_pct = 12;
     entries = '{2, 2, 2, 2, 2, 2, 2};
     set_config(entries, 20, 3, 5, 6, 3);
     run_phase("backpressure, kills", 400, 0, 60);
-    fcmd_ready_pct = 80;
-    job_ready_pct = 75;
-    outcome_ready_pct = 80;
-    alloc_ready_pct = 80;
-    reserve_ready_pct = 70;
+    set_readiness(80, 75, 80, 80, 70);
     kill_per_mille = 8;
     multi_fault_pct = 6;
 
@@ -2266,18 +2268,12 @@ module tb_seq #(
     // hard read failing so that each request climbs all eight retry entries
     entries = '{8, 8, 8, 8, 8, 8, 8};
     set_config(entries, 12, 3, 4, 4, 2);
-    fcmd_ready_pct = 100;
-    job_ready_pct = 100;
-    outcome_ready_pct = 100;
-    alloc_ready_pct = 100;
+    set_readiness(100, 100, 100, 100, 70);
     flash_latency = 3;
     flood_on = 1'b1;
     run_phase("starts beside back-to-back table retries", 300, 6, 0);
     flood_on = 1'b0;
-    fcmd_ready_pct = 80;
-    job_ready_pct = 75;
-    outcome_ready_pct = 80;
-    alloc_ready_pct = 80;
+    set_readiness(80, 75, 80, 80, 70);
     flash_latency = 60;
     $display(
         "  %0d starts beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
@@ -2291,20 +2287,14 @@ module tb_seq #(
     if (EnableTracker) begin
       entries = '{0, 8, 0, 8, 8, 8, 8};
       set_config(entries, 12, 3, 4, 4, 2);
-      fcmd_ready_pct = 100;
-      job_ready_pct = 100;
-      outcome_ready_pct = 100;
-      alloc_ready_pct = 100;
+      set_readiness(100, 100, 100, 100, 70);
       flash_latency = 3;
       kills_on = 1'b0;
       result_flood_on = 1'b1;
       run_phase("sweep results beside back-to-back table retries", 300, 7, 0);
       result_flood_on = 1'b0;
       kills_on = 1'b1;
-      fcmd_ready_pct = 80;
-      job_ready_pct = 75;
-      outcome_ready_pct = 80;
-      alloc_ready_pct = 80;
+      set_readiness(80, 75, 80, 80, 70);
       flash_latency = 60;
       $display(
           "  %0d sweep results beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
