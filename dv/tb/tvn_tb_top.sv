@@ -433,6 +433,7 @@ module tvn_tb_top;
     end else begin
       if (reset_edges > 0) release_cycle = cycle;
       reset_edges = 0;
+      if (!cmd_tready) sb.error("cmd_tready is low out of reset");
       if (!out_tready || !cpl_tready) stalls++;
       if (psel && penable && pready && pwrite) apb_write_cycle = cycle;
       command_step();
