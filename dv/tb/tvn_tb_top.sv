@@ -388,6 +388,9 @@ module tvn_tb_top;
   endfunction
 
   function automatic void output_step();
+    // no gap inside a request
+    if (stream_tag >= 0 && !out_tvalid)
+      sb.error($sformatf("out_tvalid low inside the stream of tag %0d", stream_tag));
     if (out_tvalid && out_tready) begin
       if (stream_tag >= 0 && stream_tag != int'(out_tid))
         sb.error($sformatf(
