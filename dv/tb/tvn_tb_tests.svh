@@ -229,6 +229,17 @@ task automatic drain(int limit = 400000);
   wait_cycles(20);
 endtask
 
+// wait states of an access, two on a table or statistics read
+function automatic int apb_waits(bit write, int addr);
+  int word;
+  word = addr & 'hFFC;
+  if (write) return 0;
+  if ((word >= RegRetryTable && word <= 'h2DC) || (word >= RegLlrTable && word <= 'h69C) ||
+      (word >= RegStats && word <= 'h9FC))
+    return 2;
+  return 0;
+endfunction
+
 task automatic apb_access(bit write, int addr, int unsigned data, output int unsigned read_data,
                           output bit slave_error);
   int waited;
@@ -246,6 +257,14 @@ task automatic apb_access(bit write, int addr, int unsigned data, output int uns
     waited++;
   end while (!pready && waited < 1000);
   if (!pready) sb.error($sformatf("APB access to 0x%03h never completed", addr));
+  else if (rst_n && waited - 1 != apb_waits(write, addr))
+    sb.error($sformatf(
+             "APB %0s of 0x%03h held PREADY low %0d cycles, expected %0d",
+             write ? "write" : "read",
+             addr,
+             waited - 1,
+             apb_waits(write, addr)
+             ));
   read_data   = prdata;
   slave_error = pslverr;
   psel <= 1'b0;
