@@ -910,6 +910,11 @@ task automatic test_stats();
   check_stats();
   $display("tb stats: %s", sb.summary());
 
+  // unlisted words ignore writes
+  for (int word = 0; word < StatsWords; word++)
+    if (!sb.stats_listed(word)) apb_write(RegStats + 4 * word, 32'hFFFF_FFFF);
+  check_stats();
+
   // clear against a completion, one cycle apart each time
   seen = 0;
   for (int offset = -4; offset <= 4; offset++) begin
