@@ -355,6 +355,61 @@ task automatic test_history();
   // QLC middle shares none of the QLC lower levels
   expect_that(sb.same_offsets(later.reads[0].offsets, expected),
               "another page type of die 5 keeps zero offsets on its own levels");
+  history_limits();
+endtask
+
+// A table retry at +122 and -122 is written to die 9, and the next request to die 9 fails
+// its tier 0, valley and first 2-bit soft reads, so that its sweep and soft offsets run past
+// both ends of the DAC range. Clean pages read alike at any offset.
+task automatic history_limits();
+  tvn_tb_request writer;
+  tvn_tb_request climber;
+  bit [1:0] sweep_limits;
+  bit [1:0] soft_limits;
+
+  configure(RegRetryTable, 32'h0000_867A);
+  configure(RegRetryEntries, 32'h444_4441);
+  writer = clean_request(6, 1, 16'hFFFF, 0, 9);
+  add_rule(writer, TierHard, 0, 0, 1);
+  send(writer);
+  wait_done(writer);
+  expect_that(writer.status == StatusOk && writer.tier == TierRetry, $sformatf(
+              "the writer completes OK in table retry (status %0d tier %0d)", writer.status,
+              writer.tier));
+
+  // no table entry, three sweep steps, steps of 15
+  configure(RegRetryEntries, 32'h444_4440);
+  configure(RegSoftSteps, 32'hF0F);
+  configure(RegSweepConfig, 32'h0020_0F03);
+  climber = clean_request(7, 2 * 3 + 1 + Soft2Reads + Soft3Reads, 16'hFFFF, 0, 9);
+  add_rule(climber, TierHard, 0, 0, 1);
+  add_rule(climber, TierValley, 2 * 3, 0, 1);
+  add_rule(climber, TierSoft2, 1, 0, 1);
+  send(climber);
+  wait_done(climber);
+  expect_that(climber.status == StatusOk && climber.tier == TierSoft3, $sformatf(
+              "the climber completes OK in the 3-bit soft tier (status %0d tier %0d, %s)",
+              climber.status, climber.tier, sb.history(climber)));
+
+  // reads at either limit
+  sweep_limits = 0;
+  soft_limits = 0;
+  foreach (climber.reads[i])
+    foreach (climber.reads[i].offsets[k]) begin
+      if (climber.reads[i].tier == TierValley) begin
+        if (climber.reads[i].offsets[k] == 127) sweep_limits[0] = 1;
+        if (climber.reads[i].offsets[k] == -128) sweep_limits[1] = 1;
+      end
+      if (climber.reads[i].tier >= TierSoft2) begin
+        if (climber.reads[i].offsets[k] == 127) soft_limits[0] = 1;
+        if (climber.reads[i].offsets[k] == -128) soft_limits[1] = 1;
+      end
+    end
+  if (EnableTracker)
+    expect_that(sweep_limits == 2'b11 && soft_limits == 2'b11, $sformatf(
+                "sweep and soft reads reach 127 and -128 (sweep %b, soft %b)", sweep_limits,
+                soft_limits));
+  clear_rules();
 endtask
 
 task automatic test_soft_cancel();

@@ -140,12 +140,13 @@ endfunction
 
 // a clean page reads as its codeword at any offset, without a cell model
 function automatic tvn_tb_request clean_request(int tag, int retry_budget = 0,
-                                                int budget_code = 16'hFFFF, int page_type = -1);
+                                                int budget_code = 16'hFFFF, int page_type = -1,
+                                                int die = -1);
   tvn_tb_request request;
   tvn_tb_page page;
   request = new();
   request.tag = tag;
-  request.die = int'(rng.below(32));
+  request.die = die >= 0 ? die : int'(rng.below(32));
   request.page_addr = next_page;
   next_page += 1 + int'(rng.below(5));
   request.cw_index = int'(rng.below(4));
