@@ -1159,6 +1159,7 @@ task automatic test_random();
 endtask
 
 task automatic test_end_to_end();
+  meet_expect_reset_values("reset value");
   mix_clean = 15;
   mix_erased = 5;
   read_jitter = 300;
