@@ -780,6 +780,47 @@ task automatic test_soft_iter_limit();
       apb_read(RegStats + 4 * (StatsIterations + i), value);
       expect_that(value == 0, $sformatf("no min-sum decode reports %0d iterations", i));
     end
+  field_clamps();
+endtask
+
+// field values out of range, used clamped
+task automatic field_clamps();
+  tvn_tb_request noisy;
+  tvn_tb_request swept;
+  int decoded;
+
+  configure(RegIterLimits, 32'h003F_3F00);
+  configure(RegBfConfig, 0);
+  configure(RegRetryEntries, 32'hFFF_FFF0);
+  configure(RegSweepConfig, 32'h0020_0401);
+
+  // hard decodes of one pass and one iteration
+  ber_choices = '{1.0e-3, 2.0e-3};
+  retry_low = 0;
+  retry_high = 0;
+  decoded = sb.completions[StatusOk];
+  run_traffic(8, 4);
+  drain();
+  expect_that(sb.completions[StatusOk] > decoded, "some hard reads decode at the clamped limits");
+
+  // eight table entries, then no tier fits
+  noisy = make_request(free_tag(), CellsNormal, 3.0e-2, 0.0, 10, 16'hFFFF, 1);
+  send(noisy);
+  wait_done(noisy);
+  expect_that(noisy.status == StatusUncorrectable && noisy.reads_used == 9, $sformatf(
+              "a noisy page ends uncorrectable after 8 table retries (status %0d, %0d reads)",
+              noisy.status, noisy.reads_used));
+
+  // two sweep steps a page level
+  swept = clean_request(free_tag(), 2 * 2 + 1, 16'hFFFF, 0);
+  add_rule(swept, TierHard, 0, 0, 1);
+  send(swept);
+  wait_done(swept);
+  if (EnableTracker)
+    expect_that(swept.status == StatusOk && swept.tier == TierValley && swept.reads_used == 6,
+                $sformatf("a valley search of two steps a level (status %0d tier %0d, %0d reads)",
+                          swept.status, swept.tier, swept.reads_used));
+  clear_rules();
 endtask
 
 // back-to-back hard reads while a soft decode finishes, with budgets that leave no room for
