@@ -388,6 +388,9 @@ module tvn_tb_top;
   endfunction
 
   function automatic void output_step();
+    // no gap inside a request
+    if (stream_tag >= 0 && !out_tvalid)
+      sb.error($sformatf("out_tvalid low inside the stream of tag %0d", stream_tag));
     if (out_tvalid && out_tready) begin
       if (stream_tag >= 0 && stream_tag != int'(out_tid))
         sb.error($sformatf(
@@ -433,6 +436,7 @@ module tvn_tb_top;
     end else begin
       if (reset_edges > 0) release_cycle = cycle;
       reset_edges = 0;
+      if (!cmd_tready) sb.error("cmd_tready is low out of reset");
       if (!out_tready || !cpl_tready) stalls++;
       if (psel && penable && pready && pwrite) apb_write_cycle = cycle;
       command_step();
