@@ -112,7 +112,7 @@ pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)
 	$(PNR_MS_ARGS_$(1))
 
 # The slot memory's six RAM macros sit in a row along the bottom of its core, which
-# is sized at 20 % so that each macro has a 14 um gap for its pin wires. Its 3,000
+# is sized at 20 % so that each macro has a 12 um gap for its pin wires. Its 3,000
 # or so macro write pins each need about three hold buffers against the 50 ps
 # library hold time, more than half its instances, so its repair may add up to 80 %.
 # No port is placed on the bottom edge, where pins under the macro row left global

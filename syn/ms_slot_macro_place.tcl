@@ -2,7 +2,8 @@
 # wire crosses a macro horizontally. The macro placer set the macros in pairs with
 # their pin edges 4 um apart, and global routing could not reach their pins. They
 # are therefore set in one row along the bottom of the core, all in R0 with the pin
-# edge to the left, each behind an equal gap for its pin wires and hold buffers.
+# edge to the left, with equal gaps for pin wires and hold buffers between them and
+# at both ends, so that no macro walls in the ports on a side edge.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -21,7 +22,7 @@ foreach inst $macros {
 }
 set site [lindex [[lindex [$block getRows] 0] getSite] 0]
 set site_width [$site getWidth]
-set gap [expr { (([$core dx] - $width) / [llength $macros] / $site_width) * $site_width }]
+set gap [expr { (([$core dx] - $width) / ([llength $macros] + 1) / $site_width) * $site_width }]
 if { $gap <= 0 } {
   error "the RAM macros are wider than the core"
 }
