@@ -1485,7 +1485,26 @@ table from the layouts already run, and fails for a unit that has none.
 
 The flow repairs hold twice, after clock-tree synthesis on placement
 parasitics and after global routing on global-route parasitics, and both
-repairs look at the slow and the fast corner. Nothing repairs hold after
+repairs look at the slow and the fast corner. After the second repair the
+stock flow legalizes the new buffers and routes the moved nets again, and it
+times nothing after that. Where hold buffers crowd the pins of a macro,
+legalization moves cells by up to 16 um and takes most of the margin. In an
+earlier slot memory layout the repair reported +20.0 ps and the routes after
+legalization gave -7.9 ps on the write data of an APP register file.
+``syn/grt_hold_repair.tcl`` therefore legalizes and routes right after the
+stock repair and times hold on the new routes. Below half the margin at
+either corner it repairs hold again and legalizes and routes once more, until
+the slack is back at the margin or ``HOLD_REPAIR_PASSES`` (4) repairs have
+run, and the stock legalization that follows finds nothing to move. Run on the
+global route of that earlier layout, the stock repair and two passes took the
+fast-corner hold slack from -7.9 ps to +6.4, +10.4 and +20.0 ps, with 73, 21
+and 1 buffers. Each repair runs outside an incremental route, as in the stock
+flow, because in this OpenROAD version an incremental route that follows an
+empty one failed with GRT-0183. A pass starts below half the margin, so that a
+repair that ends a little short of the margin, as the stock repair does by up
+to 2.3 ps, is left alone. The ten units laid out before the passes had 17.7
+ps or more after global routing, so the passes would not have run in any of
+them. Nothing repairs hold after
 detailed routing, and the extracted wires of the final layout lower the fast
 corner's hold slack against the global-route estimate, by 16.2 ps in the LLR
 mapper (+20.2 ps after global routing, +4.0 ps after extraction), 15.6 ps in

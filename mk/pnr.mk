@@ -115,10 +115,10 @@ pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)
 # is sized at 20 % so that each macro has a 12 um gap for its pin wires. Its 3,000
 # or so macro write pins each need about three hold buffers against the 50 ps
 # library hold time, more than half its instances, so its repair may add up to 80 %.
-# No port is placed on the bottom edge, where pins under the macro row left global
-# routing with overflow.
+# No port is placed beside the 43 um tall macro row, on the bottom edge or the lowest
+# 50 um of a side edge, because pins there left global routing with overflow.
 PNR_MS_ARGS_tvn_ms_slot_memory = CORE_UTILIZATION=20 MACRO_PLACEMENT_TCL=$(CURDIR)/syn/ms_slot_macro_place.tcl \
-	REPAIR_BUFFER_PERCENT=80 PLACE_PINS_ARGS="-exclude bottom:*"
+	REPAIR_BUFFER_PERCENT=80 PLACE_PINS_ARGS="-exclude bottom:* -exclude left:0-50 -exclude right:0-50"
 
 # The parent reads the blocks from their timing models and not from their sources.
 # Yosys rejects a parameter on a cell whose module came from a timing model, and slang
