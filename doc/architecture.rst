@@ -1330,11 +1330,10 @@ scheduler's own control fall into the top level. The table gives the cells of
 the synthesis report at the slow corner, in which every macro counts as one
 cell. The Z = 64 run (``make pnr-block-synth``) is of the release RTL (commit
 3624b3d) and took 27 minutes to the end of the floorplan at 1.1 GB, beside
-unit layouts. The Z = 512 run (``make synth``) is of commit 7f492db, whose
-RTL differs from the release only in the reset gate of the sequencer's event
-arbiter and in the min-sum datapath's copy count at Z = 8. It took 90 minutes
-of synthesis at 5.7 GB and 97 minutes with its timing. Its rerun on the
-release RTL was stopped in synthesis to leave memory to the unit layouts.
+unit layouts. The Z = 512 run (``make synth``) is of commit 4e38b0e, whose
+RTL is that of the release. It took 67 minutes with its timing at 5.7 GB,
+beside layouts and test runs. At Z = 512 the cells of a unit are the sums over
+its modules in the design hierarchy of the synthesis report.
 
 .. list-table::
    :header-rows: 1
@@ -1346,40 +1345,40 @@ release RTL was stopped in synthesis to leave memory to the unit layouts.
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
      - 72,040
-     - 590,505
+     - 587,947
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Bit-flipping decoder and hard buffer store of the scheduler
      - 39,209
-     - 244,791
+     - 244,793
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
      - 26,003
-     - 25,912
+     - 26,268
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
      - 24,674
-     - 24,581
+     - 24,582
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
      - 6,811
-     - 42,604
+     - 42,605
      - 7,000
      - Z table lookups a column.
    * - Output unit, syndrome unit, assembler, tracker, statistics, registers,
        scheduler control and the top level
      - 41,996
-     - 178,548
+     - 178,975
      - 75,000
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
@@ -1387,7 +1386,7 @@ release RTL was stopped in synthesis to leave memory to the unit layouts.
        are register files.
    * - Total
      - 210,733
-     - 1,106,941
+     - 1,105,170
      - 262,000
      -
 
@@ -1413,9 +1412,9 @@ At Z = 512 the data-path timing after synthesis (``syn/timing.tcl``, run on
 the synthesized netlist with an ideal clock and no buffering) meets 320 MHz.
 The worst setup slack is +297.6 ps, on the same input-to-output path as at
 Z = 64, and the worst path between flops has +703.2 ps, into the syndrome
-engine. No endpoint fails, and none of the worst 3,000, down to +1,505 ps,
+engine. No endpoint fails, and none of the worst 3,000, down to +1,478.9 ps,
 lies in the min-sum core. The reset paths, reported apart because ``rst_n``
-reaches every flop through one net that placement buffers, have +574.4 ps.
+reaches every flop through one net that placement buffers, have +558.5 ps.
 The worst hold slack is -52.3 ps, from the tracker flop into the
 sweep-figure macro as at Z = 64. An earlier run, before every macro input of
 the core came from a register copy per eight tiles, failed by 2,845 ps on

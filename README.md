@@ -120,8 +120,7 @@ product's, and the conditions are those of the test. The RTL of every figure
 marked "this release" is that of commit 1d7fe36, which later commits change
 only in tests, scripts and documents. Figures of an earlier commit say so.
 Commit 3624b3d differs from the release RTL only in the min-sum datapath's
-copy count at Z = 8, which leaves its netlist at Z = 16, 32 and 64 as it is,
-and commit 7f492db also in the reset gate of the sequencer's event arbiter.
+copy count at Z = 8, which leaves its netlist at Z = 16, 32 and 64 as it is.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -139,8 +138,8 @@ and commit 7f492db also in the reset gate of the sequencer's event arbiter.
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles with hard, sweep and soft bursts in turn | `make test-syn_unit`, this release |
 | Synthesis at Z = 64 | | 210,733 cells with 100 macros and 28,444 flops, in 27 minutes to the end of the floorplan (by unit in the *Microarchitecture*, Synthesis) | `make pnr-block-synth`, this release (commit 3624b3d) |
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +298.2 ps with an ideal clock before placement, from `fdata_tid` to `fdata_tready`, and -52.3 ps of hold before clock-tree synthesis, from a tracker flop into a macro pin | `make pnr-block-synth`, this release (commit 3624b3d) |
-| Synthesis at Z = 512 | | 1,106,941 cells with 540 macros and 132,729 flops, in 90 minutes of synthesis at 5.7 GB (by unit in the *Microarchitecture*, Synthesis) | `make synth`, commit 7f492db |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock and no buffering, from `fdata_tid` to `fdata_tready`, +703.2 ps between flops, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis | `make synth`, commit 7f492db |
+| Synthesis at Z = 512 | | 1,105,170 cells with 540 macros and 132,729 flops, in 67 minutes with its timing at 5.7 GB (by unit in the *Microarchitecture*, Synthesis) | `make synth`, this release (commit 4e38b0e) |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock and no buffering, from `fdata_tid` to `fdata_tready`, +703.2 ps between flops, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis | `make synth`, this release (commit 4e38b0e) |
 | Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | ten of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit, syndrome unit, assembler, context manager, sequencer and scheduler, with fast-corner hold from +1.8 to +18.5 ps. Of the min-sum core's three parts at Z = 32 the datapath passes (hold +9.3 ps at the fast corner), the slot memory is routed without DRC violations but fails fast-corner hold by 7.8 ps, and the parent has not been run (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms`, this release (commits da4adf8, c4d5e6b and 3624b3d, each with the release RTL of its unit) |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 5 minutes | `make gls-reset`, this release (netlist of commit 3624b3d) |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass, 11 minutes with the model build | `make gls-tb`, this release (netlist of commit 3624b3d) |
@@ -176,8 +175,6 @@ every unit.
 - `tb_start_wait` and `tb_sweep_wait` cannot run at gate level, because
   their monitors probe interfaces inside `tvn_top`, which the gate-level build
   leaves out.
-- `make synth` at Z = 512 was last run on commit 7f492db. Its run on the
-  release RTL was stopped in synthesis to leave memory to the unit layouts.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
 - In an earlier CI run the first mutant rows of a unit rebuilt most of their
