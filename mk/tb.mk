@@ -188,3 +188,32 @@ test-tb_stress_aggressive: $(COV_Z64)/Vtvn_tb_top
 		else failed=$$((failed + 1)); fi; \
 	 done; \
 	 echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+# the other random top-level tests on a range of seeds, run by hand outside the CI budget
+SEED_TESTS ?= random random_soft
+SEEDS ?= $(shell seq 301 320)
+SEED_RUN := $(TB_BUILD)/seeds
+SEED_RESULTS := $(foreach test,$(SEED_TESTS),$(foreach seed,$(SEEDS),$(SEED_RUN)/$(test)_$(seed).result))
+
+$(SEED_RUN)/%.result: $(COV_Z64)/Vtvn_tb_top
+	@mkdir -p $(SEED_RUN)
+	@seed=$(lastword $(subst _, ,$*)); test=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*); \
+	 start=$$(date +%s); \
+	 $< +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+		+verilator+coverage+file+$(SEED_RUN)/$*.dat >$(SEED_RUN)/$*.log 2>&1; status=$$?; \
+	 rm -f $(SEED_RUN)/$*.dat; \
+	 if [ $$status -eq 0 ] && grep -q "tb $$test: PASS" $(SEED_RUN)/$*.log; then verdict=pass; \
+	 else verdict=fail; fi; \
+	 echo "tb $$test seed $$seed: $$verdict in $$(($$(date +%s) - start)) s"; echo $$verdict >$@
+
+.PHONY: test-tb_seeds
+
+test-tb_seeds: $(COV_Z64)/Vtvn_tb_top
+	@rm -f $(SEED_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(SEED_RESULTS); \
+	 passed=0; failed=0; \
+	 for result in $(SEED_RESULTS); do \
+		if grep -qx pass $$result 2>/dev/null; then passed=$$((passed + 1)); \
+		else failed=$$((failed + 1)); fi; \
+	 done; \
+	 echo "$$passed passed, $$failed failed"; test $$failed -eq 0
