@@ -2247,6 +2247,22 @@ a soft decode. Run two at a time on a loaded machine, a ``tb_stress`` run took
 38 to 197 s. ``make test-tb_stress_aggressive`` runs the same set, and
 ``STRESS_SEEDS`` names other seeds.
 
+The same mode passed on seeds 216 to 275, all 180 runs, on the release RTL
+(commit 1d7fe36). The longest run took 362,440 cycles. These runs sent 656
+cancels at a completion and planned 6,554 faulted or late soft reads, and
+``tb_stress_reset`` pulsed 221 resets, 108 of them aimed at a soft decode.
+Run two at a time on a loaded machine, a ``tb_stress`` run took 51 to 107 s,
+a ``tb_stress_soft`` run 28 to 58 s and a ``tb_stress_reset`` run 31 to
+113 s.
+
+``make test-tb_seeds`` runs other top-level tests on a range of seeds in the
+same way, without the aggressive mode. On the same RTL ``tb_random`` and
+``tb_random_soft`` passed on seeds 301 to 320 (40 runs), and ``tb_stress``,
+``tb_stress_soft``, ``tb_stress_reset``, ``tb_flash_errors``,
+``tb_soft_backpressure``, ``tb_stats``, ``tb_clean``, ``tb_erased``,
+``tb_hard``, ``tb_retry``, ``tb_uncorrectable``, ``tb_budget_zero`` and
+``tb_soft_iter_limit`` passed on seeds 301 to 305 (65 runs).
+
 An earlier run of this mode stopped ``tb_stress_reset`` on seed 203 at the
 scheduler checker's soft response latency just after a short reset. This was
 a fault of the checker, which is fixed and covered by
