@@ -1436,16 +1436,16 @@ clock tree. Counted from the port, every input took the whole insertion delay
 as hold, and hold repair in the LLR mapper stopped at its buffer limit at -85
 ps.
 
-The min-sum core is laid out at Z = 32 (``PNR_Z_tvn_ms``), where synthesis
-gives it 61,677 cells against 71,663 at Z = 64, the fewest of any size but
-still over 40,000. Below Z = 32 the RAM wrappers keep arrays of up to 4,096
+The min-sum core is laid out at Z = 32 (``PNR_Z_tvn_ms``), where its three
+parts synthesize to 61,483 cells, against 72,388 for the whole core at Z = 64,
+the fewest of any size but still over 40,000. Below Z = 32 the RAM wrappers keep arrays of up to 4,096
 bits in flops, and the core grows to 104,087 cells at Z = 16. Its flat ports
 take their widths from the core and its interfaces alone, because ``tvn_syn``
 stops the elaboration of ``tvn_top`` below Z = 64.
 
 ``make pnr-ms`` lays the core out in three parts at Z = 32 as hierarchical
 blocks of the stock flow. The datapath (28,182 cells) and the slot memory
-(12,574 cells and 6 macros, one layout for both slots) are laid out alone, and
+(12,580 cells and 6 macros, one layout for both slots) are laid out alone, and
 the rest of the core (8,141 cells and 18 RAM macros) is laid out as their parent,
 which places the three block instances as macros and routes the wires between
 them. A block alone sees only the port delays of the SDC, and the parent times
@@ -1453,27 +1453,44 @@ each block with one model of the slow corner at both corners, because the
 stock flow reads one model per block. ``make pnr-ms-floorplan`` has taken each
 part through synthesis and floorplan.
 
-The layouts of the two blocks ran at commit c4d5e6b, whose min-sum RTL at
-Z = 32 gives the same netlist as the release. The datapath passes, in a second
-run from the global route after the kernel had stopped the first for lack of
-memory. It has 36,203 cells, +1,237.6 / +1,716.1 ps of setup and +73.1 / +9.3
-ps of hold slack at the slow and fast corners, 0 of 37,206 nets unrouted and
-no DRC violation, in 103 minutes over both runs at 11.6 GB. The slot memory
-met setup after global routing with +1,751.0 ps. In the slot memory, the
-repair after clock-tree synthesis stopped at -96.6 ps on the write data of an
-APP register file, and the repair after global routing reported +20.0 ps
-after 1,143 hold buffers, but the report that follows it gave -7.9 ps on the
-same pins. Its first detailed routing was stopped to leave memory to the unit
-layouts. The second, from the same global route, routed every net (0 of
-21,431 unrouted, no DRC violation) with +1,750.2 / +1,838.3 ps of setup and
-+11.8 ps of hold at the slow corner, in 60 minutes over all steps at 9.6 GB.
-It fails at the fast corner with -7.8 ps of hold on 15 write-data pins
-(``wdata_in``) of one tile of the APP register file (``u_app``, column 0),
-each fed straight from a flop of the write-data copies
-(``g_write_data[k].data``). The parent needs the abstracts of
-both blocks and has not been run. The flow make of a part runs with ``-j1``,
-because under ``make -j`` the stock flow asks for ``2_1_floorplan.sdc``, which
-has no rule, before the floorplan step writes it.
+A block routes on M2 to M5 only, the layers of its own power grid, and the
+parent joins that grid with M6 straps across the block. With both blocks
+routed up to M7, the parent's power grid stopped with PDN-0006, because their
+abstracts obstruct M6 and M7 over the whole block. The RAM macros obstruct M1
+to M4, so with M5 on top no wire can cross a macro horizontally. In the slot
+memory the macro placer had set the macros in pairs with their pin edges 4 um
+apart, and global routing ended with an overflow of 6,612. The slot memory
+therefore places its six macros itself (``syn/ms_slot_macro_place.tcl``), in
+one row along the bottom of a core sized at 20 % utilization, all with the
+pin edge to the left and with 12 um gaps between them and at both ends. No
+port is placed on the bottom edge or on the lowest 50 um of a side edge.
+Ports under the macro row had left an overflow of 126, and ports walled in
+by a macro against the core edge one of 3,929. The write-data pins of its
+register files need about three hold buffers each against the 50 ps library
+hold time, and in one of these trials the repair after clock-tree synthesis
+stopped the flow at the buffer limit of half the instances (RSZ-0060, 8,260
+buffers). Its repair may therefore add buffers up to 80 % of its instances.
+
+The datapath block ran by ``make pnr-ms`` at commit 4e38b0e, whose flow
+configuration for it is that of the release. It passes with 35,936 cells, +1,239.9 / +1,716.0 ps of
+setup and +69.6 / +13.5 ps of hold slack at the slow and fast corners, 0 of
+36,937 nets unrouted and no DRC violation, in 62 minutes at 12.1 GB. Its hold
+slack after global routing was +20.1 ps, so no hold pass ran.
+The slot memory block ran by its own target
+(``build/flow_z32_tvn_ms_slot_memory/summary.txt``) at commit 31a8f1e, with
+the block arguments of commit 945776d given on the command line. It passes with 21,603 cells and
+6 macros, +1,628.8 / +1,791.8 ps of setup and +82.0 / +0.7 ps of hold slack,
+0 of 22,662 nets unrouted and no DRC violation, in 38 minutes at 10.4 GB. The
+repair after clock-tree synthesis met the margin with 8,175 hold buffers and
+the one after global routing added 398. The hold slack after global routing
+was +20.1 ps, so no hold pass ran, and detailed routing took 19.4 ps of it on
+the write data of an APP register file (``wdata_in[7]`` of column 2).
+
+@PARENT@
+
+The flow make of a part runs with ``-j1``, because under ``make -j`` the stock
+flow asks for ``2_1_floorplan.sdc``, which has no rule, before the floorplan
+step writes it.
 
 A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
@@ -1562,8 +1579,10 @@ UNITS=<unit> PNR_CORES=2``. The first six rows ran at commit da4adf8, with ten
 layouts and two syntheses side by side at a load average of 15 to 21. The
 assembler, the context manager and the scheduler ran at commit c4d5e6b and
 the sequencer at 3624b3d, beside up to six other layouts, two syntheses and
-test runs, with part of their memory swapped out. Each unit's RTL, flow configuration and
-SDC are those of the release.
+test runs, with part of their memory swapped out. Each unit's RTL and SDC are
+those of the release. Their flow configuration is that of the release but for
+the hold passes after global routing, which would not have run in any of
+them. The min-sum core's parts ran at Z = 32 as its section above gives.
 Cells are standard cells after routing, fill, tap and tie cells not counted.
 The run time is the wall time of all flow steps, and the peak memory is that
 of the largest step.
@@ -1659,7 +1678,23 @@ of the largest step.
      - 0 of 49,035
      - 0
      - 155 min in two runs, 15.9 GB
-
+   * - Min-sum datapath (``tvn_ms_datapath``), Z = 32
+     - 35,936
+     - 0
+     - +1,239.9 / +1,716.0 ps
+     - +69.6 / +13.5 ps
+     - 0 of 36,937
+     - 0
+     - 62 min, 12.1 GB
+   * - Min-sum slot memory (``tvn_ms_slot_memory``), Z = 32
+     - 21,603
+     - 6
+     - +1,628.8 / +1,791.8 ps
+     - +82.0 / +0.7 ps
+     - 0 of 22,662
+     - 0
+     - 38 min, 10.4 GB
+@PARENTROW@
 The scheduler has 39,171 cells after synthesis, and placement and hold repair
 bring it to 48,055. Its first run was stopped by the kernel for lack of
 memory early in detailed routing, and the second run went on from the same

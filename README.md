@@ -102,7 +102,7 @@ from Debian, both of which `.ci/run` installs.
 | `make test-tb_seeds` | `tb_random` and `tb_random_soft`, or the Z = 64 tests named in `SEED_TESTS`, on seeds 301 to 320, or on `SEEDS`, ending with `N passed, N failed` (outside CI) |
 | `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about two hours and 6 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
-| `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent, because it has 72,388 cells at Z = 64 and 61,677 at Z = 32, its smallest size, against the 40,000 of one layout |
+| `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent, because it has 72,388 cells at Z = 64 and its parts 61,483 at Z = 32, its smallest size, against the 40,000 of one layout |
 | `make pnr-summary` | One table of the unit layouts already run, failing for any unit without a finished layout |
 | `make pnr-ms-floorplan` | Synthesis and floorplan of the three parts of the min-sum core at Z = 32 |
 | `make gls` | Reset check in Icarus from unknown state, then `tb clean` and `tb hard` in Verilator, on the Z = 64 netlist of `make pnr-block-synth` (outside CI) |
@@ -178,11 +178,12 @@ every unit.
   leaves out.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
-- In an earlier CI run the first mutant rows of a unit rebuilt most of their
-  model (m03 159 s, m23 167 s). A small clean clone did not reproduce it. A
-  precompiled header compiled again made every object of its model miss, so
-  objects are now keyed on a checksum of the header, and in this release's
-  CI run m03 built in 14 s and m23 in 11 s. The first trigger was not
+- In an earlier two-core CI run (commit df48ffa) the first mutant rows of a
+  unit rebuilt most of their model (m23 192 s, m03 181 s of processor time).
+  A small clean clone did not reproduce it. A precompiled header compiled
+  again made every object of its model miss, so objects are now keyed on a
+  checksum of the header, and in this release's CI run (commit 945776d) m03
+  built in 13 s and m23 in 10 s. The first trigger was not
   found, and a fault that changes a generated header still rebuilds its
   whole model.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
