@@ -120,6 +120,9 @@ pnr_ms_block_args = UNIT=$(1) DESIGN_NAME=$(1) VERILOG_TOP_PARAMS="Z $(PNR_MS_Z)
 PNR_MS_ARGS_tvn_ms_slot_memory = CORE_UTILIZATION=20 MACRO_PLACEMENT_TCL=$(CURDIR)/syn/ms_slot_macro_place.tcl \
 	REPAIR_BUFFER_PERCENT=80 PLACE_PINS_ARGS="-exclude bottom:* -exclude left:0-50 -exclude right:0-50"
 
+# The parent's 9,000 cells fill 1 % of its core, and in timing-driven global placement
+# the overflow swung between 0.3 and 0.7 for 3,800 iterations, so it places without
+# the timing and routability modes.
 # The parent reads the blocks from their timing models and not from their sources.
 # Yosys rejects a parameter on a cell whose module came from a timing model, and slang
 # passes every parameter of a blackboxed source to its cells, so the block sources are
@@ -129,7 +132,8 @@ PNR_MS_PARENT_TOP := $(call pnr_folder,tvn_ms)/top.sv
 PNR_MS_PARENT_RTL := $(filter-out $(foreach block,$(PNR_MS_BLOCKS),%/$(block).sv),$(PNR_RTL))
 PNR_MS_PARENT_ARGS = UNIT=tvn_ms UNIT_TOP=$(CURDIR)/$(PNR_MS_PARENT_TOP) BLOCKS="$(PNR_MS_BLOCKS)" \
 	VERILOG_FILES="$(addprefix $(CURDIR)/,$(PNR_MS_PARENT_RTL) $(PNR_MS_PARENT_TOP))" \
-	SYNTH_SLANG_ARGS=-Wno-error=undefined-param-override MACRO_PLACEMENT_TCL=$(CURDIR)/syn/ms_macro_place.tcl
+	SYNTH_SLANG_ARGS=-Wno-error=undefined-param-override MACRO_PLACEMENT_TCL=$(CURDIR)/syn/ms_macro_place.tcl \
+	GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0
 pnr_ms_args = $(if $(filter tvn_ms,$(1)),$(PNR_MS_PARENT_ARGS),$(call pnr_ms_block_args,$(1)))
 pnr_ms_flow = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(call pnr_ms_folder,$(1)) FLOW_VARIANT=z$(PNR_MS_Z) Z=$(PNR_MS_Z) \
