@@ -2216,83 +2216,64 @@ prints the wall time and processor time of each stage as it ends and again
 at the end. The formal stage runs alone, because every proof has a
 wall-clock limit.
 
-The table gives two runs, each in a clean clone with an empty ``HOME``. The
-eight-core run is of commit 845384c with 86 tests, while one synthesis ran
-beside it. The two-core run is of commit df48ffa with 79 tests, under
-``taskset -c 6,7``, while other builds held the load average of the eight
-cores between 25 and 28, and every stage passed. For the eight-core run only
-the processor time of the test and mutant stages was recorded.
+The table gives two runs of this release, each in a clean clone with an
+empty ``HOME``. The four-core run is of commit 779aa32 under ``taskset -c
+0-3``, beside the layout of the min-sum parent and the two-core run. The
+two-core run is of commit 4652fc1, whose tests are those of 779aa32, under
+``taskset -c 6,7``, beside the same layout and the four-core run. Both ran 91
+tests, and every stage passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Eight cores, wall
-     - Eight cores, processor
+     - Four cores, wall
+     - Four cores, processor
      - Two cores, wall
      - Two cores, processor
    * - lint
-     - 55 s
-     -
-     - 137 s
-     - 254 s
+     - 41 s
+     - 158 s
+     - 79 s
+     - 157 s
    * - elab
-     - 22 s
-     -
-     - 45 s
-     - 85 s
+     - 12 s
+     - 43 s
+     - 26 s
+     - 50 s
    * - formal
-     - 49 s
-     -
-     - 129 s
-     - 216 s
+     - 50 s
+     - 144 s
+     - 83 s
+     - 163 s
    * - test
-     - 963 s
-     - 6,016 s
-     - 2,498 s
-     - 4,778 s
+     - 1,017 s
+     - 3,802 s
+     - 1,912 s
+     - 3,706 s
    * - coverage
-     - 4 s
-     -
-     - 4 s
      - 2 s
+     - 1 s
+     - 2 s
+     - 1 s
    * - mutants
-     - 422 s
-     - 2,756 s
-     - 1,243 s
-     - 2,318 s
+     - 112 s
+     - 400 s
+     - 212 s
+     - 417 s
    * - Total
-     - 1,515 s
-     - 9,360 s
-     - 4,056 s
-     - 7,653 s
+     - 1,234 s
+     - 4,548 s
+     - 2,314 s
+     - 4,494 s
 
-A run of this release (commit 1dc2748, 90 tests), in a clean clone with an
-empty ``HOME`` under ``taskset -c 0-5`` beside unit layouts, took 1,389 s and
-7,213 s of processor time: lint 60 s (286 s), elab 17 s (76 s), formal 38 s
-(131 s), test 938 s (4,809 s), coverage 3 s (2 s) and mutants 333 s
-(1,909 s). Its ``build/`` held 1.5 GB at the end.
-
-The two-core run used about 1.9 s of processor time a second of wall time.
-At that rate the 9,360 s of the eight-core run would take about 83 minutes on
-two cores. A CI run holds at most 1.7 GB in ``build/``, the compiler cache
-included, and on two cores 374 MB of it were mutant copies.
-
-In the two-core run the first mutant rows of a unit rebuilt most of their
-model (m23 192 s, m03 181 s and m27 176 s of processor time), while some later
-rows mostly hit the cache (m25 18 s, m36 13 s, m40 21 s). In a separate run
-from a built tree, 95 % of the compiles were found in the cache. This was not
-reproduced in a clean clone of this release. There ``make test`` of
-``seq_unit``, ``sched_unit``, ``asm_z64`` and ``asm_z512`` on two jobs,
-followed by the ten mutant rows of those units on two jobs, found 94 % of the
-rows' compiles in the cache, and no row but m35 missed more than 7 (m03 2 of
-130, m23 4 of 100, m27 5 of 100, m33 1 of 26). A precompiled header compiled
-again after its objects were stored gives a whole-model rebuild like those seen
-in CI, as the table under Model builds shows, and the checksum removes it.
-Whether that is what happened in CI is not known. With and without the
-checksum these runs missed the same compiles, and ``make test`` took 315 s and
-295 s of processor time on the shared machine. A full CI run with the checksum
-has not been made.
+In an earlier two-core run (commit df48ffa) the first mutant rows of a unit
+rebuilt most of their model (m23 192 s, m03 181 s and m27 176 s of processor
+time), while later rows mostly hit the cache. A precompiled header compiled
+again after its objects were stored gives such a whole-model rebuild, as the
+table under Model builds shows, so objects are keyed on a checksum of the
+header. Whether that was the trigger in CI is not known. In the four-core run
+above m03 built in 12 s, m23 in 13 s and m27 in 22 s.
 
 Stress runs outside the test list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -145,10 +145,10 @@ copy count at Z = 8, which leaves its netlist at Z = 16, 32 and 64 as it is.
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 5 minutes | `make gls-reset`, this release (netlist of commit 3624b3d) |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass, 11 minutes with the model build | `make gls-tb`, this release (netlist of commit 3624b3d) |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after 7 exclusion rules (91.4 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
-| Formal proofs | all pass | 17 of 17, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager, bit-flipping popcount, statistics counters and error counters), in 89 s on two jobs | `make formal JOBS=2`, this release |
+| Formal proofs | all pass | 18 of 18, all by k-induction or cover (FIFO, scheduler buffers, read tracker, context manager, bit-flipping popcount, statistics counters, statistics carries and error counters), in 50 s on four cores | formal stage of `bash .ci/run`, this release (commit 779aa32) |
 | Mutants | every row killed or proved, at most two waived | 31 rows run: 29 killed, m12 and m39 proved equivalent by eqy on an earlier commit whose lines and files they still match (`dv/mutants/known_survivors.tsv`, `make mutant-proofs`), none waived. m02, m06, m09, m11, m14, m15, m22, m29 and m38 retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run`, this release |
-| CI wall time | half an hour on eight cores | 1,148 s and 4,225 s of processor time with 91 tests, every stage passing, on four cores (`taskset -c 4-7`) in a clean clone with an empty `HOME`, beside a unit layout and the gate-level model build (lint 52 s, elab 12 s, formal 40 s, test 931 s, coverage 2 s, mutants 109 s) | `bash .ci/run`, commit acb03e2 of this release |
-| CI wall time on two cores | two hours | 2,211 s and 4,222 s of processor time with 91 tests, every stage passing, in a clean clone with an empty `HOME` under `taskset -c 6,7`, beside unit layouts (lint 89 s, elab 25 s, formal 69 s, test 1,832 s, coverage 2 s, mutants 193 s) | `bash .ci/run`, commit 81b8669 of this release |
+| CI wall time | half an hour on eight cores | 1,234 s and 4,548 s of processor time with 91 tests, every stage passing, on four cores (`taskset -c 0-3`) in a clean clone with an empty `HOME`, beside a layout and a second CI run (lint 41 s, elab 12 s, formal 50 s, test 1,017 s, coverage 2 s, mutants 112 s) | `bash .ci/run`, commit 779aa32 of this release |
+| CI wall time on two cores | two hours | 2,314 s and 4,494 s of processor time with 91 tests, every stage passing, in a clean clone with an empty `HOME` under `taskset -c 6,7`, beside a layout and a second CI run (lint 79 s, elab 26 s, formal 83 s, test 1,912 s, coverage 2 s, mutants 212 s) | `bash .ci/run`, commit 4652fc1 of this release, whose tests are those of 779aa32 |
 
 ## Known issues
 
@@ -182,8 +182,8 @@ every unit.
   unit rebuilt most of their model (m23 192 s, m03 181 s of processor time).
   A small clean clone did not reproduce it. A precompiled header compiled
   again made every object of its model miss, so objects are now keyed on a
-  checksum of the header, and in this release's CI run (commit 945776d) m03
-  built in 13 s and m23 in 10 s. The first trigger was not
+  checksum of the header, and in this release's CI run (commit 779aa32) m03
+  built in 12 s and m23 in 13 s. The first trigger was not
   found, and a fault that changes a generated header still rebuilds its
   whole model.
 - A budget of G + 1 cannot be encoded, because budgets are multiples of 64
