@@ -1486,7 +1486,23 @@ the one after global routing added 398. The hold slack after global routing
 was +20.1 ps, so no hold pass ran, and detailed routing took 19.4 ps of it on
 the write data of an APP register file (``wdata_in[7]`` of column 2).
 
-@PARENT@
+The parent (8,141 cells, 18 register files and the three block instances)
+ran at commit 945776d from the abstracts of these two block layouts, by the
+parent step of ``make pnr-ms``. Its floorplan and power grid pass. In
+timing-driven global placement its overflow swung between 0.3 and 0.7 for
+3,800 iterations, and the run was stopped. A second run from the same
+floorplan, placing without the timing and routability modes
+(``GPL_TIMING_DRIVEN`` and ``GPL_ROUTABILITY_DRIVEN``, now set for the parent),
+placed its cells in 2 minutes and passed clock-tree synthesis with no setup
+violation and with 1,364 hold buffers at the 20 ps margin. Its global routing
+had not finished when these figures were taken. It ran extra iterations to
+remove overflow, with 11,162 congested grid cells after 5 of them and 3,188
+after 10, all in the 9.5 um channels beside the datapath block. The core is
+sized at 30 % utilization from the cells and macros, and the three blocks
+fill its width but for 38 um. A trial at 20 % utilization, which widens the
+channels, failed setup by 334 ps on the ``load_ready`` port in the repair
+after clock-tree synthesis and was stopped. A wider core, or blocks set
+above one another, is the next step.
 
 The flow make of a part runs with ``-j1``, because under ``make -j`` the stock
 flow asks for ``2_1_floorplan.sdc``, which has no rule, before the floorplan
@@ -1694,7 +1710,6 @@ of the largest step.
      - 0 of 22,662
      - 0
      - 38 min, 10.4 GB
-@PARENTROW@
 The scheduler has 39,171 cells after synthesis, and placement and hold repair
 bring it to 48,055. Its first run was stopped by the kernel for lack of
 memory early in detailed routing, and the second run went on from the same

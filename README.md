@@ -141,7 +141,7 @@ copy count at Z = 8, which leaves its netlist at Z = 16, 32 and 64 as it is.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +298.2 ps with an ideal clock before placement, from `fdata_tid` to `fdata_tready`, and -52.3 ps of hold before clock-tree synthesis, from a tracker flop into a macro pin | `make pnr-block-synth`, this release (commit 3624b3d) |
 | Synthesis at Z = 512 | | 1,105,170 cells with 540 macros and 132,729 flops, in 67 minutes with its timing at 5.7 GB (by unit in the *Microarchitecture*, Synthesis) | `make synth`, this release (commit 4e38b0e) |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock and no buffering, from `fdata_tid` to `fdata_tready`, +703.2 ps between flops, no failing endpoint, and -52.3 ps of hold before clock-tree synthesis | `make synth`, this release (commit 4e38b0e) |
-| Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | ten of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit, syndrome unit, assembler, context manager, sequencer and scheduler, with fast-corner hold from +1.8 to +18.5 ps. Of the min-sum core's three parts at Z = 32 the datapath passes (hold +9.3 ps at the fast corner), the slot memory is routed without DRC violations but fails fast-corner hold by 7.8 ps, and the parent has not been run (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms`, this release (commits da4adf8, c4d5e6b and 3624b3d, each with the release RTL of its unit) |
+| Unit layout | every net routed, no DRC violation, setup and hold slack 0 or more at both corners | ten of eleven units pass at Z = 64: register block, tracker, output unit, LLR mapper, statistics unit, syndrome unit, assembler, context manager, sequencer and scheduler, with fast-corner hold from +1.8 to +18.5 ps. Of the min-sum core's three parts at Z = 32 the datapath passes (hold +13.5 ps at the fast corner) and the slot memory passes (hold +0.7 ps), and the parent has not finished global routing (by unit in the *Microarchitecture*, Synthesis) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms`, this release (commits da4adf8, c4d5e6b and 3624b3d for the units, 4e38b0e and 31a8f1e for the min-sum blocks, each with the release RTL of its unit) |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known in all 508 cycles after a one-cycle and an eight-cycle reset, and unknown in all 508 without reset, in 5 minutes | `make gls-reset`, this release (netlist of commit 3624b3d) |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` (48 requests in 14,079 cycles) and `tb hard` (48 requests, 45 decodes, two of them by the min-sum core) pass, 11 minutes with the model build | `make gls-tb`, this release (netlist of commit 3624b3d) |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches after 7 exclusion rules (91.4 % and 96.5 % without them), over the 54 Z = 64 top-level tests, every cover point hit | `make coverage`, this release |
@@ -156,19 +156,20 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 The block is not released as 1.0, because `make pnr` has not yet passed on
 every unit.
 
-- `make pnr` passes ten of eleven units. The min-sum core is the one left.
-- Of the min-sum core's parts at Z = 32 the datapath passes its layout. The
-  slot memory fails with -7.8 ps of fast-corner hold on 15 write-data pins
-  of one APP register-file tile, fed straight from flops, which the hold
-  repair after global routing reported as met. The parent, which needs both
-  blocks' abstracts, has not been run. It would use the slow-corner model of
-  its blocks at both corners, because the stock flow's block abstract gives one
-  timing model, so hold at the block pins would not be checked at the fast
-  corner.
-- Fast-corner hold after routing is thin in some units (context manager
-  +1.8 ps, scheduler +6.4 ps, output unit +10.1 ps, tracker +11.5 ps, each at
-  register-file pins), because nothing in the stock flow repairs hold after
-  detailed routing. It lies on top of the SDC's 50 ps clock uncertainty. A repair
+- `make pnr` passes ten of eleven units and two of the min-sum core's three
+  parts. The core's parent has passed placement and clock-tree synthesis, but
+  its global routing had not cleared the overflow in the 9.5 um channels
+  between its blocks when these figures were taken, so the min-sum core has
+  no finished layout. Its blocks fill the width of a core at 30 %
+  utilization, and a core at 20 % failed setup by 334 ps on `load_ready`.
+- The parent times its blocks with one slow-corner model at both corners,
+  because the stock flow's block abstract gives one timing model, so hold at
+  the block pins is not checked at the fast corner.
+- Fast-corner hold after routing is thin in some units (min-sum slot memory
+  +0.7 ps, context manager +1.8 ps, scheduler +6.4 ps, output unit +10.1 ps,
+  tracker +11.5 ps, each at register-file pins), because nothing in the stock
+  flow repairs hold after detailed routing, which took 19.4 ps in the slot
+  memory. It lies on top of the SDC's 50 ps clock uncertainty. A repair
   margin of 40 ps stops at the buffer limit in the output unit, and a layout
   at 30 ps has not finished (*Microarchitecture*, Synthesis).
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
