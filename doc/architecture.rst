@@ -1501,8 +1501,12 @@ after 10, all in the 9.5 um channels beside the datapath block. The core is
 sized at 30 % utilization from the cells and macros, and the three blocks
 fill its width but for 38 um. A trial at 20 % utilization, which widens the
 channels, failed setup by 334 ps on the ``load_ready`` port in the repair
-after clock-tree synthesis and was stopped. A wider core, or blocks set
-above one another, is the next step.
+after clock-tree synthesis and was stopped. A trial at 30 % with the slot
+memories side by side in the lower half and the datapath above them, which
+leaves channels of 52 and 59 um, also needed extra iterations in global
+routing, and its repair after clock-tree synthesis left -181.6 ps of hold on
+a flop of the soft readout (``decision_s3``) after 713 buffers. The block
+arrangement of the parent is therefore still open.
 
 The flow make of a part runs with ``-j1``, because under ``make -j`` the stock
 flow asks for ``2_1_floorplan.sdc``, which has no rule, before the floorplan
