@@ -100,7 +100,7 @@ from Debian, both of which `.ci/run` installs.
 | `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
 | `make test-tb_stress_aggressive` | The three stress tests with `+stress_aggressive=1` on seeds 201 to 215, or on `STRESS_SEEDS`, ending with `N passed, N failed` (outside CI) |
 | `make test-tb_seeds` | `tb_random` and `tb_random_soft`, or the Z = 64 tests named in `SEED_TESTS`, on seeds 301 to 320, or on `SEEDS`, ending with `N passed, N failed` (outside CI) |
-| `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about two hours and 6 GB |
+| `make synth` | OpenROAD flow synthesis at Z = 512 and the data-path timing of the netlist at both corners (`syn/timing.tcl`), about 70 minutes and 6 GB |
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
 | `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one): every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 as two blocks and their parent, because it has 72,388 cells at Z = 64 and its parts 61,483 at Z = 32, its smallest size, against the 40,000 of one layout |
 | `make pnr-summary` | One table of the unit layouts already run, failing for any unit without a finished layout |
