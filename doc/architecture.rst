@@ -1714,6 +1714,7 @@ of the largest step.
      - 0 of 22,662
      - 0
      - 38 min, 10.4 GB
+
 The scheduler has 39,171 cells after synthesis, and placement and hold repair
 bring it to 48,055. Its first run was stopped by the kernel for lack of
 memory early in detailed routing, and the second run went on from the same
