@@ -1496,17 +1496,20 @@ floorplan, placing without the timing and routability modes
 placed its cells in 2 minutes and passed clock-tree synthesis with no setup
 violation and with 1,364 hold buffers at the 20 ps margin. Its global routing
 had not finished when these figures were taken. It ran extra iterations to
-remove overflow, with 11,162 congested grid cells after 5 of them and 3,188
-after 10, all in the 9.5 um channels beside the datapath block. The core is
+remove overflow, with 11,162 congested grid cells after 5 of them, 3,188
+after 10 and 3,483 after 15, nearly all in the 9.5 um channels beside the
+datapath block. The core is
 sized at 30 % utilization from the cells and macros, and the three blocks
 fill its width but for 38 um. A trial at 20 % utilization, which widens the
 channels, failed setup by 334 ps on the ``load_ready`` port in the repair
 after clock-tree synthesis and was stopped. A trial at 30 % with the slot
 memories side by side in the lower half and the datapath above them, which
 leaves channels of 52 and 59 um, also needed extra iterations in global
-routing, and its repair after clock-tree synthesis left -181.6 ps of hold on
-a flop of the soft readout (``decision_s3``) after 713 buffers. The block
-arrangement of the parent is therefore still open.
+routing, with 252 congested grid cells after 5 and 153 after 10, and its
+repair after clock-tree synthesis left -181.6 ps of hold on a flop of the
+soft readout (``decision_s3``) after 713 buffers. That arrangement
+(``MACRO_PLACEMENT_TCL`` given on the command line) had not finished global
+routing either, and the block arrangement of the parent is still open.
 
 The flow make of a part runs with ``-j1``, because under ``make -j`` the stock
 flow asks for ``2_1_floorplan.sdc``, which has no rule, before the floorplan
