@@ -158,62 +158,58 @@ $(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))): test-tb_%_z512: $(TB_
 test-tb_latency_z512: $(TB_Z512)/Vtvn_tb_top
 	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,latency,+max_cycles=400000000 +count=10000,_z512)
 
-# aggressive stress mode on a range of seeds, run by hand outside the CI budget
-# Each run names its own coverage file and deletes it, because runs side by side would
-# otherwise write one coverage.dat beside the binary.
+# top-level tests on a range of seeds, run by hand outside the CI budget
+# One run of <test>_<seed> in folder $(1) with the extra plusargs $(2). Each run names its
+# own coverage file and deletes it, because runs side by side would otherwise write one
+# coverage.dat beside the binary.
+define tb_seed_result
+@mkdir -p $(1)
+@seed=$(lastword $(subst _, ,$*)); test=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*); \
+ start=$$(date +%s); \
+ $< +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed $(2) \
+	+verilator+coverage+file+$(1)/$*.dat >$(1)/$*.log 2>&1; status=$$?; \
+ rm -f $(1)/$*.dat; \
+ if [ $$status -eq 0 ] && grep -q "tb $$test: PASS" $(1)/$*.log; then verdict=pass; \
+ else verdict=fail; fi; \
+ echo "tb $$test seed $$seed: $$verdict in $$(($$(date +%s) - start)) s"; echo $$verdict >$@
+endef
+
+# all runs $(1) side by side, then their tally
+define tb_seed_tally
+@rm -f $(1)
++@$(MAKE) --no-print-directory -k -j$(JOBS) $(1); \
+ passed=0; failed=0; \
+ for result in $(1); do \
+	if grep -qx pass $$result 2>/dev/null; then passed=$$((passed + 1)); \
+	else failed=$$((failed + 1)); fi; \
+ done; \
+ echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+endef
+
+# the stress tests in aggressive mode
 STRESS_TESTS := stress stress_soft stress_reset
 STRESS_SEEDS ?= $(shell seq 201 215)
 STRESS_RUN := $(TB_BUILD)/stress_aggressive
 STRESS_RESULTS := $(foreach test,$(STRESS_TESTS),$(foreach seed,$(STRESS_SEEDS),$(STRESS_RUN)/$(test)_$(seed).result))
 
 $(STRESS_RUN)/%.result: $(COV_Z64)/Vtvn_tb_top
-	@mkdir -p $(STRESS_RUN)
-	@seed=$(lastword $(subst _, ,$*)); test=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*); \
-	 start=$$(date +%s); \
-	 $< +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed +stress_aggressive=1 \
-		+verilator+coverage+file+$(STRESS_RUN)/$*.dat >$(STRESS_RUN)/$*.log 2>&1; status=$$?; \
-	 rm -f $(STRESS_RUN)/$*.dat; \
-	 if [ $$status -eq 0 ] && grep -q "tb $$test: PASS" $(STRESS_RUN)/$*.log; then verdict=pass; \
-	 else verdict=fail; fi; \
-	 echo "tb $$test seed $$seed: $$verdict in $$(($$(date +%s) - start)) s"; echo $$verdict >$@
+	$(call tb_seed_result,$(STRESS_RUN),+stress_aggressive=1)
 
 .PHONY: test-tb_stress_aggressive
 
 test-tb_stress_aggressive: $(COV_Z64)/Vtvn_tb_top
-	@rm -f $(STRESS_RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(STRESS_RESULTS); \
-	 passed=0; failed=0; \
-	 for result in $(STRESS_RESULTS); do \
-		if grep -qx pass $$result 2>/dev/null; then passed=$$((passed + 1)); \
-		else failed=$$((failed + 1)); fi; \
-	 done; \
-	 echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+	$(call tb_seed_tally,$(STRESS_RESULTS))
 
-# the other random top-level tests on a range of seeds, run by hand outside the CI budget
+# the other random top-level tests
 SEED_TESTS ?= random random_soft
 SEEDS ?= $(shell seq 301 320)
 SEED_RUN := $(TB_BUILD)/seeds
 SEED_RESULTS := $(foreach test,$(SEED_TESTS),$(foreach seed,$(SEEDS),$(SEED_RUN)/$(test)_$(seed).result))
 
 $(SEED_RUN)/%.result: $(COV_Z64)/Vtvn_tb_top
-	@mkdir -p $(SEED_RUN)
-	@seed=$(lastword $(subst _, ,$*)); test=$(patsubst %_$(lastword $(subst _, ,$*)),%,$*); \
-	 start=$$(date +%s); \
-	 $< +test=$$test +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-		+verilator+coverage+file+$(SEED_RUN)/$*.dat >$(SEED_RUN)/$*.log 2>&1; status=$$?; \
-	 rm -f $(SEED_RUN)/$*.dat; \
-	 if [ $$status -eq 0 ] && grep -q "tb $$test: PASS" $(SEED_RUN)/$*.log; then verdict=pass; \
-	 else verdict=fail; fi; \
-	 echo "tb $$test seed $$seed: $$verdict in $$(($$(date +%s) - start)) s"; echo $$verdict >$@
+	$(call tb_seed_result,$(SEED_RUN),)
 
 .PHONY: test-tb_seeds
 
 test-tb_seeds: $(COV_Z64)/Vtvn_tb_top
-	@rm -f $(SEED_RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(SEED_RESULTS); \
-	 passed=0; failed=0; \
-	 for result in $(SEED_RESULTS); do \
-		if grep -qx pass $$result 2>/dev/null; then passed=$$((passed + 1)); \
-		else failed=$$((failed + 1)); fi; \
-	 done; \
-	 echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+	$(call tb_seed_tally,$(SEED_RESULTS))
