@@ -9,6 +9,7 @@ OUT_COMMON_FILES := rtl/common/tvn_pkg.sv rtl/common/tvn_code_pkg.sv rtl/common/
 	rtl/common/tvn_kill_if.sv rtl/common/tvn_event_if.sv rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_table_if.sv rtl/common/tvn_ram_1r1w.sv rtl/common/tvn_ram_row_select.sv \
 	rtl/common/tvn_keep_copy.sv rtl/common/tvn_regfile_macro.sv \
+	rtl/common/tvn_scrambler.sv rtl/common/tvn_crc_step.sv \
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 OUT_SOURCES := $(OUT_COMMON_FILES) $(LINT_FILES_OUT) rtl/out/tvn_out_bind.sv dv/out/tb_out.sv

@@ -12,7 +12,7 @@ LINT_FILES_SYN := \
 	rtl/common/tvn_map_if.sv \
 	rtl/common/tvn_llr_load_if.sv \
 	rtl/common/tvn_table_if.sv \
-	rtl/syn/tvn_syn_engine.sv \
+	rtl/common/tvn_block_engine.sv \
 	rtl/syn/tvn_syn_scan.sv \
 	rtl/syn/tvn_syn.sv \
 	rtl/syn/tvn_syn_checker.sv \

@@ -29,6 +29,7 @@ rtl/common/tvn_sweep_if.sv
 rtl/common/tvn_sweep_figures_if.sv
 rtl/common/tvn_history_if.sv
 rtl/common/tvn_stats_if.sv
+rtl/common/tvn_write_report_if.sv
 rtl/common/tvn_keep_copy.sv
 rtl/common/tvn_fifo.sv
 rtl/common/tvn_sram_macro.sv
@@ -36,6 +37,9 @@ rtl/common/tvn_regfile_macro.sv
 rtl/common/tvn_ram_sp.sv
 rtl/common/tvn_ram_1r1w.sv
 rtl/common/tvn_ram_row_select.sv
+rtl/common/tvn_block_engine.sv
+rtl/common/tvn_scrambler.sv
+rtl/common/tvn_crc_step.sv
 rtl/ctx/tvn_ctx_arbiter.sv
 rtl/ctx/tvn_ctx_tracker.sv
 rtl/ctx/tvn_ctx.sv
@@ -47,7 +51,6 @@ rtl/seq/tvn_seq_ladder.sv
 rtl/seq/tvn_seq_arbiter.sv
 rtl/seq/tvn_seq_records.sv
 rtl/seq/tvn_seq.sv
-rtl/syn/tvn_syn_engine.sv
 rtl/syn/tvn_syn_scan.sv
 rtl/syn/tvn_syn.sv
 rtl/asm/tvn_asm.sv

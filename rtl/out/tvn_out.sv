@@ -37,20 +37,6 @@ module tvn_out
   localparam int unsigned SourceHard = 1;
   localparam int unsigned SourceSoft = 2;
 
-  // crc and scrambler
-  localparam int unsigned LfsrWidth = 32;
-  localparam int unsigned CrcWidth = 32;
-  localparam logic [CrcWidth-1:0] CrcPoly = 32'h04C11DB7;
-  localparam logic [CrcWidth-1:0] CrcInit = 32'hFFFFFFFF;
-
-  // Running the register on past the stored CRC leaves this residue exactly
-  // when the CRC matches, so the last column needs no special matrix.
-  localparam logic [CrcWidth-1:0] CrcResidue = 32'hC704DD7B;
-
-  typedef logic [Z-1:0][LfsrWidth-1:0] key_masks_t;
-  typedef logic [LfsrWidth-1:0][LfsrWidth-1:0] square_matrix_t;
-  typedef logic [CrcWidth-1:0][Z-1:0] data_matrix_t;
-
   typedef enum logic [2:0] {
     BufFree,
     BufFill,
@@ -64,81 +50,6 @@ module tvn_out
     gen_t gen;
     logic pass;
   } verdict_t;
-
-  // scrambler output of each lane as a mask over the column's starting state
-  function automatic key_masks_t scrambler_key_masks();
-    square_matrix_t state;
-    key_masks_t masks;
-    logic [LfsrWidth-1:0] feedback;
-    for (int k = 0; k < LfsrWidth; k++) begin
-      state[k] = LfsrWidth'(1) << k;
-    end
-    for (int j = 0; j < Z; j++) begin
-      masks[j] = state[31];
-      feedback = state[31] ^ state[21] ^ state[1] ^ state[0];
-      for (int k = LfsrWidth - 1; k > 0; k--) begin
-        state[k] = state[k-1];
-      end
-      state[0] = feedback;
-    end
-    return masks;
-  endfunction
-
-  // scrambler state after Z steps
-  function automatic square_matrix_t scrambler_advance();
-    square_matrix_t state;
-    logic [LfsrWidth-1:0] feedback;
-    for (int k = 0; k < LfsrWidth; k++) begin
-      state[k] = LfsrWidth'(1) << k;
-    end
-    for (int j = 0; j < Z; j++) begin
-      feedback = state[31] ^ state[21] ^ state[1] ^ state[0];
-      for (int k = LfsrWidth - 1; k > 0; k--) begin
-        state[k] = state[k-1];
-      end
-      state[0] = feedback;
-    end
-    return state;
-  endfunction
-
-  // crc register after Z bits, old-state part
-  function automatic square_matrix_t crc_state_matrix();
-    square_matrix_t state;
-    logic [CrcWidth-1:0] feedback;
-    for (int k = 0; k < CrcWidth; k++) begin
-      state[k] = CrcWidth'(1) << k;
-    end
-    for (int j = 0; j < Z; j++) begin
-      feedback = state[31];
-      for (int k = CrcWidth - 1; k > 0; k--) begin
-        state[k] = state[k-1] ^ (CrcPoly[k] ? feedback : '0);
-      end
-      state[0] = CrcPoly[0] ? feedback : '0;
-    end
-    return state;
-  endfunction
-
-  // crc register after Z bits, data part
-  function automatic data_matrix_t crc_data_matrix();
-    data_matrix_t state;
-    logic [Z-1:0] feedback;
-    for (int k = 0; k < CrcWidth; k++) begin
-      state[k] = '0;
-    end
-    for (int j = 0; j < Z; j++) begin
-      feedback = state[31] ^ (Z'(1) << j);
-      for (int k = CrcWidth - 1; k > 0; k--) begin
-        state[k] = state[k-1] ^ (CrcPoly[k] ? feedback : '0);
-      end
-      state[0] = CrcPoly[0] ? feedback : '0;
-    end
-    return state;
-  endfunction
-
-  localparam key_masks_t KeyMasks = scrambler_key_masks();
-  localparam square_matrix_t LfsrAdvance = scrambler_advance();
-  localparam square_matrix_t CrcStateMatrix = crc_state_matrix();
-  localparam data_matrix_t CrcDataMatrix = crc_data_matrix();
 
   // source views
   logic [SourceCount-1:0] header_valid;
@@ -293,25 +204,17 @@ module tvn_out
   end
 
   // descrambler
-  logic [LfsrWidth-1:0] lfsr;
-  logic [LfsrWidth-1:0] lfsr_next;
   logic [Z-1:0] keystream;
 
-  for (genvar j = 0; j < Z; j++) begin : g_keystream
-    assign keystream[j] = ^(lfsr & KeyMasks[j]);
-  end
-
-  for (genvar k = 0; k < LfsrWidth; k++) begin : g_lfsr_next
-    assign lfsr_next[k] = ^(lfsr & LfsrAdvance[k]);
-  end
-
-  always_ff @(posedge clk) begin
-    if (admit) begin
-      lfsr <= source_header[admit_source].seed;
-    end else if (column_take) begin
-      lfsr <= lfsr_next;
-    end
-  end
+  tvn_scrambler #(
+      .Width(Z)
+  ) u_scrambler (
+      .clk(clk),
+      .load(admit),
+      .seed(source_header[admit_source].seed),
+      .advance(column_take),
+      .keystream(keystream)
+  );
 
   // stage 1, descrambled column
   logic column_valid;
@@ -372,10 +275,6 @@ module tvn_out
   logic [CrcWidth-1:0] partial;
   logic [CrcWidth-1:0] partial_next;
 
-  for (genvar k = 0; k < CrcWidth; k++) begin : g_crc_partial
-    assign partial_next[k] = ^(column_data & CrcDataMatrix[k]);
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       partial_valid <= 1'b0;
@@ -399,12 +298,21 @@ module tvn_out
   logic [CrcWidth-1:0] crc_next;
   logic crc_done;
   logic crc_buffer;
+  logic [CrcWidth-1:0] crc_state_term;
 
   assign crc_base = partial_first ? CrcInit : crc;
 
-  for (genvar k = 0; k < CrcWidth; k++) begin : g_crc_next
-    assign crc_next[k] = ^(crc_base & CrcStateMatrix[k]) ^ partial[k];
-  end
+  // data term for stage 2, state term for stage 3
+  tvn_crc_step #(
+      .Width(Z)
+  ) u_crc_step (
+      .state(crc_base),
+      .data(column_data),
+      .state_term(crc_state_term),
+      .data_term(partial_next)
+  );
+
+  assign crc_next = crc_state_term ^ partial;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

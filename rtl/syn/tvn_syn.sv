@@ -101,6 +101,10 @@ module tvn_syn
   logic engine_free;
   logic engine_end;
   logic [Rows-1:0][Z-1:0] engine_syndrome;
+  // the scan takes the sums at the end token only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Rows-1:0][Z-1:0] engine_sums;
+  // verilator lint_on UNUSEDSIGNAL
   logic pend_valid;
   tag_t pend_tag;
   logic scan_valid;
@@ -332,8 +336,9 @@ module tvn_syn
   assign read_lookup.free_id = id_free_id;
 
   // columns, syndrome accumulation and counts
-  tvn_syn_engine #(
-      .Z(Z)
+  tvn_block_engine #(
+      .Z(Z),
+      .LabelWidth(HardBufIdWidth)
   ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
@@ -343,15 +348,16 @@ module tvn_syn
       .group_write(mode_now == BurstHard),
       .group_data(group_data),
       .group_index(group_index),
-      .group_buf(buf_now),
-      .scan_busy(scan_valid),
+      .group_label(buf_now),
+      .end_hold(scan_valid),
       .engine_free(engine_free),
       .column_valid(hard_buf.write_valid),
-      .column_buf(hard_buf.write_buf),
+      .column_label(hard_buf.write_buf),
       .column_col(hard_buf.write_col),
       .column_data(hard_buf.write_data),
       .end_valid(engine_end),
-      .end_syndrome(engine_syndrome)
+      .end_syndrome(engine_syndrome),
+      .row_sums(engine_sums)
   );
 
   tvn_syn_scan #(

@@ -1,7 +1,8 @@
-module tvn_syn_engine
+module tvn_block_engine
   import tvn_pkg::*;
 #(
     parameter int unsigned Z = 512,
+    parameter int unsigned LabelWidth = 1,
     localparam int unsigned Rows = tvn_code_pkg::BaseRows,
     localparam int unsigned Cols = tvn_code_pkg::BaseCols,
     localparam int unsigned GroupWidth = Z > StreamWidth ? Z : StreamWidth,
@@ -18,17 +19,18 @@ module tvn_syn_engine
     input logic group_write,
     input logic [GroupWidth-1:0] group_data,
     input logic [GroupIndexWidth-1:0] group_index,
-    input hard_buf_t group_buf,
-    input logic scan_busy,
+    input logic [LabelWidth-1:0] group_label,
+    input logic end_hold,
     output logic engine_free,
 
     output logic column_valid,
-    output hard_buf_t column_buf,
+    output logic [LabelWidth-1:0] column_label,
     output logic [ColWidth-1:0] column_col,
     output logic [Z-1:0] column_data,
 
     output logic end_valid,
-    output logic [Rows-1:0][Z-1:0] end_syndrome
+    output logic [Rows-1:0][Z-1:0] end_syndrome,
+    output logic [Rows-1:0][Z-1:0] row_sums
 );
 
   localparam int unsigned RowWidth = $clog2(Rows);
@@ -115,7 +117,7 @@ module tvn_syn_engine
   logic [GroupWidth-1:0] engine_data;
   logic [GroupIndexWidth-1:0] engine_group;
   logic [SlotWidth-1:0] engine_slot;
-  hard_buf_t engine_buf;
+  logic [LabelWidth-1:0] engine_label;
   // the column select is only read when a beat carries two columns
   // verilator lint_off UNUSEDSIGNAL
   block_t block;
@@ -133,7 +135,7 @@ module tvn_syn_engine
   logic [RowWidth-1:0] stage1_row;
   logic [ShiftWidth-1:0] stage1_shift;
   logic [ColWidth-1:0] stage1_col;
-  hard_buf_t stage1_buf;
+  logic [LabelWidth-1:0] stage1_label;
   logic stage2_valid;
   logic stage2_end;
   logic [Z-1:0] stage2_data;
@@ -148,10 +150,10 @@ module tvn_syn_engine
   logic [Rows-1:0][Z-1:0] syndrome_next;
   logic [Rows-1:0] row_live;
 
-  // block sequencing, the end token waits while the scan still holds the last snapshot
+  // block sequencing, the end token waits while the user still holds the last sums
   assign block = BlockTable[engine_group][engine_slot];
   assign engine_final = !engine_blocks || block.last;
-  assign engine_hold = engine_end && engine_final && scan_busy;
+  assign engine_hold = engine_end && engine_final && end_hold;
   assign engine_step = engine_valid && !engine_hold;
   assign engine_free = !engine_valid || (engine_step && engine_final);
 
@@ -186,7 +188,7 @@ module tvn_syn_engine
     if (group_valid) begin
       engine_data  <= group_data;
       engine_group <= group_index;
-      engine_buf   <= group_buf;
+      engine_label <= group_label;
     end
   end
 
@@ -217,7 +219,7 @@ module tvn_syn_engine
       stage1_row   <= block.row;
       stage1_shift <= block.shift;
       stage1_col   <= engine_col;
-      stage1_buf   <= engine_buf;
+      stage1_label <= engine_label;
     end
     if (stage1_valid) begin
       stage2_data  <= rotate(stage1_data, ShiftWidth'(stage1_shift[ShiftLowWidth-1:0]));
@@ -231,7 +233,7 @@ module tvn_syn_engine
   end
 
   assign column_valid = stage1_write;
-  assign column_buf   = stage1_buf;
+  assign column_label = stage1_label;
   assign column_col   = stage1_col;
   assign column_data  = stage1_data;
 
@@ -255,13 +257,15 @@ module tvn_syn_engine
     end
   end
 
+  // the sums stay in the register after the end token until the next block
   always_ff @(posedge clk) begin
-    if (stage3_valid) begin
+    if (stage3_valid || stage3_end) begin
       syndrome <= syndrome_next;
     end
   end
 
   assign end_valid = stage3_end;
   assign end_syndrome = syndrome_next;
+  assign row_sums = syndrome;
 
 endmodule
