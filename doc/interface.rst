@@ -1,11 +1,13 @@
 Interface specification
 =======================
 
-Taveuni-LDPC is seen through six interfaces: a command stream from firmware, a
+Taveuni-LDPC is seen through nine interfaces: a command stream from firmware, a
 flash command port and a flash data stream toward the channel sequencer, an
-output data stream toward host DMA, a completion stream, and an APB register
-slave with one interrupt line. Everything below is observable at these ports
-and is enough to build a reference model and a testbench. Decoding arithmetic
+output data stream toward host DMA, a completion stream, a write data stream
+from the host, a program data stream toward the channel sequencer, a write
+completion stream, and an APB register slave with one interrupt line.
+Everything below is observable at these ports and is enough to build a
+reference model and a testbench. Decoding arithmetic
 is specified in the companion document, *Decoding specification*.
 
 All ports are synchronous to ``clk``. ``rst_n`` is a synchronous, active-low
@@ -136,6 +138,43 @@ Ports
      - out
      - 64
      - One completion per beat.
+   * - ``wr_tvalid``, ``wr_tready``
+     - in, out
+     - 1
+     - Write data handshake.
+   * - ``wr_tdata``
+     - in
+     - 128
+     - Header beat or user data of a write packet (see *Write path*).
+   * - ``wr_tlast``
+     - in
+     - 1
+     - Last beat of the write packet.
+   * - ``prog_tvalid``, ``prog_tready``
+     - out, in
+     - 1
+     - Program data handshake.
+   * - ``prog_tdata``
+     - out
+     - 128
+     - Header beat or codeword bits of a program packet, bit i of codeword
+       beat b is codeword bit 128 b + i.
+   * - ``prog_tlast``
+     - out
+     - 1
+     - Last beat of the program packet (codeword beat N/128 - 1).
+   * - ``prog_tuser``
+     - out
+     - 2
+     - Start flag (bit 0) and abort flag (bit 1).
+   * - ``wcpl_tvalid``, ``wcpl_tready``
+     - out, in
+     - 1
+     - Write completion handshake.
+   * - ``wcpl_tdata``
+     - out
+     - 16
+     - One write completion per beat.
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1
@@ -164,13 +203,14 @@ the same rule.
 Reset
 -----
 
-While ``rst_n`` is low, ``cmd_tready``, ``fdata_tready``, ``pready``,
-``fcmd_valid``, ``out_tvalid``, ``cpl_tvalid`` and ``irq`` are low, so no
-transfer happens on any port. In the first cycle after ``rst_n`` returns high
-``cmd_tready`` and ``pready`` are high and every register holds its reset
-value. Reset ends every request without a completion, frees every read ID,
-soft-read buffer and sweep slot, clears the offset history and clears every
-counter.
+While ``rst_n`` is low, ``cmd_tready``, ``fdata_tready``, ``wr_tready``,
+``pready``, ``fcmd_valid``, ``out_tvalid``, ``cpl_tvalid``, ``prog_tvalid``,
+``wcpl_tvalid`` and ``irq`` are low, so no transfer happens on any port. In
+the first cycle after ``rst_n`` returns high ``cmd_tready``, ``wr_tready`` and
+``pready`` are high and every register holds its reset value. Reset ends every
+request without a completion, frees every read ID, soft-read buffer and sweep
+slot, clears the offset history and clears every counter. What it does to a
+write in flight is given in *Write path*.
 
 The channel sequencer keeps its own state. It must be reset or flushed
 together with the block, so that no burst of a read issued before the reset
@@ -627,6 +667,175 @@ resource.
        length. When the cancel or timeout falls within the burst, whether it
        counts is free.
 
+Write path
+----------
+
+The write path encodes host data into codewords of the same code and sends
+them toward the channel sequencer for programming. It works beside the read
+path and shares no port, queue or counter with it. Each write packet on the
+write data port becomes one program packet on the program data port and one
+write completion, in the order the write packets arrive. A page written
+through the write path and read back through the read path returns the user
+data that was written.
+
+Write packet
+~~~~~~~~~~~~
+
+A write packet is a header beat followed by K/128 data beats (256 at
+Z = 512, 32 at Z = 64), with ``wr_tlast`` on the last data beat. Bit i of
+data beat b is information bit 128 b + i, the layout of ``out_tdata``. The
+last 32 bits of the last data beat are ignored, because the CRC-32 is placed
+there. The header beat uses the field positions of the read command.
+Reserved bits are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 12:8
+     - ``tag``
+     - Write tag, returned in the write completion.
+   * - 20:16
+     - ``die``
+     - Die.
+   * - 26:24
+     - ``page_type``
+     - Page type, passed to the program header unchanged. The block does not
+       check it.
+   * - 55:32
+     - ``page_addr``
+     - Page address within the die.
+   * - 65:64
+     - ``cw_index``
+     - Codeword within the page.
+
+The tag is not checked against other writes or against reads. Several writes
+may carry one tag.
+
+Codeword
+~~~~~~~~
+
+The information word holds the K - 32 user bits of the data beats followed by
+their CRC-32, as the *Decoding specification* places it. The whole word is
+scrambled with the seed of the header's die, page address and codeword index,
+and the scrambled word is the content of columns 0 to 63. Parity columns 64
+to 71 follow from the encoding rule of the *Decoding specification*, so every
+codeword sent has a zero syndrome.
+
+Program packet
+~~~~~~~~~~~~~~
+
+A program packet is a header beat followed by the N/128 codeword beats (288
+at Z = 512, 36 at Z = 64). Bit i of codeword beat b is codeword bit
+128 b + i, the layout of a flash burst. ``prog_tlast`` is set on the last
+codeword beat only. The header beat has the fields of the write header at the
+same positions and zero in every other bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``prog_tuser`` bit
+     - Name
+     - Set on
+   * - 0
+     - start
+     - The header beat, and no other beat.
+   * - 1
+     - abort
+     - The last beat of a packet with a length error, and no other beat.
+
+Codeword beats leave before the write packet's last beat has arrived, so the
+abort flag, and not a held packet, is what keeps a bad codeword out of the
+flash. The channel sequencer must program a program packet only when it
+begins with the start flag, has exactly 1 + N/128 beats with ``prog_tlast``
+on the last one, and its last beat has no abort flag. It must drop a packet
+that is cut short by a new start flag, that has ``prog_tlast`` on any other
+beat, or that ends with the abort flag. A beat with the start flag always
+begins a new packet.
+
+Length errors
+~~~~~~~~~~~~~
+
+A write packet is short when ``wr_tlast`` comes on its header beat or on a
+data beat before beat K/128 - 1. The data beats it lacks are taken as zero,
+so every user bit that did not arrive is 0. A write packet is long when its
+data beat K/128 - 1 has no ``wr_tlast``. Its codeword is formed from its
+first K/128 data beats, and the beats after them are consumed and dropped up
+to and including the next ``wr_tlast``.
+
+In both cases the program packet still leaves whole, with the abort flag on
+its last beat, and the write completion reports a length error.
+``WRITE_LENGTH_COUNT`` is incremented and interrupt event 7 is raised when
+the program packet's last beat is taken.
+
+Write completion
+~~~~~~~~~~~~~~~~
+
+Every write packet gets exactly one write completion, in the order of the
+write packets. A completion is queued in the cycle the last beat of its
+program packet is taken, and presented on the write completion port from the
+next cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 4:0
+     - ``tag``
+     - Write tag of the header.
+   * - 9:8
+     - ``status``
+     - 0 sent, 1 length error.
+   * - 15:10
+     - reserved
+     - Zero.
+
+Status sent means that the program packet left whole without the abort flag.
+It does not mean that the page has been programmed. A header beat is taken
+only while fewer than four write packets have had their header beat taken and
+their completion not yet taken, so a write completion port held low stalls
+the write data port after four packets and loses no completion.
+``WRITE_SENT_COUNT`` counts the program packets whose last beat is taken
+without the abort flag.
+
+Flow control
+~~~~~~~~~~~~
+
+``prog_tready`` low stalls the write data port and loses nothing. At
+Z = 512 the write path takes one data beat a cycle and sends one beat a
+cycle. It takes no data beat of the next packet before the last codeword
+beat of the current one has been sent, and between the last data beat and
+the first parity beat it spends a few cycles on the parity solve, so a
+packet of 257 beats in takes about 296 cycles on the program data port with
+``prog_tready`` high. At Z = 64 a data beat holds two columns and eight
+blocks of the base matrix, and the write path takes at most one data beat in
+eight cycles, below the port's line rate.
+
+Ordering against reads
+~~~~~~~~~~~~~~~~~~~~~~
+
+The block does not order writes against reads. A read command for a page
+whose program packet has not yet left, or has left but has not been
+programmed, may return the old content, an erased page or the new data,
+depending on the channel sequencer. A read of a written page is valid only
+after its write completion with status sent and the channel sequencer's own
+program-done, which firmware waits for.
+
+Reset of the write path
+~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``rst_n`` is low, ``wr_tready`` is low and ``prog_tvalid`` and
+``wcpl_tvalid`` are low. A reset ends the packet in flight. Its write packet
+is neither finished nor completed, and a program packet that was partly sent
+is never finished, so the channel sequencer drops it at the next start flag
+or at its own reset. Completions waiting in the queue are lost, so firmware
+must treat every write without a completion as not written. The first beat
+taken on the write data port after reset is a header beat.
+
 Registers
 ---------
 
@@ -665,16 +874,24 @@ every request.
        request is dropped at its next iteration boundary, so ``IDLE`` can
        return up to 512 cycles after the last completion has been taken and
        the last burst has ended.
+   * - 0x00C
+     - ``WRITE_STATUS``
+     - RO
+     - 0x1
+     - Bit 0 is ``WRITE_IDLE``, set when every write packet whose header beat
+       has been taken has had its completion taken and no beat of a write
+       packet is held. Bits 10:8 hold the number of write completions waiting
+       on the write completion port.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Bits 6:0, one bit per interrupt event, set by the event.
+     - Bits 7:0, one bit per interrupt event, set by the event.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Bits 6:0. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
+     - Bits 7:0. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
        nonzero.
    * - 0x020
      - ``ERASED_THRESHOLD``
@@ -755,6 +972,16 @@ every request.
      - RO, write clears
      - 0
      - Timeout completions.
+   * - 0x060
+     - ``WRITE_SENT_COUNT``
+     - RO, write clears
+     - 0
+     - Program packets sent without the abort flag.
+   * - 0x064
+     - ``WRITE_LENGTH_COUNT``
+     - RO, write clears
+     - 0
+     - Write packets with a length error.
    * - 0x200 to 0x2DC
      - ``RETRY_TABLE``
      - RW idle
@@ -778,10 +1005,11 @@ every request.
 A read of ``RETRY_TABLE``, ``LLR_TABLE`` or ``STATS`` holds ``pready`` low
 for two cycles. Every other access completes without wait states.
 
-The counters at 0x040 to 0x05C are 32 bits and wrap. A write that clears one
+The counters at 0x040 to 0x064 are 32 bits and wrap. A write that clears one
 of them in the cycle of a new event leaves the counter at 1. Interrupt events
-0 to 5 are those of the table of meeting requests, and event 6 is a timeout
-completion.
+0 to 5 are those of the table of meeting requests, event 6 is a timeout
+completion and event 7 a write length error. The write counters and event 7
+are updated within two cycles after the program packet's last beat is taken.
 
 An unknown read ID, a wrong length or a read fault of a burst is counted,
 and sets its interrupt bit, after the burst's first beat is taken and no

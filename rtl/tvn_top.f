@@ -29,6 +29,7 @@ rtl/common/tvn_sweep_if.sv
 rtl/common/tvn_sweep_figures_if.sv
 rtl/common/tvn_history_if.sv
 rtl/common/tvn_stats_if.sv
+rtl/common/tvn_write_report_if.sv
 rtl/common/tvn_keep_copy.sv
 rtl/common/tvn_fifo.sv
 rtl/common/tvn_sram_macro.sv

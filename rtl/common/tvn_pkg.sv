@@ -72,6 +72,11 @@ package tvn_pkg;
   localparam logic [CrcWidth-1:0] CrcResidue = 32'hC704DD7B;
   localparam int unsigned LfsrWidth = 32;
 
+  // write path
+  localparam int unsigned WriteCompletionWidth = 16;
+  localparam int unsigned WriteQueueDepth = 4;
+  localparam int unsigned WriteQueueWidth = $clog2(WriteQueueDepth + 1);
+
   // bit-flipping pass cap
   localparam int unsigned BfPassCapMax = 8;
   localparam int unsigned BfPassWidth = $clog2(BfPassCapMax + 1);
@@ -200,6 +205,39 @@ package tvn_pkg;
     logic [2:0] pad_tag;
     tag_t tag;
   } completion_t;
+
+  // write header beat, and the header beat of a program packet with the same layout
+  typedef struct packed {
+    logic [61:0] reserved3;
+    logic [CwIndexWidth-1:0] cw_index;
+    logic [7:0] reserved2;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [4:0] reserved1;
+    logic [PageTypeWidth-1:0] page_type;
+    logic [2:0] pad_die;
+    logic [DieWidth-1:0] die;
+    logic [2:0] pad_tag;
+    tag_t tag;
+    logic [7:0] reserved0;
+  } write_header_t;
+
+  typedef enum logic [1:0] {
+    WriteSent = 2'd0,
+    WriteLengthError = 2'd1
+  } write_status_e;
+
+  // write completion beat, 16 bits
+  typedef struct packed {
+    logic [5:0] reserved1;
+    write_status_e status;
+    logic [2:0] reserved0;
+    tag_t tag;
+  } write_completion_t;
+
+  // program data tuser bits
+  localparam int unsigned ProgramUserWidth = 2;
+  localparam int unsigned ProgramUserStart = 0;
+  localparam int unsigned ProgramUserAbort = 1;
 
   // where a soft or sweep burst goes: soft buffer or sweep slot, page level, sweep step
   typedef struct packed {
