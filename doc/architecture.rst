@@ -577,8 +577,9 @@ Syndrome unit
 The syndrome unit has three parts. The front end (``tvn_syn``) takes the
 flash beats, looks up the read tracker at the first beat of each burst and
 routes the burst by the entry's kind. The route is held to the burst's
-``fdata_tlast``. The block engine (``tvn_syn_engine``) assembles columns,
-writes them to the hard buffer and accumulates the syndrome. The scan
+``fdata_tlast``. The block engine (``tvn_block_engine``, one of the shared
+modules below) assembles columns, writes them to the hard buffer and
+accumulates the syndrome. The scan
 (``tvn_syn_scan``) counts the ones of the burst, writes the syndrome rows to
 the buffer, adds up the syndrome weight and gives the verdict.
 
@@ -1262,6 +1263,82 @@ left to the grant or refusal.
    * - ``tvn_out_stream``
      - The commit request, the buffer read, the two-beat skid buffer toward
        the output stream and ``done_valid``.
+
+Shared modules
+~~~~~~~~~~~~~~
+
+Three modules in ``rtl/common`` hold the logic that the read path and the
+write path both need, so that neither path has a copy of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Used by
+   * - ``tvn_block_engine``
+     - Block sequencing from a constant table of the base matrix, the Z-wide
+       rotator in two stages (low shift bits, then high), and the eight row
+       accumulators. The accumulator register is also an output
+       (``row_sums``) and holds the sums after the end token until the next
+       block arrives.
+     - ``tvn_syn``, ``tvn_enc``
+   * - ``tvn_scrambler``
+     - The 32-bit LFSR of the *Decoding specification*, loaded with the seed
+       and advanced ``Width`` steps a cycle, with its keystream of ``Width``
+       bits.
+     - ``tvn_out`` (Width = Z), ``tvn_enc`` (Width = 128)
+   * - ``tvn_crc_step``
+     - The CRC-32 update over ``Width`` bits as two XOR terms, one of the old
+       state and one of the data, so that a user can register the data term
+       apart.
+     - ``tvn_out`` (Width = Z), ``tvn_enc``
+
+The syndrome and output units were synthesized alone (flow synthesis of
+their flat-port tops) before and after they took the shared modules, with no
+other change to their logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Z
+     - Cells before
+     - Cells after
+     - Change
+   * - ``tvn_syn``
+     - 64
+     - 12,980
+     - 12,896
+     - -0.6 %
+   * - ``tvn_syn``
+     - 512
+     - 72,159
+     - 72,910
+     - +1.04 %
+   * - ``tvn_out``
+     - 64
+     - 4,647
+     - 4,706
+     - +1.3 %
+   * - ``tvn_out``
+     - 512
+     - 14,361
+     - 14,306
+     - -0.4 %
+
+The syndrome unit at Z = 512 gains 751 cells (1.04 %) and 0.9 % of area,
+all of it in the block engine (832 more, the rest of the unit 81 fewer). The
+engine's accumulator register became the output ``row_sums`` of 4,096 bits,
+which the synthesis of a kept module buffers at its boundary (661 more
+buffers), and the register now also loads on the end token, which turns its
+load select from AND-OR into OR-AND cells of about the same count.
+
+The output unit at Z = 64 gains 59 cells but only 0.2 % of area
+(1,136.6 to 1,138.8 um2). Its XOR cells, which make up the descrambler and the
+CRC, are 22 fewer. The other 81 are small AND, OR and AO cells of unchanged
+select logic that the mapper without ABC laid out differently once the
+matrices became parameters of the shared modules.
 
 Registers
 ~~~~~~~~~
