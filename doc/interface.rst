@@ -684,7 +684,7 @@ Write packet
 A write packet is a header beat followed by K/128 data beats (256 at
 Z = 512, 32 at Z = 64), with ``wr_tlast`` on the last data beat. Bit i of
 data beat b is information bit 128 b + i, the layout of ``out_tdata``. The
-last 32 bits of the last data beat are ignored, because the CRC-32 is placed
+last 32 bits of data beat K/128 - 1 are ignored, because the CRC-32 is placed
 there. The header beat uses the field positions of the read command.
 Reserved bits are ignored.
 
@@ -767,8 +767,9 @@ to and including the next ``wr_tlast``.
 
 In both cases the program packet still leaves whole, with the abort flag on
 its last beat, and the write completion reports a length error.
-``WRITE_LENGTH_COUNT`` is incremented and interrupt event 7 is raised when
-the program packet's last beat is taken.
+``WRITE_LENGTH_COUNT`` is incremented and interrupt event 7 is raised after
+the program packet's last beat is taken, within the delay that *Registers*
+gives.
 
 Write completion
 ~~~~~~~~~~~~~~~~
@@ -805,15 +806,18 @@ without the abort flag.
 Flow control
 ~~~~~~~~~~~~
 
-``prog_tready`` low stalls the write data port and loses nothing. At
-Z = 512 the write path takes one data beat a cycle and sends one beat a
-cycle. It takes no data beat of the next packet before the last codeword
-beat of the current one has been sent, and between the last data beat and
-the first parity beat it spends a few cycles on the parity solve, so a
-packet of 257 beats in takes about 296 cycles on the program data port with
-``prog_tready`` high. At Z = 64 a data beat holds two columns and eight
-blocks of the base matrix, and the write path takes at most one data beat in
-eight cycles, below the port's line rate.
+``prog_tready`` low stalls the write data port and loses nothing. The
+write path takes no data beat of the next packet before the last codeword
+beat of the current one has been taken on the program data port. The header
+beat of the next packet can be taken earlier.
+
+At Z = 512 the write path takes one data beat a cycle and sends one beat a
+cycle. Between the last data beat and the first parity beat it spends about
+ten cycles on the last row sums and the parity solve, so back-to-back packets
+take about 298 cycles each on the program data port with ``prog_tready``
+high. At Z = 64 a data beat holds two columns and up to eight blocks of the
+base matrix, and the write path takes at most one data beat in eight cycles,
+below the port's line rate.
 
 Ordering against reads
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -879,9 +883,12 @@ every request.
      - RO
      - 0x1
      - Bit 0 is ``WRITE_IDLE``, set when every write packet whose header beat
-       has been taken has had its completion taken and no beat of a write
-       packet is held. Bits 10:8 hold the number of write completions waiting
-       on the write completion port.
+       has been taken has had its completion taken. It is cleared in the
+       cycle after a header beat is taken and set in the cycle after the last
+       completion is taken. The excess beats of a long packet that arrive
+       after its completion has been taken do not clear it. Bits 10:8 hold
+       the number of write completions waiting on the write completion port,
+       the one presented included.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C

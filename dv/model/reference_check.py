@@ -219,6 +219,61 @@ def check_bit_flip(lib, shifts, z, rng):
     return failures
 
 
+HEADER_FIELDS = ((8, 5), (16, 5), (24, 3), (32, 24), (64, 2))  # tag, die, type, page, codeword
+
+
+def write_packet(h, z, header, data, beats):
+    # write path of the interface specification, parity by a GF(2) solve
+    k = INFO_COLS * z
+    taken = min(beats, k // 128)
+    info = np.zeros(k, dtype=np.uint8)
+    info[:taken * 128] = data[:taken * 128]
+    crc = crc32_bzip2(info[:k - 32].tolist())
+    info[k - 32:] = [(crc >> (31 - i)) & 1 for i in range(32)]
+    field = [int("".join(str(b) for b in header[low:low + width][::-1]), 2)
+             for low, width in HEADER_FIELDS]
+    info ^= np.array(scrambler_stream(seed(field[1], field[3], field[4]), k), dtype=np.uint8)
+    gf2 = galois.GF2
+    target = h[:, :k].astype(np.int64) @ info % 2
+    parity = np.asarray(np.linalg.solve(gf2(h[:, k:]), gf2(target.astype(np.uint8))), dtype=np.uint8)
+    program_header = np.zeros(128, dtype=np.uint8)
+    for low, width in HEADER_FIELDS:
+        program_header[low:low + width] = header[low:low + width]
+    length_error = int(beats != k // 128)
+    return field[0] | length_error << 8, np.concatenate([program_header, info, parity]), length_error
+
+
+def check_write_packet(lib, shifts, z, rng):
+    n = COLS * z
+    k = INFO_COLS * z
+    h = parity_check_matrix(shifts, z)
+    lib.tvn_init(z)
+    program_beats = 1 + n // 128
+    program = np.zeros(128 * program_beats, dtype=np.uint8)
+    user = np.zeros(2 * program_beats, dtype=np.uint8)
+    failures = 0
+    beat_counts = [k // 128, 0, 1, k // 256, k // 128 - 1, k // 128 + 1, k // 128 + 3]
+    for beats in beat_counts:
+        header = rng.integers(0, 2, 128, dtype=np.uint8)
+        data = rng.integers(0, 2, 128 * max(beats, 1), dtype=np.uint8)
+        word = lib.tvn_write_packet(header.ctypes.data_as(ctypes.c_void_p),
+                                    data.ctypes.data_as(ctypes.c_void_p), beats,
+                                    program.ctypes.data_as(ctypes.c_void_p),
+                                    user.ctypes.data_as(ctypes.c_void_p))
+        expected_word, expected_program, length_error = write_packet(h, z, header, data, beats)
+        expected_user = np.zeros(2 * program_beats, dtype=np.uint8)
+        expected_user[0] = 1
+        expected_user[-1] = length_error
+        if word != expected_word or not np.array_equal(program, expected_program) \
+                or not np.array_equal(user, expected_user):
+            failures += 1
+            print(f"FAIL write packet of {beats} data beats: completion {word:#06x}, "
+                  f"reference {expected_word:#06x}")
+    print(f"write packets against the python reference at Z = {z}: {len(beat_counts)} packets, "
+          f"{failures} mismatches")
+    return failures
+
+
 def main():
     lib = ctypes.CDLL(sys.argv[1])
     lib.tvn_seed.restype = ctypes.c_uint32
@@ -252,6 +307,7 @@ def main():
     print(f"scrambler and crc against the python reference: {cases} cases, {failures} failures")
     failures += check_min_sum(lib, read_shifts(sys.argv[2]), 64, np.random.default_rng(3))
     failures += check_bit_flip(lib, read_shifts(sys.argv[2]), 64, np.random.default_rng(4))
+    failures += check_write_packet(lib, read_shifts(sys.argv[2]), 64, np.random.default_rng(5))
     print("PASS reference_check" if failures == 0 else "FAIL reference_check")
     sys.exit(failures != 0)
 

@@ -175,6 +175,56 @@ void tvn_make_codeword(uint32_t die, uint32_t page_addr, uint32_t cw_index, uint
   free(scrambled);
 }
 
+/* header fields kept on the program header: tag, die, page type, page address, codeword index */
+static const int header_field_low[] = {8, 16, 24, 32, 64};
+static const int header_field_width[] = {5, 5, 3, 24, 2};
+
+static uint32_t header_field(const uint8_t *header, int low, int width) {
+  uint32_t value = 0;
+  for (int i = width - 1; i >= 0; i--) value = value << 1 | (header[low + i] & 1u);
+  return value;
+}
+
+int tvn_write_packet(const uint8_t *header_bits, const uint8_t *data_bits, int beats,
+                     uint8_t *program_bits, uint8_t *program_user) {
+  static uint8_t info[TVN_INFO_COLS * TVN_MAX_Z];
+  int k = tvn_k();
+  int data_beats = k / TVN_BEAT_BITS;
+  int program_beats = 1 + tvn_n() / TVN_BEAT_BITS;
+  int taken = beats < data_beats ? beats : data_beats;
+  int length_error = beats != data_beats;
+  uint32_t tag = header_field(header_bits, 8, 5);
+  uint32_t crc;
+  uint32_t seed;
+
+  if (z_size == 0 || beats < 0) return -1;
+
+  /* missing beats read as zero */
+  memset(info, 0, (size_t)k);
+  for (int i = 0; i < taken * TVN_BEAT_BITS; i++) info[i] = data_bits[i] & 1u;
+
+  /* crc over the user bits replaces the last 32 bits of the last beat */
+  crc = tvn_crc32(info, k - TVN_CRC_BITS);
+  for (int i = 0; i < TVN_CRC_BITS; i++)
+    info[k - TVN_CRC_BITS + i] = (uint8_t)(crc >> (31 - i) & 1u);
+  seed = tvn_seed(header_field(header_bits, 16, 5), header_field(header_bits, 32, 24),
+                  header_field(header_bits, 64, 2));
+  tvn_scramble(seed, info, k);
+  tvn_encode(info, program_bits + TVN_BEAT_BITS);
+
+  memset(program_bits, 0, TVN_BEAT_BITS);
+  for (int f = 0; f < (int)(sizeof header_field_low / sizeof header_field_low[0]); f++)
+    for (int i = 0; i < header_field_width[f]; i++)
+      program_bits[header_field_low[f] + i] = header_bits[header_field_low[f] + i] & 1u;
+
+  memset(program_user, 0, (size_t)program_beats * TVN_PROGRAM_USER_BITS);
+  program_user[TVN_PROGRAM_START] = 1;
+  program_user[(program_beats - 1) * TVN_PROGRAM_USER_BITS + TVN_PROGRAM_ABORT] =
+      (uint8_t)length_error;
+
+  return (int)(tag | (uint32_t)(length_error ? TVN_WRITE_LENGTH_ERROR : TVN_WRITE_SENT) << 8);
+}
+
 int tvn_llr_map(uint32_t table, int value) {
   int nibble = (int)(table >> (4 * (value & 7)) & 0xFu);
   int llr = nibble >= 8 ? nibble - 16 : nibble;

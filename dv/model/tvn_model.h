@@ -23,8 +23,15 @@ enum {
   TVN_ITER_CAP = 20,
   TVN_BF_PASS_CAP = 8,
   TVN_BF_DELAY = 4,
-  TVN_BF_SOLVE_WEIGHT = 8
+  TVN_BF_SOLVE_WEIGHT = 8,
+  TVN_BEAT_BITS = 128
 };
+
+/* write completion status */
+enum { TVN_WRITE_SENT = 0, TVN_WRITE_LENGTH_ERROR = 1 };
+
+/* program data tuser bits, two a beat */
+enum { TVN_PROGRAM_START = 0, TVN_PROGRAM_ABORT = 1, TVN_PROGRAM_USER_BITS = 2 };
 
 /* code geometry */
 int tvn_init(int z);
@@ -40,6 +47,15 @@ void tvn_user_bits(uint32_t data_seed, uint8_t *bits, int count);
 void tvn_encode(const uint8_t *info, uint8_t *codeword);
 void tvn_make_codeword(uint32_t die, uint32_t page_addr, uint32_t cw_index, uint32_t data_seed,
                        uint8_t *info, uint8_t *codeword);
+
+/*
+ * Write path. beats counts the data beats up to the one with wr_tlast, 0 when
+ * wr_tlast came on the header beat. Only the first K/128 of them are read.
+ * program_bits takes 128 (1 + N/128) bits, program_user two bits a beat, and
+ * the write completion word is returned, -1 on bad arguments.
+ */
+int tvn_write_packet(const uint8_t *header_bits, const uint8_t *data_bits, int beats,
+                     uint8_t *program_bits, uint8_t *program_user);
 
 /* hard-read figures */
 int tvn_syndrome(const uint8_t *codeword, uint8_t *syndrome);

@@ -11,6 +11,9 @@ extern "C" {
 static uint8_t bits_in[TVN_COLS * TVN_MAX_Z];
 static uint8_t bits_out[TVN_COLS * TVN_MAX_Z];
 static int8_t llr_in[TVN_COLS * TVN_MAX_Z];
+static uint8_t header_in[TVN_BEAT_BITS];
+static uint8_t program_out[TVN_BEAT_BITS + TVN_COLS * TVN_MAX_Z];
+static uint8_t user_out[TVN_PROGRAM_USER_BITS * (1 + TVN_COLS * TVN_MAX_Z / TVN_BEAT_BITS)];
 
 static void require(int ready, const char *what) {
   if (ready) return;
@@ -99,6 +102,27 @@ void tvn_model_scramble(unsigned seed, const svOpenArrayHandle bits) {
   read_array(bits, (int8_t *)bits_in, count, "bits");
   tvn_scramble(seed, bits_in, count);
   write_array(bits, bits_in, count);
+}
+
+/* data needs only the beats that the model reads, at most K/128 of them */
+int tvn_model_write_packet(const svOpenArrayHandle header, const svOpenArrayHandle data, int beats,
+                           const svOpenArrayHandle program_bits,
+                           const svOpenArrayHandle program_user) {
+  int data_beats;
+  int program_beats;
+  int taken;
+  int word;
+  initialized();
+  require(beats >= 0, "tvn_model_write_packet: negative beat count");
+  data_beats = tvn_k() / TVN_BEAT_BITS;
+  program_beats = 1 + tvn_n() / TVN_BEAT_BITS;
+  taken = beats < data_beats ? beats : data_beats;
+  read_array(header, (int8_t *)header_in, TVN_BEAT_BITS, "header");
+  read_array(data, (int8_t *)bits_in, taken * TVN_BEAT_BITS, "data");
+  word = tvn_write_packet(header_in, bits_in, beats, program_out, user_out);
+  write_array(program_bits, program_out, program_beats * TVN_BEAT_BITS);
+  write_array(program_user, user_out, program_beats * TVN_PROGRAM_USER_BITS);
+  return word;
 }
 
 int tvn_model_syndrome_weight(const svOpenArrayHandle codeword) {

@@ -34,6 +34,17 @@ package tvn_model_dpi_pkg;
     output byte codeword[]
   );
 
+  // write path, returns the write completion word
+  // data must hold the first min(beats, K/128) data beats. program_bits and
+  // program_user take 1 + N/128 beats of 128 and of 2 bits.
+  import "DPI-C" function int tvn_model_write_packet(
+    input byte header[],
+    input byte data[],
+    input int beats,
+    output byte program_bits[],
+    output byte program_user[]
+  );
+
   // hard-read figures
   import "DPI-C" function int tvn_model_syndrome_weight(input byte codeword[]);
   import "DPI-C" function int tvn_model_zero_count(input byte codeword[]);

@@ -4,7 +4,12 @@
 
 #include "tvn_model.h"
 
-enum { MAX_N = TVN_COLS * TVN_MAX_Z };
+enum {
+  MAX_N = TVN_COLS * TVN_MAX_Z,
+  BEAT = TVN_BEAT_BITS,
+  MAX_PROGRAM = BEAT + MAX_N,
+  MAX_DATA = MAX_N + 8 * BEAT
+};
 
 static int checks;
 static int errors;
@@ -14,6 +19,19 @@ static uint8_t codeword[MAX_N];
 static uint8_t received[MAX_N];
 static uint8_t decision[MAX_N];
 static int8_t llr[MAX_N];
+static uint8_t header[BEAT];
+static uint8_t data[MAX_DATA];
+static uint8_t padded[MAX_DATA];
+static uint8_t program[MAX_PROGRAM];
+static uint8_t reference[MAX_PROGRAM];
+static uint8_t program_user[TVN_PROGRAM_USER_BITS * (1 + MAX_N / BEAT)];
+
+/* write header fields */
+enum { FIELDS = 5 };
+static const int field_low[FIELDS] = {8, 16, 24, 32, 64};
+static const int field_width[FIELDS] = {5, 5, 3, 24, 2};
+static uint32_t field_value[FIELDS];
+enum { FIELD_TAG, FIELD_DIE, FIELD_PAGE_TYPE, FIELD_PAGE_ADDR, FIELD_CW_INDEX };
 
 static void expect(int condition, const char *what, int z) {
   checks++;
@@ -250,12 +268,155 @@ static void test_bit_flip(int z) {
   printf("bit flipping, Z = %d: %d of %d sparse error patterns corrected\n", z, converged, trials);
 }
 
+/* random reserved bits around the given fields */
+static void make_header(uint32_t tag, uint32_t die, uint32_t page_type, uint32_t page_addr,
+                        uint32_t cw_index) {
+  field_value[FIELD_TAG] = tag;
+  field_value[FIELD_DIE] = die;
+  field_value[FIELD_PAGE_TYPE] = page_type;
+  field_value[FIELD_PAGE_ADDR] = page_addr;
+  field_value[FIELD_CW_INDEX] = cw_index;
+  for (int i = 0; i < BEAT; i++) header[i] = (uint8_t)(rng_next() & 1);
+  for (int f = 0; f < FIELDS; f++)
+    for (int i = 0; i < field_width[f]; i++) header[field_low[f] + i] = (uint8_t)(field_value[f] >> i & 1u);
+}
+
+static void random_header(void) {
+  make_header(rng_next() & 0x1Fu, rng_next() & 0x1Fu, rng_next() & 7u, rng_next() & 0xFFFFFFu,
+              rng_next() & 3u);
+}
+
+/* fields in place, every other bit zero */
+static int program_header_ok(void) {
+  uint8_t expected[BEAT];
+  memset(expected, 0, sizeof expected);
+  for (int f = 0; f < FIELDS; f++)
+    for (int i = 0; i < field_width[f]; i++) expected[field_low[f] + i] = (uint8_t)(field_value[f] >> i & 1u);
+  return memcmp(expected, program, BEAT) == 0;
+}
+
+/* start on the header beat only, abort on the last beat of a bad packet only */
+static int program_flags_ok(int length_error) {
+  int beats = 1 + tvn_n() / BEAT;
+  int ok = 1;
+  for (int b = 0; b < beats; b++) {
+    ok &= program_user[b * TVN_PROGRAM_USER_BITS + TVN_PROGRAM_START] == (b == 0);
+    ok &= program_user[b * TVN_PROGRAM_USER_BITS + TVN_PROGRAM_ABORT] == (length_error && b == beats - 1);
+  }
+  return ok;
+}
+
+/*
+ * The codeword has zero syndrome and descrambles to the first valid data bits,
+ * zeros up to K - 32 and the CRC-32 of those K - 32 bits.
+ */
+static int program_codeword_ok(int valid) {
+  int k = tvn_k();
+  int ok;
+  uint32_t crc;
+  uint8_t *word = program + BEAT;
+
+  ok = tvn_syndrome(word, NULL) == 0;
+  memcpy(info, word, (size_t)k);
+  tvn_scramble(tvn_seed(field_value[FIELD_DIE], field_value[FIELD_PAGE_ADDR], field_value[FIELD_CW_INDEX]),
+               info, k);
+  for (int i = 0; i < k - 32; i++) ok &= info[i] == (i < valid ? data[i] : 0);
+  crc = tvn_crc32(info, k - 32);
+  for (int i = 0; i < 32; i++) ok &= info[k - 32 + i] == (crc >> (31 - i) & 1u);
+  return ok;
+}
+
+static void test_write_packet(int z) {
+  int k;
+  int data_beats;
+  int program_bits;
+  int word;
+  int short_beats[4];
+  int long_beats[2];
+  int same;
+
+  tvn_init(z);
+  k = tvn_k();
+  data_beats = k / BEAT;
+  program_bits = BEAT + tvn_n();
+
+  /* whole packet of random user data */
+  for (int trial = 0; trial < 4; trial++) {
+    random_header();
+    for (int i = 0; i < data_beats * BEAT; i++) data[i] = (uint8_t)(rng_next() & 1);
+    word = tvn_write_packet(header, data, data_beats, program, program_user);
+    expect(word == (int)field_value[FIELD_TAG], "whole packet completes sent with its tag", z);
+    expect(program_header_ok(), "program header keeps the fields only", z);
+    expect(program_flags_ok(0), "whole packet flags", z);
+    expect(program_codeword_ok(k - 32), "whole packet codeword carries user bits and CRC", z);
+  }
+
+  /* the CRC takes the place of the last 32 bits of the last data beat */
+  memcpy(reference, program, (size_t)program_bits);
+  for (int i = k - 32; i < k; i++) data[i] ^= 1u;
+  tvn_write_packet(header, data, data_beats, program, program_user);
+  expect(memcmp(reference, program, (size_t)program_bits) == 0, "last 32 data bits ignored", z);
+
+  /* short packets, the missing beats taken as zero */
+  short_beats[0] = 0;
+  short_beats[1] = 1;
+  short_beats[2] = data_beats / 2;
+  short_beats[3] = data_beats - 1;
+  for (int c = 0; c < 4; c++) {
+    int beats = short_beats[c];
+    random_header();
+    for (int i = 0; i < data_beats * BEAT; i++) data[i] = (uint8_t)(rng_next() & 1);
+    word = tvn_write_packet(header, data, beats, program, program_user);
+    expect(word == (int)(field_value[FIELD_TAG] | 1u << 8), "short packet completes with a length error", z);
+    expect(program_header_ok(), "short packet header", z);
+    expect(program_flags_ok(1), "short packet ends with abort", z);
+    expect(program_codeword_ok(beats * BEAT), "short packet codeword zero-filled", z);
+
+    memset(padded, 0, (size_t)data_beats * BEAT);
+    memcpy(padded, data, (size_t)beats * BEAT);
+    memcpy(reference, program, (size_t)program_bits);
+    word = tvn_write_packet(header, padded, data_beats, program, program_user);
+    expect(word == (int)field_value[FIELD_TAG] && memcmp(reference, program, (size_t)program_bits) == 0,
+           "short packet encodes as the zero-padded whole packet", z);
+  }
+
+  /* long packets, the beats past K/128 dropped */
+  long_beats[0] = data_beats + 1;
+  long_beats[1] = data_beats + 5;
+  for (int c = 0; c < 2; c++) {
+    int beats = long_beats[c];
+    random_header();
+    for (int i = 0; i < beats * BEAT; i++) data[i] = (uint8_t)(rng_next() & 1);
+    word = tvn_write_packet(header, data, beats, program, program_user);
+    expect(word == (int)(field_value[FIELD_TAG] | 1u << 8), "long packet completes with a length error", z);
+    expect(program_header_ok(), "long packet header", z);
+    expect(program_flags_ok(1), "long packet ends with abort", z);
+    expect(program_codeword_ok(k - 32), "long packet codeword from the first K/128 beats", z);
+  }
+
+  /* the user data of make_codeword gives its codeword */
+  same = 1;
+  for (int trial = 0; trial < 4; trial++) {
+    uint32_t die = rng_next() & 0x1Fu;
+    uint32_t page_addr = rng_next() & 0xFFFFFFu;
+    uint32_t cw_index = (uint32_t)trial;
+    make_header(rng_next() & 0x1Fu, die, rng_next() & 7u, page_addr, cw_index);
+    tvn_make_codeword(die, page_addr, cw_index, rng_next(), info, codeword);
+    memcpy(data, info, (size_t)(k - 32));
+    for (int i = k - 32; i < k; i++) data[i] = (uint8_t)(rng_next() & 1);
+    tvn_write_packet(header, data, data_beats, program, program_user);
+    same &= memcmp(program + BEAT, codeword, (size_t)tvn_n()) == 0;
+  }
+  expect(same, "write packet codeword equals make_codeword", z);
+}
+
 int main(void) {
   test_crc();
   test_llr_map();
   for (int pass = 0; pass < 2; pass++) {
     int z = pass == 0 ? 64 : 512;
     test_encoding(z);
+    test_write_packet(z);
     test_stop_rule(z);
     test_saturation(z);
     test_min_sum_random(z, z == 64 ? 12 : 60, z == 64 ? 40 : 10);

@@ -1,0 +1,31 @@
+bind tvn_enc tvn_enc_checker #(
+    .Z(Z)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_tvalid(wr_tvalid),
+    .wr_tready(wr_tready),
+    .wr_tdata(wr_tdata),
+    .wr_tlast(wr_tlast),
+    .prog_tvalid(prog_tvalid),
+    .prog_tready(prog_tready),
+    .prog_tdata(prog_tdata),
+    .prog_tlast(prog_tlast),
+    .prog_tuser(prog_tuser),
+    .wcpl_tvalid(wcpl_tvalid),
+    .wcpl_tready(wcpl_tready),
+    .wcpl_tdata(wcpl_tdata),
+    .report_sent(report.sent),
+    .report_length_error(report.length_error),
+    .report_idle(report.idle),
+    .report_waiting(report.waiting),
+    .outstanding(outstanding),
+    .completion_push(completion_push),
+    .completion_room(completion_room),
+    .header_step(header_step),
+    .data_step(data_step),
+    .fill(fill),
+    .intake_header(intake_header),
+    .group_valid(group_valid),
+    .engine_free(engine_free)
+);
