@@ -233,6 +233,7 @@ MUTANT_BUILDS_sched_unit_z64 = $(SLANG_TOP) $(SCHED_BUILD)/sched_unit/tb_sched $
 MUTANT_BUILDS_formal-tvn_bf_popcount = $(SLANG_TOP)
 MUTANT_BUILDS_asm_z64 = $(SLANG_TOP) $(ASM_BUILD)/z64/tb_asm
 MUTANT_BUILDS_stats_unit = $(SLANG_TOP) $(STATS_BINARIES)
+MUTANT_BUILDS_enc_z64 = $(SLANG_TOP) $(ENC_BUILD)/z64/tb_enc
 
 # mutants that survive every test, each proved equal to the design by eqy, outside CI
 .PHONY: mutant-proofs
