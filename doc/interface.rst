@@ -1015,8 +1015,13 @@ for two cycles. Every other access completes without wait states.
 The counters at 0x040 to 0x064 are 32 bits and wrap. A write that clears one
 of them in the cycle of a new event leaves the counter at 1. Interrupt events
 0 to 5 are those of the table of meeting requests, event 6 is a timeout
-completion and event 7 a write length error. The write counters and event 7
-are updated within two cycles after the program packet's last beat is taken.
+completion and event 7 a write length error. A read whose access phase
+comes two or more cycles after the cycle in which a program packet's last
+beat is taken sees that packet in ``WRITE_SENT_COUNT`` or
+``WRITE_LENGTH_COUNT``, and ``irq`` reflects its event 7 from that cycle. A
+clear of a write counter in the cycle of that last beat or in either of the
+next two cycles leaves the counter at 0 or 1. A write to an RO register is
+ignored and raises no PSLVERR.
 
 An unknown read ID, a wrong length or a read fault of a burst is counted,
 and sets its interrupt bit, after the burst's first beat is taken and no

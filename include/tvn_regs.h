@@ -20,6 +20,12 @@
 #define TVN_STATUS_BUSY_TAGS_SHIFT     8
 #define TVN_STATUS_BUSY_TAGS_MASK      0x00003F00u
 
+#define TVN_WRITE_STATUS_OFFSET        0x00Cu
+#define TVN_WRITE_STATUS_RESET         0x00000001u
+#define TVN_WRITE_STATUS_IDLE          (1u << 0)
+#define TVN_WRITE_STATUS_WAITING_SHIFT 8
+#define TVN_WRITE_STATUS_WAITING_MASK  0x00000700u
+
 /* interrupt */
 #define TVN_IRQ_STATUS_OFFSET          0x010u
 #define TVN_IRQ_ENABLE_OFFSET          0x014u
@@ -30,7 +36,8 @@
 #define TVN_IRQ_READ_FAULT             (1u << 4)
 #define TVN_IRQ_MISCORRECTION          (1u << 5)
 #define TVN_IRQ_TIMEOUT                (1u << 6)
-#define TVN_IRQ_ALL                    0x0000007Fu
+#define TVN_IRQ_WRITE_LENGTH           (1u << 7)
+#define TVN_IRQ_ALL                    0x000000FFu
 
 /*
  * Configuration registers and tables accept writes only while
@@ -92,6 +99,8 @@
 #define TVN_READ_FAULT_COUNT_OFFSET    0x054u
 #define TVN_MISCORRECTION_COUNT_OFFSET 0x058u
 #define TVN_TIMEOUT_COUNT_OFFSET       0x05Cu
+#define TVN_WRITE_SENT_COUNT_OFFSET    0x060u
+#define TVN_WRITE_LENGTH_COUNT_OFFSET  0x064u
 
 /* statistics counters, 32 bits, saturating, cleared by any write */
 #define TVN_STATS_TIER_OFFSET(t)       (0x800u + 4u * (t))

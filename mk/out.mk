@@ -13,7 +13,8 @@ OUT_COMMON_FILES := rtl/common/tvn_pkg.sv rtl/common/tvn_code_pkg.sv rtl/common/
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 OUT_SOURCES := $(OUT_COMMON_FILES) $(LINT_FILES_OUT) rtl/out/tvn_out_bind.sv dv/out/tb_out.sv
-REGS_SOURCES := $(OUT_COMMON_FILES) $(LINT_FILES_REGS) rtl/regs/tvn_regs_bind.sv dv/regs/tb_regs.sv
+REGS_SOURCES := $(OUT_COMMON_FILES) rtl/common/tvn_write_report_if.sv $(LINT_FILES_REGS) rtl/regs/tvn_regs_bind.sv \
+	dv/regs/tb_regs.sv
 
 OUT_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style \
 	$(VERILATOR_ELAB_ERRORS) --x-assign unique --x-initial unique

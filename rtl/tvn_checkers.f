@@ -3,6 +3,7 @@ rtl/bf/tvn_bf_checker.sv
 rtl/common/tvn_fifo_checker.sv
 rtl/ctx/tvn_ctx_checker.sv
 rtl/ctx/tvn_ctx_tracker_checker.sv
+rtl/enc/tvn_enc_checker.sv
 rtl/llr/tvn_llr_checker.sv
 rtl/ms/tvn_ms_checker.sv
 rtl/out/tvn_out_checker.sv
@@ -16,6 +17,7 @@ rtl/trk/tvn_trk_checker.sv
 rtl/asm/tvn_asm_bind.sv
 rtl/bf/tvn_bf_bind.sv
 rtl/ctx/tvn_ctx_bind.sv
+rtl/enc/tvn_enc_bind.sv
 rtl/llr/tvn_llr_bind.sv
 rtl/ms/tvn_ms_bind.sv
 rtl/out/tvn_out_bind.sv

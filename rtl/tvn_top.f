@@ -74,6 +74,7 @@ rtl/ms/tvn_ms_control.sv
 rtl/ms/tvn_ms.sv
 rtl/out/tvn_out_stream.sv
 rtl/out/tvn_out.sv
+rtl/enc/tvn_enc.sv
 rtl/regs/tvn_regs.sv
 rtl/trk/tvn_trk_history.sv
 rtl/trk/tvn_trk_search.sv

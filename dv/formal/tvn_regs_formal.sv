@@ -3,7 +3,7 @@ module tvn_regs_formal
 (
     input logic clk,
     input logic rst_n,
-    input logic [2:0] watched,
+    input logic [3:0] watched,
 
     input logic psel,
     input logic penable,
@@ -12,6 +12,10 @@ module tvn_regs_formal
     input logic [ApbDataWidth-1:0] pwdata,
 
     input events_t error_events,
+    input logic write_sent,
+    input logic write_length_error,
+    input logic write_idle,
+    input logic [WriteQueueWidth-1:0] write_waiting,
     input logic idle,
     input logic [TagWidth:0] busy_count,
     input logic [ApbDataWidth-1:0] retry_rdata,
@@ -20,6 +24,7 @@ module tvn_regs_formal
 );
 
   localparam logic [ApbAddrWidth-1:0] CounterBase = 12'h040;
+  localparam int unsigned CounterCount = 10;
 
   logic pready;
   logic [ApbDataWidth-1:0] prdata;
@@ -31,6 +36,7 @@ module tvn_regs_formal
   tvn_table_if #(.AddrWidth(8)) llr_table ();
   tvn_table_if #(.AddrWidth(7)) stats_table ();
   tvn_event_if events ();
+  tvn_write_report_if write_report ();
 
   tvn_regs #(
       .Z(64),
@@ -53,7 +59,8 @@ module tvn_regs_formal
       .retry_table(retry_table),
       .llr_table(llr_table),
       .stats_table(stats_table),
-      .events(events)
+      .events(events),
+      .write_report(write_report)
   );
 
   assign config_bus.idle = idle;
@@ -62,6 +69,10 @@ module tvn_regs_formal
   assign llr_table.rdata = llr_rdata;
   assign stats_table.rdata = stats_rdata;
   assign events.events = error_events;
+  assign write_report.sent = write_sent;
+  assign write_report.length_error = write_length_error;
+  assign write_report.idle = write_idle;
+  assign write_report.waiting = write_waiting;
 
   // watched counter, in the order of the register table
   logic counted;
@@ -72,14 +83,16 @@ module tvn_regs_formal
 
   always_comb begin
     case (watched)
-      3'd0: counted = error_events.busy_tag;
-      3'd1: counted = error_events.bad_opcode;
-      3'd2: counted = error_events.idle_cancel;
-      3'd3: counted = error_events.unknown_id;
-      3'd4: counted = error_events.bad_length;
-      3'd5: counted = error_events.read_fault;
-      3'd6: counted = error_events.miscorrection;
-      default: counted = error_events.timeout;
+      4'd0: counted = error_events.busy_tag;
+      4'd1: counted = error_events.bad_opcode;
+      4'd2: counted = error_events.idle_cancel;
+      4'd3: counted = error_events.unknown_id;
+      4'd4: counted = error_events.bad_length;
+      4'd5: counted = error_events.read_fault;
+      4'd6: counted = error_events.miscorrection;
+      4'd7: counted = error_events.timeout;
+      4'd8: counted = write_sent;
+      default: counted = write_length_error;
     endcase
   end
 
@@ -90,7 +103,7 @@ module tvn_regs_formal
 
   // reference counter
   logic started = 1'b1;
-  logic [2:0] watched_q;
+  logic [3:0] watched_q;
   logic [ApbDataWidth-1:0] expected;
 
   always_ff @(posedge clk) begin
@@ -110,6 +123,7 @@ module tvn_regs_formal
 
   // the counter starts free
   always_comb begin
+    assume (watched < 4'(CounterCount));
     if (!started) assume (watched == watched_q);
     if (started) assume (expected == value);
   end
@@ -147,6 +161,21 @@ module tvn_regs_formal
     end
     if (rst_n && read) begin
       read_returns_count : assert (prdata == value && pready && !pslverr);
+    end
+  end
+
+  // write status
+  localparam logic [ApbAddrWidth-1:0] WriteStatus = 12'h00C;
+
+  logic write_status_read;
+
+  assign write_status_read = psel && penable && !pwrite &&
+      paddr[ApbAddrWidth-1:2] == WriteStatus[ApbAddrWidth-1:2];
+
+  always_comb begin
+    if (rst_n && write_status_read) begin
+      write_status_value :
+      assert (prdata == {21'd0, write_waiting, 7'd0, write_idle} && pready && !pslverr);
     end
   end
 

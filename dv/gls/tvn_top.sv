@@ -42,6 +42,24 @@ module tvn_top #(
     input  logic        cpl_tready,
     output logic [63:0] cpl_tdata,
 
+    // host write data
+    input  logic         wr_tvalid,
+    output logic         wr_tready,
+    input  logic [127:0] wr_tdata,
+    input  logic         wr_tlast,
+
+    // program data
+    output logic         prog_tvalid,
+    input  logic         prog_tready,
+    output logic [127:0] prog_tdata,
+    output logic         prog_tlast,
+    output logic [  1:0] prog_tuser,
+
+    // write completions
+    output logic        wcpl_tvalid,
+    input  logic        wcpl_tready,
+    output logic [15:0] wcpl_tdata,
+
     // registers
     input  logic        psel,
     input  logic        penable,
@@ -95,6 +113,18 @@ module tvn_top #(
       .cpl_tvalid(cpl_tvalid),
       .cpl_tready(cpl_tready),
       .cpl_tdata(cpl_tdata),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tdata(wr_tdata),
+      .wr_tlast(wr_tlast),
+      .prog_tvalid(prog_tvalid),
+      .prog_tready(prog_tready),
+      .prog_tdata(prog_tdata),
+      .prog_tlast(prog_tlast),
+      .prog_tuser(prog_tuser),
+      .wcpl_tvalid(wcpl_tvalid),
+      .wcpl_tready(wcpl_tready),
+      .wcpl_tdata(wcpl_tdata),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),

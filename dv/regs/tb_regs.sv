@@ -29,6 +29,7 @@ module tb_regs;
   tvn_table_if #(.AddrWidth(8)) llr_table ();
   tvn_table_if #(.AddrWidth(7)) stats_table ();
   tvn_event_if events ();
+  tvn_write_report_if write_report ();
 
   tvn_regs #(
       .Z(Z),
@@ -51,7 +52,8 @@ module tb_regs;
       .retry_table(retry_table),
       .llr_table(llr_table),
       .stats_table(stats_table),
-      .events(events)
+      .events(events),
+      .write_report(write_report)
   );
 
   initial begin
@@ -88,6 +90,24 @@ module tb_regs;
     if (stats_table.write) stats_memory[stats_table.addr] <= '0;
   end
 
+  // read-path events and the write-path pulses of one cycle
+  typedef struct packed {
+    logic length_error;
+    logic sent;
+    events_t read_events;
+  } stimulus_t;
+
+  localparam stimulus_t NoEvent = '0;
+  localparam stimulus_t ReadEvents = '{length_error: 1'b0, sent: 1'b0, read_events: '1};
+  localparam stimulus_t SentEvent = '{length_error: 1'b0, sent: 1'b1, read_events: '0};
+  localparam stimulus_t LengthEvent = '{length_error: 1'b1, sent: 1'b0, read_events: '0};
+
+  task automatic drive(stimulus_t value);
+    events.events = value.read_events;
+    write_report.sent = value.sent;
+    write_report.length_error = value.length_error;
+  endtask
+
   int errors;
 
   function automatic void error(string message);
@@ -99,7 +119,7 @@ module tb_regs;
 
   // apb master, inputs change on the falling edge
   int last_waits;
-  logic [31:0] event_in_access;
+  stimulus_t event_in_access;
 
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      output logic [31:0] rdata, output bit err);
@@ -111,19 +131,19 @@ module tb_regs;
     pwdata = data;
     @(negedge clk);
     penable = 1'b1;
-    if (event_in_access != 0) events.events = events_t'(event_in_access);
+    if (event_in_access != NoEvent) drive(event_in_access);
     last_waits = 0;
     forever begin
       #(SampleDelay);
       if (pready) break;
       @(negedge clk);
-      events.events = '0;
+      drive(NoEvent);
       last_waits++;
     end
     rdata = prdata;
     err   = pslverr;
     @(negedge clk);
-    events.events = '0;
+    drive(NoEvent);
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -145,11 +165,11 @@ module tb_regs;
     if (err != expect_error) error($sformatf("%s write at %03x PSLVERR %0d", name, addr, err));
   endtask
 
-  task automatic pulse_event(events_t value);
+  task automatic pulse_event(stimulus_t value);
     @(negedge clk);
-    events.events = value;
+    drive(value);
     @(negedge clk);
-    events.events = '0;
+    drive(NoEvent);
   endtask
 
   typedef struct {
@@ -160,11 +180,11 @@ module tb_regs;
   } config_reg_t;
 
   localparam logic [11:0] unmapped[12] = '{
-      12'h00C,
       12'h018,
       12'h01C,
       12'h03C,
-      12'h060,
+      12'h068,
+      12'h0FC,
       12'h1FC,
       12'h2E0,
       12'h3FC,
@@ -175,9 +195,9 @@ module tb_regs;
   };
 
   config_reg_t config_regs[7];
-  logic [11:0] counter_addr[8];
-  events_t counter_event[8];
-  events_t irq_event[7];
+  logic [11:0] counter_addr[10];
+  stimulus_t counter_event[10];
+  stimulus_t irq_event[8];
 
   initial begin
     logic [31:0] data;
@@ -190,15 +210,17 @@ module tb_regs;
     llr_writes = 0;
     stats_reads = 0;
     foreach (stats_memory[w]) stats_memory[w] = $urandom;
-    event_in_access = 0;
+    event_in_access = NoEvent;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
     paddr = '0;
     pwdata = '0;
-    events.events = '0;
+    drive(NoEvent);
     config_bus.idle = 1'b1;
     config_bus.busy_count = '0;
+    write_report.idle = 1'b1;
+    write_report.waiting = '0;
 
     for (int p = 0; p < 7; p++) begin
       for (int e = 0; e < 8; e++) begin
@@ -219,15 +241,18 @@ module tb_regs;
     config_regs[5] = '{12'h034, 32'h00200409, 32'hFFFF0F0F, "SWEEP_CONFIG"};
     config_regs[6] = '{12'h038, 32'h00000008, 32'h0000000F, "BF_CONFIG"};
 
-    for (int c = 0; c < 8; c++) counter_addr[c] = 12'(12'h040 + 4 * c);
-    counter_event[0] = '{busy_tag: 1'b1, default: 1'b0};
-    counter_event[1] = '{bad_opcode: 1'b1, default: 1'b0};
-    counter_event[2] = '{idle_cancel: 1'b1, default: 1'b0};
-    counter_event[3] = '{unknown_id: 1'b1, default: 1'b0};
-    counter_event[4] = '{bad_length: 1'b1, default: 1'b0};
-    counter_event[5] = '{read_fault: 1'b1, default: 1'b0};
-    counter_event[6] = '{miscorrection: 1'b1, default: 1'b0};
-    counter_event[7] = '{timeout: 1'b1, default: 1'b0};
+    for (int c = 0; c < 10; c++) counter_addr[c] = 12'(12'h040 + 4 * c);
+    foreach (counter_event[c]) counter_event[c] = NoEvent;
+    counter_event[0].read_events.busy_tag = 1'b1;
+    counter_event[1].read_events.bad_opcode = 1'b1;
+    counter_event[2].read_events.idle_cancel = 1'b1;
+    counter_event[3].read_events.unknown_id = 1'b1;
+    counter_event[4].read_events.bad_length = 1'b1;
+    counter_event[5].read_events.read_fault = 1'b1;
+    counter_event[6].read_events.miscorrection = 1'b1;
+    counter_event[7].read_events.timeout = 1'b1;
+    counter_event[8] = SentEvent;
+    counter_event[9] = LengthEvent;
     irq_event[0] = counter_event[0];
     irq_event[1] = counter_event[1];
     irq_event[2] = counter_event[3];
@@ -235,6 +260,7 @@ module tb_regs;
     irq_event[4] = counter_event[5];
     irq_event[5] = counter_event[6];
     irq_event[6] = counter_event[7];
+    irq_event[7] = counter_event[9];
 
     // reset, then an access in the first cycle after it
     rst_n = 1'b0;
@@ -261,6 +287,7 @@ module tb_regs;
     expect_read(12'h000, IdValue, "ID");
     expect_read(12'h004, BuildValue, "BUILD");
     expect_read(12'h008, 32'h00000001, "STATUS");
+    expect_read(12'h00C, 32'h00000001, "WRITE_STATUS");
     expect_read(12'h010, 32'h0, "IRQ_STATUS");
     expect_read(12'h014, 32'h0, "IRQ_ENABLE");
     foreach (config_regs[r])
@@ -278,8 +305,10 @@ module tb_regs;
     // read-only registers ignore writes
     write_reg(12'h000, 32'hFFFFFFFF, 1'b0, "ID");
     write_reg(12'h004, 32'hFFFFFFFF, 1'b0, "BUILD");
+    write_reg(12'h00C, 32'hFFFFFFFF, 1'b0, "WRITE_STATUS");
     expect_read(12'h000, IdValue, "ID after write");
     expect_read(12'h004, BuildValue, "BUILD after write");
+    expect_read(12'h00C, 32'h00000001, "WRITE_STATUS after write");
 
     // status follows the context manager
     config_bus.idle = 1'b0;
@@ -289,6 +318,25 @@ module tb_regs;
     expect_read(12'h008, 32'h00000700, "STATUS busy");
     config_bus.idle = 1'b1;
     config_bus.busy_count = 6'd0;
+
+    // write status follows the encoder
+    for (int waiting = 4; waiting >= 0; waiting--) begin
+      write_report.idle = 1'b0;
+      write_report.waiting = WriteQueueWidth'(waiting);
+      expect_read(12'h00C, 32'(waiting) << 8, "WRITE_STATUS busy");
+    end
+    write_report.idle = 1'b1;
+    expect_read(12'h00C, 32'h00000001, "WRITE_STATUS idle");
+    write_report.idle = 1'b0;
+    write_report.waiting = 3'd2;
+    expect_read(12'h008, 32'h00000001, "STATUS while writes are busy");
+    config_bus.idle = 1'b0;
+    config_bus.busy_count = 6'd5;
+    expect_read(12'h00C, 32'h00000200, "WRITE_STATUS while reads are busy");
+    config_bus.idle = 1'b1;
+    config_bus.busy_count = 6'd0;
+    write_report.idle = 1'b1;
+    write_report.waiting = '0;
 
     // read-write fields
     foreach (config_regs[r]) begin
@@ -380,18 +428,56 @@ module tb_regs;
       write_reg(counter_addr[c], 32'h0, 1'b0, "counter clear");
       expect_read(counter_addr[c], 0, "counter after clear");
       pulse_event(counter_event[c]);
-      event_in_access = 32'(counter_event[c]);
+      event_in_access = counter_event[c];
       write_reg(counter_addr[c], 32'h0, 1'b0, "counter clear with event");
-      event_in_access = 0;
+      event_in_access = NoEvent;
       expect_read(counter_addr[c], 1, "counter cleared with an event");
       write_reg(counter_addr[c], 32'h0, 1'b0, "counter clear");
     end
-    pulse_event('1);
-    foreach (counter_addr[c]) expect_read(counter_addr[c], 1, "counter of a combined event");
+    pulse_event(ReadEvents | SentEvent);
+    pulse_event(ReadEvents | LengthEvent);
+    foreach (counter_addr[c])
+    expect_read(counter_addr[c], c < 8 ? 2 : 1, "counter of combined events");
+
+    // The counters are preset near the top, because 2^32 events take too long.
+    // The checker's own count model is off over the edge that sees the preset.
+    foreach (counter_addr[c]) begin
+      @(negedge clk);
+      $assertoff;
+      dut.counter[c] = 32'hFFFFFFFE;
+      @(negedge clk);
+      $asserton;
+      pulse_event(counter_event[c]);
+      expect_read(counter_addr[c], 32'hFFFFFFFF, "counter at the top");
+      pulse_event(counter_event[c]);
+      expect_read(counter_addr[c], 32'h0, "counter after its wrap");
+      pulse_event(counter_event[c]);
+      expect_read(counter_addr[c], 32'h1, "counter after its wrap");
+    end
+    foreach (counter_addr[c]) write_reg(counter_addr[c], 32'h0, 1'b0, "counter clear");
+
+    // The encoder pulses a cycle after the program packet's last beat, so a write
+    // counter must be readable in the cycle after the pulse to meet the two cycles.
+    for (int c = 8; c < 10; c++) begin
+      @(negedge clk);
+      drive(counter_event[c]);
+      psel   = 1'b1;
+      paddr  = counter_addr[c];
+      pwrite = 1'b0;
+      @(negedge clk);
+      drive(NoEvent);
+      penable = 1'b1;
+      #(SampleDelay);
+      if (!pready || prdata !== 32'h1)
+        error($sformatf("counter %03x read %08x after one cycle", counter_addr[c], prdata));
+      @(negedge clk);
+      psel = 1'b0;
+      penable = 1'b0;
+    end
     $display("counters checked");
 
     // interrupt
-    write_reg(12'h010, 32'h7F, 1'b0, "IRQ_STATUS clear");
+    write_reg(12'h010, 32'hFF, 1'b0, "IRQ_STATUS clear");
     expect_read(12'h010, 0, "IRQ_STATUS cleared");
     foreach (irq_event[b]) begin
       pulse_event(irq_event[b]);
@@ -401,9 +487,9 @@ module tb_regs;
       write_reg(12'h014, 32'(1) << b, 1'b0, "IRQ_ENABLE");
       #(SampleDelay);
       if (!irq) error($sformatf("irq low with event %0d enabled", b));
-      event_in_access = 32'(irq_event[b]);
+      event_in_access = irq_event[b];
       write_reg(12'h010, 32'(1) << b, 1'b0, "IRQ_STATUS clear with event");
-      event_in_access = 0;
+      event_in_access = NoEvent;
       expect_read(12'h010, 32'(1) << b, "IRQ_STATUS event wins");
       write_reg(12'h010, 32'(1) << b, 1'b0, "IRQ_STATUS clear");
       #(SampleDelay);
@@ -411,14 +497,38 @@ module tb_regs;
       expect_read(12'h010, 0, "IRQ_STATUS after clear");
       write_reg(12'h014, 0, 1'b0, "IRQ_ENABLE");
     end
-    pulse_event('{idle_cancel: 1'b1, default: 1'b0});
+    pulse_event(counter_event[2]);
     expect_read(12'h010, 0, "idle cancel raises no interrupt");
+    pulse_event(SentEvent);
+    expect_read(12'h010, 0, "a sent write raises no interrupt");
+
+    // write length event: irq in the cycle after the pulse, then bits 7:0 together
+    write_reg(12'h014, 32'hFF, 1'b0, "IRQ_ENABLE");
+    expect_read(12'h014, 32'hFF, "IRQ_ENABLE all");
+    @(negedge clk);
+    drive(LengthEvent);
+    @(negedge clk);
+    drive(NoEvent);
+    #(SampleDelay);
+    if (!irq) error("irq low in the cycle after a write length error");
+    expect_read(12'h010, 32'h80, "IRQ_STATUS after a write length error");
+    pulse_event(ReadEvents | LengthEvent);
+    expect_read(12'h010, 32'hFF, "IRQ_STATUS of combined events");
+    write_reg(12'h014, 32'h7F, 1'b0, "IRQ_ENABLE");
+    write_reg(12'h010, 32'h7F, 1'b0, "IRQ_STATUS clear of the read events");
+    #(SampleDelay);
+    if (irq) error("irq high with only a disabled event pending");
+    expect_read(12'h010, 32'h80, "IRQ_STATUS keeps bit 7");
+    write_reg(12'h010, 32'hFFFFFF80, 1'b0, "IRQ_STATUS clear of bit 7");
+    expect_read(12'h010, 0, "IRQ_STATUS after clear");
+    write_reg(12'h014, 32'h0, 1'b0, "IRQ_ENABLE");
     $display("interrupt checked");
 
     // reset in mid-traffic
     write_reg(12'h020, 32'h55, 1'b0, "ERASED_THRESHOLD");
-    write_reg(12'h014, 32'h7F, 1'b0, "IRQ_ENABLE");
-    pulse_event('1);
+    write_reg(12'h014, 32'hFF, 1'b0, "IRQ_ENABLE");
+    pulse_event(ReadEvents | LengthEvent);
+    pulse_event(SentEvent);
     @(negedge clk);
     psel   = 1'b1;
     paddr  = 12'h020;

@@ -27,7 +27,9 @@ module tvn_regs
     tvn_table_if.regs  retry_table,
     tvn_table_if.regs  llr_table,
     tvn_table_if.regs  stats_table,
-    tvn_event_if.regs  events
+    tvn_event_if.regs  events,
+
+    tvn_write_report_if.regs write_report
 );
 
   localparam int unsigned WordWidth = ApbAddrWidth - 2;
@@ -36,6 +38,7 @@ module tvn_regs
   localparam logic [WordWidth-1:0] AddrId = WordWidth'('h000 >> 2);
   localparam logic [WordWidth-1:0] AddrBuild = WordWidth'('h004 >> 2);
   localparam logic [WordWidth-1:0] AddrStatus = WordWidth'('h008 >> 2);
+  localparam logic [WordWidth-1:0] AddrWriteStatus = WordWidth'('h00C >> 2);
   localparam logic [WordWidth-1:0] AddrIrqStatus = WordWidth'('h010 >> 2);
   localparam logic [WordWidth-1:0] AddrIrqEnable = WordWidth'('h014 >> 2);
   localparam logic [WordWidth-1:0] AddrErasedThreshold = WordWidth'('h020 >> 2);
@@ -73,9 +76,12 @@ module tvn_regs
   localparam logic [BfPassWidth-1:0] BfPassCapReset = 4'd8;
 
   // counters and interrupt events
-  localparam int unsigned CounterCount = 8;
+  localparam int unsigned CounterCount = 10;
   localparam int unsigned CounterIndexWidth = $clog2(CounterCount);
-  localparam int unsigned IrqEventCount = 7;
+  localparam int unsigned IrqEventCount = 8;
+  localparam int unsigned CounterWriteSent = 8;
+  localparam int unsigned CounterWriteLength = 9;
+  localparam int unsigned IrqWriteLength = 7;
 
   localparam logic [ApbDataWidth-1:0] BuildValue = {
     16'(Z), 13'd0, EnableStats, EnableTracker, EnableBitFlip
@@ -87,6 +93,7 @@ module tvn_regs
   logic hit_id;
   logic hit_build;
   logic hit_status;
+  logic hit_write_status;
   logic hit_irq_status;
   logic hit_irq_enable;
   logic hit_erased_threshold;
@@ -110,11 +117,12 @@ module tvn_regs
 
   assign access = psel && penable;
   assign word = paddr[ApbAddrWidth-1:2];
-  assign counter_index = word[CounterIndexWidth-1:0];
+  assign counter_index = CounterIndexWidth'(word - AddrCounterBase);
 
   assign hit_id = word == AddrId;
   assign hit_build = word == AddrBuild;
   assign hit_status = word == AddrStatus;
+  assign hit_write_status = word == AddrWriteStatus;
   assign hit_irq_status = word == AddrIrqStatus;
   assign hit_irq_enable = word == AddrIrqEnable;
   assign hit_erased_threshold = word == AddrErasedThreshold;
@@ -132,8 +140,8 @@ module tvn_regs
   assign hit_table = hit_retry_table || hit_llr_table;
   assign hit_idle_only = hit_erased_threshold || hit_ms_config || hit_iter_limits ||
       hit_retry_entries || hit_soft_steps || hit_sweep_config || hit_bf_config || hit_table;
-  assign mapped = hit_id || hit_build || hit_status || hit_irq_status || hit_irq_enable ||
-      hit_idle_only || hit_counter || hit_stats;
+  assign mapped = hit_id || hit_build || hit_status || hit_write_status || hit_irq_status ||
+      hit_irq_enable || hit_idle_only || hit_counter || hit_stats;
 
   // Table accesses leave from flops, so that no APB input reaches a macro pin
   // in its own cycle. A read strobes in the cycle after the access starts and
@@ -275,7 +283,9 @@ module tvn_regs
   logic [CounterCount-1:0] event_bits;
   logic [ApbDataWidth-1:0] counter[CounterCount];
 
-  assign event_bits = {
+  assign event_bits[CounterWriteSent] = write_report.sent;
+  assign event_bits[CounterWriteLength] = write_report.length_error;
+  assign event_bits[CounterWriteSent-1:0] = {
     events.events.timeout,
     events.events.miscorrection,
     events.events.read_fault,
@@ -311,7 +321,8 @@ module tvn_regs
   logic [IrqEventCount-1:0] irq_enable_next;
   logic irq_pending;
 
-  assign irq_events = {
+  assign irq_events[IrqWriteLength] = write_report.length_error;
+  assign irq_events[IrqWriteLength-1:0] = {
     events.events.timeout,
     events.events.miscorrection,
     events.events.read_fault,
@@ -360,6 +371,10 @@ module tvn_regs
       if (hit_status) begin
         prdata[0] = config_bus.idle;
         prdata[8+:TagWidth+1] = config_bus.busy_count;
+      end
+      if (hit_write_status) begin
+        prdata[0] = write_report.idle;
+        prdata[8+:WriteQueueWidth] = write_report.waiting;
       end
       if (hit_irq_status) begin
         prdata[IrqEventCount-1:0] = irq_status;

@@ -14,5 +14,13 @@ bind tvn_regs tvn_regs_checker u_regs_checker (
     .llr_table_write(llr_table.write),
     .irq_events(irq_events),
     .irq_status(irq_status),
-    .irq_enable(irq_enable)
+    .irq_enable(irq_enable),
+    .write_sent(write_report.sent),
+    .write_length_error(write_report.length_error),
+    .write_idle(write_report.idle),
+    .write_waiting(write_report.waiting),
+    .write_sent_count(counter[CounterWriteSent]),
+    .write_length_count(counter[CounterWriteLength]),
+    .write_sent_clear(g_counter[CounterWriteSent].clear),
+    .write_length_clear(g_counter[CounterWriteLength].clear)
 );

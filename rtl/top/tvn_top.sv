@@ -44,6 +44,24 @@ module tvn_top
     input  logic                       cpl_tready,
     output logic [CompletionWidth-1:0] cpl_tdata,
 
+    // host write data
+    input  logic                   wr_tvalid,
+    output logic                   wr_tready,
+    input  logic [StreamWidth-1:0] wr_tdata,
+    input  logic                   wr_tlast,
+
+    // program data
+    output logic                        prog_tvalid,
+    input  logic                        prog_tready,
+    output logic [     StreamWidth-1:0] prog_tdata,
+    output logic                        prog_tlast,
+    output logic [ProgramUserWidth-1:0] prog_tuser,
+
+    // write completions
+    output logic                            wcpl_tvalid,
+    input  logic                            wcpl_tready,
+    output logic [WriteCompletionWidth-1:0] wcpl_tdata,
+
     // registers
     input  logic                    psel,
     input  logic                    penable,
@@ -85,6 +103,7 @@ module tvn_top
   tvn_sweep_figures_if sweep_figures ();
   tvn_history_if history ();
   tvn_stats_if stats ();
+  tvn_write_report_if write_report ();
 
   tvn_kill_if kill_seq ();
   tvn_kill_if kill_syn ();
@@ -304,6 +323,26 @@ module tvn_top
       .out_tlast(out_tlast)
   );
 
+  tvn_enc #(
+      .Z(Z)
+  ) u_enc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tdata(wr_tdata),
+      .wr_tlast(wr_tlast),
+      .prog_tvalid(prog_tvalid),
+      .prog_tready(prog_tready),
+      .prog_tdata(prog_tdata),
+      .prog_tlast(prog_tlast),
+      .prog_tuser(prog_tuser),
+      .wcpl_tvalid(wcpl_tvalid),
+      .wcpl_tready(wcpl_tready),
+      .wcpl_tdata(wcpl_tdata),
+      .report(write_report)
+  );
+
   tvn_regs #(
       .Z(Z),
       .EnableBitFlip(EnableBitFlip),
@@ -325,7 +364,8 @@ module tvn_top
       .retry_table(retry_table),
       .llr_table(llr_table),
       .stats_table(stats_table),
-      .events(all_events)
+      .events(all_events),
+      .write_report(write_report)
   );
 
   // statistics counters, or a window that reads zero
