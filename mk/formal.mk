@@ -20,7 +20,9 @@ FORMAL_PROOFS := \
 	tvn_stats-cover \
 	tvn_stats_carry-prove \
 	tvn_regs-prove \
-	tvn_regs-cover
+	tvn_regs-cover \
+	tvn_enc-prove \
+	tvn_enc-cover
 
 FORMAL_TIMEOUT := 600
 
