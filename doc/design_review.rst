@@ -348,6 +348,75 @@ requirements and the plan alone.
      - Stated in the valley rule, where the syndrome weight then decides.
      - ``trk_unit``
 
+Review of the write path
+------------------------
+
+The write-path encoder was reviewed before its design work by one reviewer,
+from the requirements and the plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The last blocks of column 63 leave the rotator some cycles after the
+       last information beat. A parity solve started at that beat misses
+       them, or adds them to the next codeword, so every parity column is
+       wrong.
+     - High
+     - The solve starts when the end token of column 63 has passed the
+       accumulators. One set of accumulators serves, because the next
+       packet's data beats wait for the last program beat of the current
+       one.
+     - ``enc_z64`` and ``enc_z512`` (every program beat of back-to-back
+       packets against the C model), ``tb_write``, ``make test-formal-tvn_enc``
+       (no data beat before the last program beat)
+   * - W2
+     - A completion given at the input's last beat reports a write that a
+       later reset cuts short, and a completion with no room in the queue is
+       lost while the completion port is held.
+     - Medium
+     - A completion is queued at the handshake of the last program beat, and
+       a header is taken only while fewer than four packets await their
+       completion.
+     - ``enc_z64`` (queue full, reset during parity beats),
+       ``tb_write_backpressure``, ``make test-formal-tvn_enc``
+   * - W3
+     - A reset in the middle of a program packet, followed by a packet in the
+       first cycle after reset, reaches a channel sequencer that missed the
+       reset as one packet of mixed pages, which it programs.
+     - Medium
+     - The header beat carries a start flag, and the channel sequencer drops
+       a packet cut by a new start flag or not of 1 + N/128 beats
+       (*Interface specification*, Program packet).
+     - ``tb_write_reset``, ``enc_z512`` (reset during data and parity
+       beats)
+   * - W4
+     - With no page type in the write header the NAND model cannot place a
+       codeword in the cells of, for example, an upper page, and a read at
+       that page type's levels returns other bits.
+     - Medium
+     - The page type is a field of the write header and of the program
+       header.
+     - ``tb_write`` (every page type written and read back),
+       ``tb_write_soft``
+   * - W5
+     - A read of a page issued while its program packet drains returns the
+       erased page, the old data or the new data, depending on the channel
+       sequencer.
+     - Low
+     - The block does not order writes against reads, and a read of a
+       written page is valid only after its write completion and the channel
+       sequencer's program-done (*Interface specification*, Ordering against
+       reads).
+     - ``tb_random_write`` (reads beside writes, read-backs only after their
+       completions)
+
 Protocol model
 --------------
 

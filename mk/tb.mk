@@ -26,7 +26,8 @@ TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout
 	stress stress_soft stress_reset meet_commands meet_cancel meet_bursts meet_irq meet_registers meet_stats \
 	meet_soft_wait meet_reset meet_id_reuse meet_reserved \
 	spec_counter_delay spec_cancel_delay spec_wait_tier spec_unknown_errors spec_id_lookup \
-	start_wait stress_reset_pulse soft_priority sweep_wait
+	start_wait stress_reset_pulse soft_priority sweep_wait \
+	write write_soft write_backpressure write_length write_reset random_write
 TB_Z512_TESTS := end_to_end throughput latency_short
 TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats meet_reset
 
@@ -99,6 +100,13 @@ TB_SEED_start_wait := 85
 TB_SEED_stress_reset_pulse := 86
 TB_SEED_soft_priority := 87
 TB_SEED_sweep_wait := 88
+
+TB_SEED_write := 90
+TB_SEED_write_soft := 91
+TB_SEED_write_backpressure := 92
+TB_SEED_write_length := 93
+TB_SEED_write_reset := 94
+TB_SEED_random_write := 95
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

@@ -45,6 +45,18 @@ module tvn_gls_reset_tb;
   logic cpl_tvalid;
   logic cpl_tready;
   logic [63:0] cpl_tdata;
+  logic wr_tvalid;
+  logic wr_tready;
+  logic [127:0] wr_tdata;
+  logic wr_tlast;
+  logic prog_tvalid;
+  logic prog_tready;
+  logic [127:0] prog_tdata;
+  logic prog_tlast;
+  logic [1:0] prog_tuser;
+  logic wcpl_tvalid;
+  logic wcpl_tready;
+  logic [15:0] wcpl_tdata;
   logic psel;
   logic penable;
   logic pwrite;
@@ -96,6 +108,18 @@ module tvn_gls_reset_tb;
       .cpl_tvalid(cpl_tvalid),
       .cpl_tready(cpl_tready),
       .cpl_tdata(cpl_tdata),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tdata(wr_tdata),
+      .wr_tlast(wr_tlast),
+      .prog_tvalid(prog_tvalid),
+      .prog_tready(prog_tready),
+      .prog_tdata(prog_tdata),
+      .prog_tlast(prog_tlast),
+      .prog_tuser(prog_tuser),
+      .wcpl_tvalid(wcpl_tvalid),
+      .wcpl_tready(wcpl_tready),
+      .wcpl_tdata(wcpl_tdata),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -120,8 +144,10 @@ module tvn_gls_reset_tb;
   // the valid, ready and interrupt outputs in every cycle, a sideband only where its valid or
   // the APB access phase qualifies it
   task automatic check_controls();
-    logic [6:0] controls;
-    controls = {cmd_tready, fcmd_valid, fdata_tready, out_tvalid, cpl_tvalid, pready, irq};
+    logic [9:0] controls;
+    controls = {
+      cmd_tready, fcmd_valid, fdata_tready, out_tvalid, cpl_tvalid, wr_tready, prog_tvalid, wcpl_tvalid, pready, irq
+    };
     if (in_reset) begin
       if (past_first_edge && controls !== '0)
         error($sformatf("a ready, valid or irq is not low during reset (%b)", controls));
@@ -131,12 +157,15 @@ module tvn_gls_reset_tb;
     if ($isunknown(controls)) unknown_control_cycles++;
     if ($isunknown(controls))
       error($sformatf(
-            "control output unknown: cmd_tready %b fcmd_valid %b fdata_tready %b out_tvalid %b cpl_tvalid %b pready %b irq %b",
+            "control output unknown: cmd_tready %b fcmd_valid %b fdata_tready %b out_tvalid %b cpl_tvalid %b wr_tready %b prog_tvalid %b wcpl_tvalid %b pready %b irq %b",
             cmd_tready,
             fcmd_valid,
             fdata_tready,
             out_tvalid,
             cpl_tvalid,
+            wr_tready,
+            prog_tvalid,
+            wcpl_tvalid,
             pready,
             irq
             ));
@@ -148,6 +177,9 @@ module tvn_gls_reset_tb;
     if (fcmd_valid !== 1'b0) error($sformatf("fcmd_valid is %b with no command", fcmd_valid));
     if (out_tvalid !== 1'b0) error($sformatf("out_tvalid is %b with no command", out_tvalid));
     if (cpl_tvalid !== 1'b0) error($sformatf("cpl_tvalid is %b with no command", cpl_tvalid));
+    if (wr_tready !== 1'b1) error($sformatf("wr_tready is %b out of reset", wr_tready));
+    if (prog_tvalid !== 1'b0) error($sformatf("prog_tvalid is %b with no write", prog_tvalid));
+    if (wcpl_tvalid !== 1'b0) error($sformatf("wcpl_tvalid is %b with no write", wcpl_tvalid));
     if (irq !== 1'b0) error($sformatf("irq is %b with every interrupt disabled", irq));
 
     // unqualified sidebands and payloads are counted, not checked
@@ -164,6 +196,10 @@ module tvn_gls_reset_tb;
               out_tdata,
               out_tid,
               cpl_tdata,
+              prog_tdata,
+              prog_tlast,
+              prog_tuser,
+              wcpl_tdata,
               prdata
             }
         ))
@@ -240,6 +276,11 @@ module tvn_gls_reset_tb;
     fdata_tuser = 1'b0;
     out_tready = 1'b0;
     cpl_tready = 1'b0;
+    wr_tvalid = 1'b0;
+    wr_tdata = '0;
+    wr_tlast = 1'b0;
+    prog_tready = 1'b0;
+    wcpl_tready = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -269,6 +310,8 @@ module tvn_gls_reset_tb;
     fcmd_ready = 1'b1;
     out_tready = 1'b1;
     cpl_tready = 1'b1;
+    prog_tready = 1'b1;
+    wcpl_tready = 1'b1;
     repeat (idle_cycles - idle_cycles / 2) step();
 
     $display(

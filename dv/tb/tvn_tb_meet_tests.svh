@@ -945,7 +945,7 @@ task automatic test_meet_registers();
   int waits;
   longint waited;
   bit idle;
-  int unmapped[14] = '{'h00C, 'h018, 'h01C, 'h03C, 'h060, 'h0FC, 'h100, 'h1FC, 'h2E0, 'h3FC, 'h6A0,
+  int unmapped[14] = '{'h018, 'h01C, 'h03C, 'h068, 'h06C, 'h0FC, 'h100, 'h1FC, 'h2E0, 'h3FC, 'h6A0,
                        'h7FC, 'hA00, 'hFFC};
   int unsigned patterns[3] = '{32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0};
 
@@ -967,7 +967,7 @@ task automatic test_meet_registers();
                       "an idle register after a write");
     end
     apb_write(RegIrqEnable, patterns[p]);
-    meet_expect_reg(RegIrqEnable, patterns[p] & 32'h7F, "IRQ_ENABLE after a write");
+    meet_expect_reg(RegIrqEnable, patterns[p] & 32'hFF, "IRQ_ENABLE after a write");
     for (int word = p; word < 8 * PageTypeCount; word += 5) begin
       apb_write(RegRetryTable + 4 * word, patterns[p] ^ word);
       meet_expect_reg(RegRetryTable + 4 * word, patterns[p] ^ word, "a retry-table word after a write");

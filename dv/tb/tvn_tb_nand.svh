@@ -92,7 +92,6 @@ class tvn_tb_nand;
                                   cells_e cells, real raw_ber, real retention = 0.0,
                                   real disturb = 0.0, int unsigned data_seed = 0);
     tvn_tb_page page;
-    int states;
     page = new();
     page.die = die;
     page.page_addr = page_addr;
@@ -103,20 +102,49 @@ class tvn_tb_nand;
     page.disturb = disturb;
     page.sigma = (cells == CellsNormal) ? sigma_for(page_type, raw_ber) : 0.0;
     model_make_codeword(die, page_addr, cw_index, data_seed, n, k, page.info, page.codeword);
-    states = state_count(page_type);
+    store_cells(page);
+    return page;
+  endfunction
+
+  // a programmed page keeps the codeword that came on the program data port and the
+  // information bits of the write packet, user data then CRC
+  function tvn_tb_page program_page(
+      int die, int page_addr, int cw_index, int page_type, bits_t codeword, bits_t info,
+      cells_e cells = CellsNormal, real raw_ber = 1.0e-3, real retention = 0.0, real disturb = 0.0);
+    tvn_tb_page page;
+    page = new();
+    page.die = die;
+    page.page_addr = page_addr;
+    page.cw_index = cw_index;
+    page.page_type = page_type;
+    page.cells = cells;
+    page.retention = retention;
+    page.disturb = disturb;
+    page.sigma = (cells == CellsNormal) ? sigma_for(page_type, raw_ber) : 0.0;
+    page.codeword = codeword;
+    page.info = info;
+    store_cells(page);
+    return page;
+  endfunction
+
+  function void store_cells(tvn_tb_page page);
+    int states;
+    states = state_count(page.page_type);
     page.state = new[n];
     page.threshold = new[n];
 
     // the other pages of the wordline carry random bits
     for (int i = 0; i < n; i++) begin
-      if (cells == CellsErased) page.state[i] = 0;
-      else page.state[i] = state_with_bit(page_type, int'(page.codeword[i]), int'(rng.below(states)));
+      if (page.cells == CellsErased) page.state[i] = 0;
+      else
+        page.state[i] = state_with_bit(
+            page.page_type, int'(page.codeword[i]), int'(rng.below(states))
+        );
       page.threshold[i] = state_mean(page.state[i], page) +
           state_sigma(page.state[i], page.sigma) * rng.gauss();
     end
 
-    pages[page_key(die, page_addr, cw_index)] = page;
-    return page;
+    pages[page_key(page.die, page.page_addr, page.cw_index)] = page;
   endfunction
 
   // moves cells to the centre of the nearest state that reads the other bit, so every read

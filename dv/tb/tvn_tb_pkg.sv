@@ -13,6 +13,9 @@ package tvn_tb_pkg;
   byte dpi_in[MaxBits];
   byte dpi_out[MaxBits];
   byte dpi_info[MaxBits];
+  byte dpi_header[128];
+  byte dpi_program[MaxBits+128];
+  byte dpi_user[2*(MaxBits/128+1)];
   localparam int ReadLevelCount = 15;
 
   function automatic int state_count(int page_type);
@@ -188,6 +191,20 @@ package tvn_tb_pkg;
     decision = new[hard.size()];
     foreach (decision[i]) decision[i] = dpi_out[i];
     return success;
+  endfunction
+
+  // the model reads at most K/128 data beats, so longer packets pass only those
+  function automatic int model_write_packet(bit [127:0] header, bits_t data, int beats, int n,
+                                            output bits_t program_bits, output bits_t program_user);
+    int word;
+    foreach (dpi_header[i]) dpi_header[i] = byte'(header[i]);
+    foreach (data[i]) if (i < MaxBits) dpi_in[i] = data[i];
+    word = tvn_model_write_packet(dpi_header, dpi_in, beats, dpi_program, dpi_user);
+    program_bits = new[n + 128];
+    program_user = new[2 * (n / 128 + 1)];
+    foreach (program_bits[i]) program_bits[i] = dpi_program[i];
+    foreach (program_user[i]) program_user[i] = dpi_user[i];
+    return word;
   endfunction
 
   `include "tvn_tb_rng.svh"

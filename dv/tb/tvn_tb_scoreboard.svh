@@ -1255,3 +1255,299 @@ class tvn_tb_scoreboard;
     );
   endfunction
 endclass
+
+typedef enum int {
+  WriteRandom,
+  WriteZeros,
+  WriteOnes
+} write_data_e;
+
+// one write packet, its expected program packet and completion, and what became of it
+class tvn_tb_write;
+  int serial;
+  int tag;
+  int die;
+  int page_addr;
+  int cw_index;
+  int page_type;
+  write_data_e kind;
+  int length_delta;
+  cells_e cells;
+  real raw_ber;
+  bit [127:0] header;
+  bit [127:0] beats[$];
+
+  // user data then CRC, what a read of the programmed page must return
+  bits_t info;
+  // header beat then codeword, and the start and abort flags of every beat
+  bits_t program_bits;
+  bits_t program_user;
+  int completion;
+
+  longint header_cycle = -1;
+  longint last_in_cycle = -1;
+  longint first_program_cycle = -1;
+  longint last_program_cycle = -1;
+  longint queued_cycle = -1;
+  int queued_behind;
+  longint complete_cycle = -1;
+  bit cut;
+  bit lost;
+  bit done;
+  int status = -1;
+  int mismatches;
+
+  // at the channel sequencer model
+  bit programmed;
+  bit dropped;
+  string drop_reason;
+  longint program_done_cycle = -1;
+
+  function bit length_error();
+    return length_delta != 0;
+  endfunction
+
+  function string name();
+    return $sformatf(
+        "write %0d (tag %0d die %0d page 0x%0h cw %0d type %0d, %0d data beats)",
+        serial,
+        tag,
+        die,
+        page_addr,
+        cw_index,
+        page_type,
+        beats.size()
+    );
+  endfunction
+endclass
+
+// compares every program beat and write completion with the model, in packet order
+class tvn_tb_write_checker;
+  tvn_tb_scoreboard sb;
+  tvn_tb_config cfg;
+  tvn_tb_write all[$];
+  // header taken and completion not yet taken
+  tvn_tb_write open[$];
+  // header taken and program packet not yet ended
+  tvn_tb_write programs[$];
+  // program packet ended and completion not yet taken
+  tvn_tb_write completions[$];
+  int program_beat;
+
+  // counts since reset or the last clear, as the registers hold them
+  int sent;
+  int length_errors;
+  bit length_event;
+
+  int sent_total;
+  int length_total;
+  int completed_total;
+  int lost_total;
+  int max_open;
+
+  function new(tvn_tb_scoreboard sb, tvn_tb_config cfg);
+    this.sb  = sb;
+    this.cfg = cfg;
+  endfunction
+
+  function int program_beats();
+    return 1 + cfg.n / 128;
+  endfunction
+
+  function bit [127:0] program_word(tvn_tb_write packet, int beat);
+    bit [127:0] word;
+    for (int i = 0; i < 128; i++) word[i] = packet.program_bits[128*beat+i][0];
+    return word;
+  endfunction
+
+  function bit [1:0] user_bits(tvn_tb_write packet, int beat);
+    return {packet.program_user[2*beat+1][0], packet.program_user[2*beat][0]};
+  endfunction
+
+  // expected figures from the model, and the model itself held against the specification
+  function void prepare(tvn_tb_write packet);
+    bits_t data;
+    bits_t scrambled;
+    bits_t codeword;
+    bit [31:0] crc;
+    bit [127:0] header;
+    int data_beats;
+    int k;
+    int n;
+    int status;
+    k = cfg.k;
+    n = cfg.n;
+    data_beats = k / 128;
+
+    // information word
+    packet.info = new[k];
+    foreach (packet.info[i]) packet.info[i] = 0;
+    foreach (packet.beats[b])
+    if (b < data_beats)
+      for (int i = 0; i < 128; i++)
+      if (128 * b + i < k - 32) packet.info[128*b+i] = byte'(packet.beats[b][i]);
+    crc = crc32(packet.info, k - 32);
+    for (int i = 0; i < 32; i++) packet.info[k-32+i] = byte'(crc[31-i]);
+
+    // model
+    data = new[128 * packet.beats.size()];
+    foreach (packet.beats[b])
+    for (int i = 0; i < 128; i++) data[128*b+i] = byte'(packet.beats[b][i]);
+    packet.completion = model_write_packet(packet.header, data, packet.beats.size(), n,
+                                           packet.program_bits, packet.program_user);
+
+    // the model against the header, scrambler and code of the specification
+    header = '0;
+    header[12:8] = 5'(packet.tag);
+    header[20:16] = 5'(packet.die);
+    header[26:24] = 3'(packet.page_type);
+    header[55:32] = 24'(packet.page_addr);
+    header[65:64] = 2'(packet.cw_index);
+    status = packet.length_error() ? 1 : 0;
+    scrambled = packet.info;
+    scramble(seed_of(packet.die, packet.page_addr, packet.cw_index), scrambled);
+    codeword = new[n];
+    foreach (codeword[i]) codeword[i] = packet.program_bits[128+i];
+    if (packet.completion != ({6'd0, 2'(status), 3'd0, 5'(packet.tag)}))
+      sb.error($sformatf("model completion 0x%04h for %s", packet.completion, packet.name()));
+    if (program_word(packet, 0) != header)
+      sb.error($sformatf("model program header differs from the write header of %s", packet.name()
+               ));
+    for (int i = 0; i < k; i++)
+    if (codeword[i] != scrambled[i]) begin
+      sb.error($sformatf(
+               "model codeword bit %0d is not the scrambled information of %s", i, packet.name()));
+      break;
+    end
+    if (model_syndrome_weight(codeword) != 0)
+      sb.error($sformatf("model codeword of %s has a nonzero syndrome", packet.name()));
+    for (int b = 0; b < program_beats(); b++)
+    if (user_bits(packet, b) != {b == program_beats() - 1 && status == 1, b == 0})
+      sb.error($sformatf(
+               "model flags %b on program beat %0d of %s", user_bits(packet, b), b, packet.name()));
+  endfunction
+
+  function void on_header(tvn_tb_write packet, longint cycle);
+    if (open.size() >= WriteQueueDepth)
+      sb.error($sformatf(
+               "header of %s taken while %0d write packets await their completion",
+               packet.name(),
+               open.size()
+               ));
+    packet.header_cycle = cycle;
+    open.push_back(packet);
+    programs.push_back(packet);
+    if (open.size() > max_open) max_open = open.size();
+  endfunction
+
+  function void on_last_in(tvn_tb_write packet, longint cycle);
+    packet.last_in_cycle = cycle;
+  endfunction
+
+  function void on_program(bit [127:0] data, bit last, bit [1:0] flags, longint cycle);
+    tvn_tb_write packet;
+    bit [127:0] expected;
+    bit [1:0] expected_flags;
+    bit expected_last;
+    if (programs.size() == 0) begin
+      sb.error($sformatf("program beat (last %0d, flags %b) with no write packet taken", last, flags
+               ));
+      return;
+    end
+    packet = programs[0];
+    if (program_beat == 0) packet.first_program_cycle = cycle;
+    expected = program_word(packet, program_beat);
+    expected_flags = user_bits(packet, program_beat);
+    expected_last = program_beat == program_beats() - 1;
+    if (data != expected || flags != expected_flags || last != expected_last) begin
+      if (packet.mismatches == 0)
+        sb.error($sformatf(
+                 "program beat %0d of %s: data %s, last %0d flags %b, expected last %0d flags %b",
+                 program_beat,
+                 packet.name(),
+                 data == expected ? "exact" : "differs",
+                 last,
+                 flags,
+                 expected_last,
+                 expected_flags
+                 ));
+      packet.mismatches++;
+    end
+    program_beat++;
+    if (program_beat < program_beats()) return;
+
+    // the completion is queued as the last beat is taken
+    program_beat = 0;
+    void'(programs.pop_front());
+    packet.last_program_cycle = cycle;
+    packet.queued_cycle = cycle;
+    packet.queued_behind = completions.size();
+    completions.push_back(packet);
+    if (packet.length_error()) begin
+      length_errors++;
+      length_total++;
+      length_event = 1;
+    end else begin
+      sent++;
+      sent_total++;
+    end
+  endfunction
+
+  function void on_completion(bit [15:0] word, longint cycle);
+    tvn_tb_write packet;
+    if (completions.size() == 0) begin
+      sb.error($sformatf("write completion 0x%04h with no program packet ended", word));
+      return;
+    end
+    packet = completions.pop_front();
+    if (word != 16'(packet.completion))
+      sb.error(
+          $sformatf(
+          "write completion 0x%04h for %s, expected 0x%04h", word, packet.name(), packet.completion
+          ));
+    packet.done = 1;
+    packet.status = int'(word[9:8]);
+    packet.complete_cycle = cycle;
+    completed_total++;
+    foreach (open[i])
+    if (open[i] == packet) begin
+      open.delete(i);
+      break;
+    end
+  endfunction
+
+  // reset ends the packet in flight and loses every completion not yet taken
+  function void on_reset();
+    foreach (open[i]) begin
+      open[i].lost = 1;
+      lost_total++;
+    end
+    open.delete();
+    programs.delete();
+    completions.delete();
+    program_beat = 0;
+    clear_counts();
+    length_event = 0;
+  endfunction
+
+  function void clear_counts();
+    sent = 0;
+    length_errors = 0;
+  endfunction
+
+  function bit quiet();
+    return open.size() == 0;
+  endfunction
+
+  function string summary();
+    return $sformatf(
+        "%0d write packets: %0d completed, %0d sent, %0d length errors, %0d lost to reset, at most %0d open",
+        all.size(),
+        completed_total,
+        sent_total,
+        length_total,
+        lost_total,
+        max_open
+    );
+  endfunction
+endclass

@@ -345,7 +345,7 @@ task automatic configure(int addr, int unsigned value);
     RegMsConfig: cfg.ms_config = value & 32'h3;
     RegIterLimits: cfg.iter_limits = value & 32'h3F3F3F;
     RegRetryEntries: cfg.retry_entries = value & 32'hFFF_FFFF;
-    RegIrqEnable: cfg.irq_enable = value & 32'h7F;
+    RegIrqEnable: cfg.irq_enable = value & 32'hFF;
     RegSoftSteps: cfg.soft_steps = value & 32'hF0F;
     RegSweepConfig: cfg.sweep_config = value & 32'hFFFF_0F0F;
     RegBfConfig: cfg.bf_config = value & 32'hF;
@@ -1002,7 +1002,7 @@ task automatic test_registers();
   int unsigned value;
   int unsigned build;
   tvn_tb_request request;
-  int unmapped[8] = '{'h00C, 'h018, 'h03C, 'h060, 'h100, 'h2E0, 'h6A0, 'hFFC};
+  int unmapped[8] = '{'h018, 'h03C, 'h068, 'h0FC, 'h100, 'h2E0, 'h6A0, 'hFFC};
   int waits;
 
   build = {16'(Z), 13'd0, EnableStats, EnableTracker, EnableBitFlip};
@@ -1018,6 +1018,9 @@ task automatic test_registers();
   check_register(RegSoftSteps, 32'h404);
   check_register(RegSweepConfig, 32'h200409);
   check_register(RegBfConfig, 32'h8);
+  check_register(RegWriteStatus, 32'h1);
+  check_register(RegWriteSentCount, 0);
+  check_register(RegWriteLengthCount, 0);
   for (int i = 0; i < CountKinds; i++) check_register(RegCounters + 4 * i, 0);
   check_stats();
   for (int p = 0; p < PageTypeCount; p++)
@@ -1038,7 +1041,7 @@ task automatic test_registers();
   apb_write(RegRetryEntries, '1);
   check_register(RegRetryEntries, 32'hFFFFFFF);
   apb_write(RegIrqEnable, '1);
-  check_register(RegIrqEnable, 32'h7F);
+  check_register(RegIrqEnable, 32'hFF);
   apb_write(RegSoftSteps, '1);
   check_register(RegSoftSteps, 32'hF0F);
   apb_write(RegSweepConfig, '1);
@@ -1281,8 +1284,14 @@ int started_index = -1;
 `TVN_TB_TEST(stress_reset_pulse, 54)
 `TVN_TB_TEST(soft_priority, 55)
 `TVN_TB_TEST(sweep_wait, 56)
+`TVN_TB_TEST(write, 57)
+`TVN_TB_TEST(write_soft, 58)
+`TVN_TB_TEST(write_backpressure, 59)
+`TVN_TB_TEST(write_length, 60)
+`TVN_TB_TEST(write_reset, 61)
+`TVN_TB_TEST(random_write, 62)
 
-localparam string TestNames[57] = '{
+localparam string TestNames[63] = '{
     "clean",
     "erased",
     "hard",
@@ -1339,7 +1348,13 @@ localparam string TestNames[57] = '{
     "start_wait",
     "stress_reset_pulse",
     "soft_priority",
-    "sweep_wait"
+    "sweep_wait",
+    "write",
+    "write_soft",
+    "write_backpressure",
+    "write_length",
+    "write_reset",
+    "random_write"
 };
 
 task automatic run_test();

@@ -42,6 +42,18 @@ module tvn_tb_top;
   logic cpl_tvalid;
   logic cpl_tready;
   logic [63:0] cpl_tdata;
+  logic wr_tvalid;
+  logic wr_tready;
+  logic [127:0] wr_tdata;
+  logic wr_tlast;
+  logic prog_tvalid;
+  logic prog_tready;
+  logic [127:0] prog_tdata;
+  logic prog_tlast;
+  logic [1:0] prog_tuser;
+  logic wcpl_tvalid;
+  logic wcpl_tready;
+  logic [15:0] wcpl_tdata;
   logic psel;
   logic penable;
   logic pwrite;
@@ -85,6 +97,18 @@ module tvn_tb_top;
       .cpl_tvalid(cpl_tvalid),
       .cpl_tready(cpl_tready),
       .cpl_tdata(cpl_tdata),
+      .wr_tvalid(wr_tvalid),
+      .wr_tready(wr_tready),
+      .wr_tdata(wr_tdata),
+      .wr_tlast(wr_tlast),
+      .prog_tvalid(prog_tvalid),
+      .prog_tready(prog_tready),
+      .prog_tdata(prog_tdata),
+      .prog_tlast(prog_tlast),
+      .prog_tuser(prog_tuser),
+      .wcpl_tvalid(wcpl_tvalid),
+      .wcpl_tready(wcpl_tready),
+      .wcpl_tdata(wcpl_tdata),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
@@ -100,6 +124,7 @@ module tvn_tb_top;
   localparam int RegId = 'h000;
   localparam int RegBuild = 'h004;
   localparam int RegStatus = 'h008;
+  localparam int RegWriteStatus = 'h00C;
   localparam int RegIrqStatus = 'h010;
   localparam int RegIrqEnable = 'h014;
   localparam int RegErasedThreshold = 'h020;
@@ -110,6 +135,8 @@ module tvn_tb_top;
   localparam int RegSweepConfig = 'h034;
   localparam int RegBfConfig = 'h038;
   localparam int RegCounters = 'h040;
+  localparam int RegWriteSentCount = 'h060;
+  localparam int RegWriteLengthCount = 'h064;
   localparam int RegRetryTable = 'h200;
   localparam int RegLlrTable = 'h400;
   localparam int RegStats = 'h800;
@@ -184,6 +211,34 @@ module tvn_tb_top;
   longint out_stall_cycles;
   longint first_out_cycle;
   longint last_out_cycle;
+
+  // write driver, knobs in percent per cycle
+  tvn_tb_rng write_rng;
+  tvn_tb_write_checker writes;
+  tvn_tb_write write_queue[$];
+  int write_beat;
+  int wr_gap_rate;
+  int prog_ready_rate;
+  int wcpl_ready_rate;
+  // prog_tready is held low while the next program beat has this index, the header being 0
+  int prog_pause_beat;
+  bit prog_paused;
+  bit wcpl_hold;
+
+  // channel sequencer model, program side
+  real program_ber;
+  bit program_active;
+  int program_count;
+  bit [127:0] program_header;
+  bits_t program_codeword;
+  tvn_tb_write program_packet;
+  int programmed_pages;
+  int program_cut;
+  int program_aborted;
+  int program_bad_length;
+  int program_stray;
+  longint irq_rise_cycle;
+  bit irq_before;
 
   initial begin
     clk = 1'b0;
@@ -417,13 +472,170 @@ module tvn_tb_top;
     cpl_tready <= percent(cpl_ready_rate) || cycle == cpl_ready_at;
   endfunction
 
+  // the write side draws from its own generator, so tests without writes keep their streams
+  function automatic bit write_percent(int rate);
+    return rate >= 100 || (rate > 0 && write_rng.below(100) < rate);
+  endfunction
+
+  function automatic bit [127:0] write_word(tvn_tb_write packet, int beat);
+    return beat == 0 ? packet.header : packet.beats[beat-1];
+  endfunction
+
+  function automatic void drive_write_idle();
+    wr_tvalid <= 1'b0;
+    wr_tdata  <= {write_rng.next(), write_rng.next()};
+    wr_tlast  <= write_rng.next() % 2 == 1;
+  endfunction
+
+  function automatic void drive_write_beat();
+    wr_tvalid <= 1'b1;
+    wr_tdata  <= write_word(write_queue[0], write_beat);
+    wr_tlast  <= write_beat == write_queue[0].beats.size();
+  endfunction
+
+  function automatic void write_step();
+    tvn_tb_write packet;
+
+    if (wr_tvalid && wr_tready) begin
+      packet = write_queue[0];
+      if (write_beat == 0) writes.on_header(packet, cycle);
+      if (write_beat == packet.beats.size()) begin
+        writes.on_last_in(packet, cycle);
+        void'(write_queue.pop_front());
+        write_beat = 0;
+      end else write_beat++;
+    end
+
+    if (wr_tvalid && !wr_tready) return;
+    if (write_queue.size() > 0 && !write_percent(wr_gap_rate)) drive_write_beat();
+    else if (wr_tvalid || write_queue.size() > 0) drive_write_idle();
+  endfunction
+
+  // the sequencer model is handed the write packet the checker expects, to record its fate
+  function automatic void program_step();
+    tvn_tb_write packet;
+    if (prog_tvalid && prog_tready) begin
+      packet = writes.programs.size() > 0 ? writes.programs[0] : null;
+      writes.on_program(prog_tdata, prog_tlast, prog_tuser, cycle);
+      sequencer_program_beat(packet);
+    end
+    prog_paused = prog_pause_beat >= 0 && writes.program_beat == prog_pause_beat &&
+        writes.programs.size() > 0;
+    prog_tready <= write_percent(prog_ready_rate) && !prog_paused;
+  endfunction
+
+  function automatic void program_drop(ref int count, input string reason);
+    count++;
+    if (program_packet != null) begin
+      program_packet.dropped = 1;
+      program_packet.drop_reason = reason;
+    end
+    program_active = 0;
+  endfunction
+
+  // a packet is programmed only when it starts with the start flag, has exactly 1 + N/128
+  // beats with TLAST on the last and on no other, and its last beat has no abort flag
+  function automatic void sequencer_program_beat(tvn_tb_write packet);
+    if (prog_tuser[0]) begin
+      if (program_active) program_drop(program_cut, "cut by a new start flag");
+      program_active = 1;
+      program_count = 0;
+      program_header = prog_tdata;
+      program_packet = packet;
+      program_codeword = new[N];
+      if (prog_tlast) program_drop(program_bad_length, "TLAST on the header beat");
+      return;
+    end
+    if (!program_active) begin
+      program_stray++;
+      return;
+    end
+    if (program_count < BurstBeats)
+      for (int i = 0; i < 128; i++) program_codeword[128*program_count+i] = byte'(prog_tdata[i]);
+    program_count++;
+    if (!prog_tlast) return;
+    if (program_count != BurstBeats) program_drop(program_bad_length, "TLAST on another beat");
+    else if (prog_tuser[1]) program_drop(program_aborted, "abort flag on the last beat");
+    else program_commit();
+  endfunction
+
+  function automatic void program_commit();
+    int die;
+    int page_addr;
+    int cw_index;
+    int page_type;
+    bits_t info;
+    cells_e cells;
+    real raw_ber;
+    program_active = 0;
+    die = int'(program_header[20:16]);
+    page_addr = int'(program_header[55:32]);
+    cw_index = int'(program_header[65:64]);
+    page_type = int'(program_header[26:24]);
+    // the NAND model has no cells for page type 7
+    if (page_type >= PageTypeCount) return;
+
+    // the read-back is held against the host data when the packet is known, and against
+    // the descrambled codeword otherwise
+    cells   = CellsNormal;
+    raw_ber = program_ber;
+    if (program_packet != null && program_packet.die == die &&
+        program_packet.page_addr == page_addr && program_packet.cw_index == cw_index) begin
+      info = program_packet.info;
+      cells = program_packet.cells;
+      raw_ber = program_packet.raw_ber;
+    end else begin
+      info = new[K];
+      foreach (info[i]) info[i] = program_codeword[i];
+      scramble(seed_of(die, page_addr, cw_index), info);
+    end
+    void'(flash.program_page(
+        die, page_addr, cw_index, page_type, program_codeword, info, cells, raw_ber
+    ));
+    programmed_pages++;
+    if (program_packet != null) begin
+      program_packet.programmed = 1;
+      program_packet.program_done_cycle = cycle;
+    end
+  endfunction
+
+  function automatic void write_completion_step();
+    tvn_tb_write head;
+    if (wcpl_tvalid && writes.completions.size() == 0)
+      sb.error($sformatf(
+               "write completion 0x%04h presented before its program packet ended", wcpl_tdata));
+    if (writes.completions.size() > 0) begin
+      head = writes.completions[0];
+      if (head.queued_behind == 0 && head.queued_cycle == cycle - 1 && !wcpl_tvalid)
+        sb.error(
+            $sformatf(
+            "completion of %s not presented in the cycle after its last program beat", head.name()
+            ));
+    end
+    if (wcpl_tvalid && wcpl_tready) writes.on_completion(wcpl_tdata, cycle);
+    wcpl_tready <= write_percent(wcpl_ready_rate) && !wcpl_hold;
+  endfunction
+
+  // reset cuts the packet being driven, and the next one waits on the port with its header
+  function automatic void write_reset();
+    if (write_beat > 0) begin
+      write_queue[0].cut = 1;
+      void'(write_queue.pop_front());
+      write_beat = 0;
+    end
+    writes.on_reset();
+    if (write_queue.size() > 0) drive_write_beat();
+    else drive_write_idle();
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       reset_edges++;
       if (reset_edges > 1 && (cmd_tready || fdata_tready || pready || fcmd_valid || out_tvalid ||
-                              cpl_tvalid || irq))
+                              cpl_tvalid || irq || wr_tready || prog_tvalid || wcpl_tvalid))
         sb.error("a ready, valid or irq is high during reset");
+      write_reset();
       if (cmd_beats.size() > 0) begin
         cmd_tvalid <= 1'b1;
         cmd_tdata  <= cmd_beats[0];
@@ -435,6 +647,8 @@ module tvn_tb_top;
       stream_tag  = -1;
     end else begin
       if (reset_edges > 0) release_cycle = cycle;
+      if (reset_edges > 0 && !wr_tready)
+        sb.error("wr_tready is low in the first cycle after reset");
       reset_edges = 0;
       if (!cmd_tready) sb.error("cmd_tready is low out of reset");
       if (!out_tready || !cpl_tready) stalls++;
@@ -444,6 +658,11 @@ module tvn_tb_top;
       flash_data_step();
       output_step();
       completion_step();
+      write_completion_step();
+      program_step();
+      write_step();
+      if (irq && !irq_before) irq_rise_cycle = cycle;
+      irq_before = irq;
     end
   end
 
@@ -466,10 +685,33 @@ module tvn_tb_top;
   else sb.error("output beat changed while waiting");
   assert property (stable_while_waiting(cpl_tvalid, cpl_tready, cpl_tdata))
   else sb.error("completion changed while waiting");
+  assert property (stable_while_waiting(
+      prog_tvalid, prog_tready, {prog_tdata, prog_tlast, prog_tuser}
+  ))
+  else sb.error("program beat changed while waiting");
+  assert property (stable_while_waiting(wcpl_tvalid, wcpl_tready, wcpl_tdata))
+  else sb.error("write completion changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {cmd_tready, fcmd_valid, fdata_tready, out_tvalid, cpl_tvalid, pready, irq}
+      {
+        cmd_tready,
+        fcmd_valid,
+        fdata_tready,
+        out_tvalid,
+        cpl_tvalid,
+        wr_tready,
+        prog_tvalid,
+        wcpl_tvalid,
+        pready,
+        irq
+      }
   ))
   else sb.error("control output is X");
+  assert property (@(posedge clk) disable iff (!rst_n) prog_tvalid |-> !$isunknown(
+      {prog_tdata, prog_tlast, prog_tuser}
+  ))
+  else sb.error("program beat is X");
+  assert property (@(posedge clk) disable iff (!rst_n) wcpl_tvalid |-> !$isunknown(wcpl_tdata))
+  else sb.error("write completion is X");
 
   `include "tvn_tb_tests.svh"
   `include "tvn_tb_soft_tests.svh"
@@ -477,6 +719,7 @@ module tvn_tb_top;
   `include "tvn_tb_stress_tests.svh"
   `include "tvn_tb_meet_tests.svh"
   `include "tvn_tb_spec_tests.svh"
+  `include "tvn_tb_write_tests.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -490,6 +733,11 @@ module tvn_tb_top;
     fdata_tuser = 1'b0;
     out_tready = 1'b0;
     cpl_tready = 1'b0;
+    wr_tvalid = 1'b0;
+    wr_tdata = '0;
+    wr_tlast = 1'b0;
+    prog_tready = 1'b0;
+    wcpl_tready = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -506,6 +754,18 @@ module tvn_tb_top;
     max_outstanding = 0;
     burst_active = 0;
     presented_read = null;
+    write_beat = 0;
+    wr_gap_rate = 0;
+    prog_ready_rate = 100;
+    wcpl_ready_rate = 100;
+    prog_pause_beat = -1;
+    prog_paused = 0;
+    wcpl_hold = 0;
+    program_ber = 1.0e-3;
+    program_active = 0;
+    program_packet = null;
+    irq_rise_cycle = -1;
+    irq_before = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -514,6 +774,8 @@ module tvn_tb_top;
     cfg = new(Z);
     flash = new(Z, seed * 7919 + 13);
     sb = new(cfg, flash, EnableTracker, EnableBitFlip, EnableStats);
+    writes = new(sb, cfg);
+    write_rng = new(seed * 104729 + 7);
     default_knobs();
     run_test();
   end
