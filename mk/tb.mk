@@ -28,7 +28,7 @@ TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout
 	spec_counter_delay spec_cancel_delay spec_wait_tier spec_unknown_errors spec_id_lookup \
 	start_wait stress_reset_pulse soft_priority sweep_wait \
 	write write_soft write_backpressure write_length write_reset random_write
-TB_Z512_TESTS := end_to_end throughput latency_short
+TB_Z512_TESTS := end_to_end throughput latency_short write_throughput
 TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats meet_reset
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
@@ -107,6 +107,7 @@ TB_SEED_write_backpressure := 92
 TB_SEED_write_length := 93
 TB_SEED_write_reset := 94
 TB_SEED_random_write := 95
+TB_SEED_write_throughput := 96
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

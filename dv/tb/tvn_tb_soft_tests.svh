@@ -1074,6 +1074,7 @@ task automatic test_latency();
   read_jitter = 1000;
   soft_count = 0;
   soft_read = null;
+  write_background_start();
   while (sb.tier_ok[TierHard] < count) begin
     @(posedge clk);
     if ((soft_read == null || soft_read.done) && cmd_beats.size() == 0) begin
@@ -1090,6 +1091,7 @@ task automatic test_latency();
     end
   end
   drain(200000000);
+  write_background_stop();
   foreach (sb.all[i])
   if (sb.all[i].status == StatusOk && sb.all[i].tier == TierHard)
     samples.push_back(sb.all[i].first_beat_cycle - sb.all[i].reads[0].last_cycle);

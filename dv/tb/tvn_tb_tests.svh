@@ -1205,6 +1205,7 @@ task automatic test_throughput();
   if (!$value$plusargs("count=%d", count)) count = 96;
   read_time   = 2000;
   read_jitter = 200;
+  write_background_start();
   run_traffic(count, 32);
   drain(50000000);
   window = last_out_cycle - first_out_cycle + 1;
@@ -1212,6 +1213,7 @@ task automatic test_throughput();
   $display(
       "tb throughput: %0d requests OK in %0d cycles, %0.2f GB/s at 320 MHz, read time %0d cycles",
       sb.completions[StatusOk], window, rate, read_time);
+  write_background_stop();
   expect_that(sb.completions[StatusOk] == count, "every request decodes");
   expect_that(rate >= 4.0, "sustained throughput of 4.0 GB/s");
 endtask
@@ -1290,8 +1292,9 @@ int started_index = -1;
 `TVN_TB_TEST(write_length, 60)
 `TVN_TB_TEST(write_reset, 61)
 `TVN_TB_TEST(random_write, 62)
+`TVN_TB_TEST(write_throughput, 63)
 
-localparam string TestNames[63] = '{
+localparam string TestNames[64] = '{
     "clean",
     "erased",
     "hard",
@@ -1354,7 +1357,8 @@ localparam string TestNames[63] = '{
     "write_backpressure",
     "write_length",
     "write_reset",
-    "random_write"
+    "random_write",
+    "write_throughput"
 };
 
 task automatic run_test();

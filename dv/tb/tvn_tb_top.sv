@@ -720,6 +720,7 @@ module tvn_tb_top;
   `include "tvn_tb_meet_tests.svh"
   `include "tvn_tb_spec_tests.svh"
   `include "tvn_tb_write_tests.svh"
+  `include "tvn_tb_write_perf_tests.svh"
 
   initial begin
     rst_n = 1'b0;
