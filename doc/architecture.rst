@@ -73,6 +73,10 @@ Units
    * - Output unit
      - ``tvn_out``
      - Source arbitration, descrambler, CRC, output buffers, commit, stream.
+   * - Write-path encoder
+     - ``tvn_enc``
+     - Write packet intake and length check, CRC, scrambler, row sums,
+       parity solve, program packets and the write completion queue.
    * - Registers
      - ``tvn_regs``
      - APB slave, configuration, counters, interrupt.
@@ -193,6 +197,12 @@ Unit interfaces
    * - ``tvn_stats_if``
      - ctx and sched to stats
      - One-cycle events of completions and decodes.
+   * - ``tvn_write_report_if``
+     - enc to regs
+     - ``sent`` and ``length_error`` pulse for one cycle, the cycle after the
+       last beat of a program packet is taken, which is the first cycle its
+       completion waits in the queue. ``idle`` and ``waiting`` are the fields
+       of ``WRITE_STATUS``.
 
 Units as built
 --------------
@@ -1264,6 +1274,93 @@ left to the grant or refusal.
      - The commit request, the buffer read, the two-beat skid buffer toward
        the output stream and ``done_valid``.
 
+Write-path encoder
+~~~~~~~~~~~~~~~~~~
+
+The encoder has an intake side and an emitter, joined by a one-beat intake
+register. The intake side tells header beats from data beats, counts the data
+beats of a packet, marks a short or long packet on the beat where it shows,
+and drops the excess beats of a long packet without passing them on. The
+emitter takes the beat in the intake register and pushes at most one program
+beat a cycle into a two-entry buffer in front of the program data port.
+``wr_tready`` is formed from flops of the unit only, so no port's ready
+reaches another port in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Emitter state
+     - Program beats pushed
+     - Work of the cycle
+   * - Header
+     - the header fields in a zeroed beat, start flag
+     - CRC register to its initial value, scrambler loaded with the seed
+   * - Data
+     - K/128 information beats
+     - CRC step over the beat, or over the low 96 bits of the last beat with
+       the CRC placed in its top 32 bits, scramble, and the group assembly
+       toward the block engine (four beats at Z = 512, one at Z = 64)
+   * - Wait
+     - none
+     - until the end token of the block engine has passed the accumulators
+   * - Solve
+     - none
+     - parity column 64 (and 65 at Z = 64) from the row sums into the
+       parity register
+   * - Parity
+     - N/128 - K/128 parity beats, abort flag on the last for a length error
+     - the next parity column in the cycle the last beat of the previous one
+       is pushed
+
+The row sums come from one ``tvn_block_engine`` with its column write and its
+end hold tied off. The group of column 63 carries the end token, and the
+solve starts when that token leaves the accumulators, so every block of the
+codeword is in the sums. One set of accumulators is enough, because a data
+beat of the next packet is taken only after the last program beat of the
+current one has been taken on the port, so its first block reaches the
+accumulators only after the last parity column has been formed.
+
+At Z = 512 a group of four beats has at most four blocks, so the engine is
+free whenever a group is complete and the emitter does not look at
+``engine_free``. That keeps the lookup of the block table out of the path to
+``wr_tready``, and the unit's checker asserts that the engine is free at
+every group. At Z = 64 a beat carries two columns and up to eight blocks, and
+the emitter waits for the engine before it takes each data beat.
+
+The CRC of the last beat is formed from the intake register, through the
+96-bit CRC step and the scrambler's keystream, into the program buffer and the
+engine's input register, about a dozen XOR levels. The p64 sum is taken from
+the accumulator register into the parity register in its own cycle, and the
+later columns need two XORs each.
+
+The completion tag is taken from the header beat as it leaves the program
+port, and the completion is pushed into the four-entry queue at the
+handshake of the last program beat. A count of the packets whose header has
+been taken and whose completion has not stops the intake of a header at
+four, so the queue never overflows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Z
+     - Cycles a codeword, back to back, ready sink
+     - User data rate at 320 MHz
+     - Measured by
+   * - 512
+     - 297.9
+     - 4.40 GB/s
+     - ``make test-enc_z512``
+   * - 64
+     - 266.9
+     - 0.61 GB/s
+     - ``make test-enc_z64``
+
+At Z = 512 a codeword takes 1 + 256 + 32 program beats and nine idle
+cycles: eight from the last data beat to the first parity beat (the engine's
+four block steps of column 63, its three pipeline stages and the solve), and
+one in which the next packet's first data beat waits for the last program
+beat to leave the buffer.
+
 Shared modules
 ~~~~~~~~~~~~~~
 
@@ -1552,11 +1649,11 @@ Cells and timing after synthesis
 Units above 20,000 NAND2 equivalents keep their own module. The statistics
 unit, the tracker, the register block and the control of the scheduler are
 smaller and count in the top level. Cells are counted at the slow corner, a
-macro as one. The Z = 64 run (``make pnr-block-synth``) is of commit fd0112d,
-whose RTL is that of the release, and took 24 minutes to the end of the
-floorplan at 1.4 GB. The
-Z = 512 run (``make synth``) is of commit 4e38b0e, whose RTL is that of the
-release, and took 67 minutes with its timing at 5.7 GB.
+macro as one. Both runs are of commit c639eba, the release RTL with the
+write-path encoder. The Z = 64 run (``make pnr-block-synth``) took 22 minutes
+to the end of the floorplan at 1.5 GB, and the Z = 512 run (``make synth``)
+took 76 minutes with its timing at 5.8 GB. The encoder was added after the
+budgets were set and has none.
 
 .. list-table::
    :header-rows: 1
@@ -1567,67 +1664,74 @@ release, and took 67 minutes with its timing at 5.7 GB.
      - Budget at Z = 64
      - Reason for the budget
    * - Min-sum core (``tvn_ms``)
-     - 72,040
-     - 587,947
+     - 72,368
+     - 593,297
      - 80,000
      - Z lanes of an 8-bit compare-and-add datapath and two Z-wide rotators
        grow with Z and are the decoder itself.
    * - Bit-flipping decoder and hard buffer store of the scheduler
-     - 39,209
-     - 244,793
+     - 39,180
+     - 245,263
      - 40,000
      - The syndrome register, the flip decisions and eight rotators grow
        with Z. The shared syndrome array of the hard buffers is a register
        file at every Z, and the skid buffers of the column readers are flops.
    * - Recovery sequencer (``tvn_seq``)
-     - 26,003
-     - 26,268
+     - 25,723
+     - 25,772
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
        are read by the ladder and the issue path in every cycle. Records and
        the retry table are in register files.
    * - Context manager (``tvn_ctx``)
-     - 24,674
-     - 24,582
+     - 24,933
+     - 24,620
      - 30,000
      - 32 contexts with parallel watchdog compares and the read tracker do
        not depend on Z, and the request fields read only at the start are in
        a register file.
    * - LLR mapper (``tvn_llr``)
-     - 6,811
-     - 42,605
+     - 6,804
+     - 42,604
      - 7,000
      - Z table lookups a column.
+   * - Write-path encoder (``tvn_enc``)
+     - 15,101
+     - 70,832
+     - none
+     - The block engine's Z-wide rotator and eight Z-bit accumulators, 43,543
+       cells at Z = 512, and the two parity column registers grow with Z.
    * - Output unit, syndrome unit, assembler, tracker, statistics, registers,
        scheduler control and the top level
-     - 41,996
-     - 178,975
+     - 42,277
+     - 179,595
      - 75,000
      - The syndrome unit's Z-wide rotator and popcounts stay in logic. Both
        output buffers share one register file that is a macro at every Z,
        and the tracker's figures and history and the statistics high parts
        are register files.
    * - Total
-     - 210,733
-     - 1,105,170
-     - 262,000
+     - 226,386
+     - 1,181,983
+     - 262,000 without the encoder
      -
 
 At Z = 64 the block has 100 macros (14 ``fakeram7_128x64``, 33
 ``fakeregfile_128x64``, 35 ``fakeregfile_32x46`` and 18
-``fakeregfile_64x64``) and 28,444 flops. At Z = 512 it has 540 macros (48
+``fakeregfile_64x64``) and 30,184 flops. At Z = 512 it has 540 macros (48
 ``fakeram7_128x64``, 8 ``fakeram7_256x256``, 278 ``fakeregfile_128x64``, 203
-``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``) and 132,729 flops. The
+``fakeregfile_32x46`` and 3 ``fakeregfile_64x64``) and 140,994 flops. The
+encoder has no macro. The
 min-sum core holds 404 of them, among them the 179 tiles of the layer-minimum
 store that both slots share.
 
 With an ideal clock the worst setup slack after synthesis at the slow corner is
-+298.2 ps at Z = 64 and +297.6 ps at Z = 512, on the input-to-output path from
++286.8 ps at Z = 64 and +312.6 ps at Z = 512, on the input-to-output path from
 ``fdata_tid`` through the read-ID lookup and the buffer check to
 ``fdata_tready``, which the port delays bound. At Z = 512 the worst path
-between flops has +703.2 ps (into the syndrome engine), none of the worst 3,000
-endpoints (down to +1,478.9 ps) lies in the min-sum core, and the reset paths
-have +558.5 ps. The worst hold slack before clock-tree synthesis is -52.3 ps at
+between flops has +616.5 ps (into the syndrome unit's block engine), none of
+the worst 3,000 endpoints (down to +1,451.9 ps) lies in the encoder or the
+min-sum core, and the reset paths have +875.2 ps. The worst hold slack before clock-tree synthesis is -52.3 ps at
 both sizes, from a tracker flop (``figure_weight``) into the write data of the
 sweep-figure macro. The floorplan of the whole block at Z = 64 runs to the end
 of its power grid.
@@ -1652,7 +1756,8 @@ as made) at commit fddaf51, from those models. Its macros are its 18 register
 files and the three block instances. Each unit's RTL, SDC and flow
 configuration are those of the release, but the whole units ran before the
 hold passes after global routing, which would not have started in any of them.
-Cells exclude fill, tap and tie cells. The run time is the wall time of all
+The write-path encoder ran at commit c639eba with the flow configuration as it
+is now, those hold passes included. Cells exclude fill, tap and tie cells. The run time is the wall time of all
 steps, and the memory is that of the largest step.
 
 .. list-table::
@@ -1706,6 +1811,14 @@ steps, and the memory is that of the largest step.
      - 0 of 9,391
      - 0
      - 75 min, 3.8 GB
+   * - Write-path encoder (``tvn_enc``)
+     - 16,436
+     - 0
+     - +772.5 / +1,001.2 ps
+     - +73.3 / +15.8 ps
+     - 0 of 16,487
+     - 0
+     - 62 min, 8.5 GB
    * - Syndrome unit (``tvn_syn``)
      - 16,770
      - 0
@@ -2093,14 +2206,63 @@ part wraps. The unit's arrays are mapped to flops before the proof. With array
 reads Bitwuzla had not finished a run at depth 4 after ten minutes, and with
 the arrays mapped the proof took 19 s (30 s of processor time).
 
-The register block proof follows one of the eight error counters at 0x040 to
-0x05C, chosen by the solver, from any count. It proves by k-induction at
+The register block proof follows one of the ten counters at 0x040 to 0x064,
+chosen by the solver, from any count. It proves by k-induction at
 depth 2 that an event adds 1 modulo 2^32, so that 0xFFFFFFFF wraps to 0, and
 that a write leaves the counter at 0, or at 1 when an event comes in the same
 cycle. It also proves that the counter holds otherwise, that reset clears it
 and that an APB read of it returns the count without wait states or
 PSLVERR. The APB inputs, the events, ``STATUS.IDLE`` and the table read data
 are free.
+
+The write-path encoder proof runs the whole unit at Z = 64 with reset in the
+first cycle and the AXI4-Stream source rules on the write data port as its
+only assumptions. Reset stays free after the first cycle, and so do
+``prog_tready`` and ``wcpl_tready``. It closes by k-induction at depth 4 in
+a few seconds on Yices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - Program framing
+     - A program packet has exactly 1 + N/128 beats. The start flag is on
+       beat 0 only, ``prog_tlast`` on beat N/128 only, and the abort flag on
+       a last beat only.
+   * - Reset
+     - No valid or ready during reset, ``wr_tready`` high in the first cycle
+       after it, and the first program header after reset carries the tag of
+       the first beat taken after reset.
+   * - Completion count
+     - ``WRITE_STATUS`` waiting equals the last beats taken less the
+       completions taken, and ``wcpl_tvalid`` is high exactly when a
+       completion is owed.
+   * - Queue rule
+     - Headers taken less completions taken never exceeds four, and a header
+       is taken only while it is below four.
+   * - Data after the last beat
+     - No data beat is taken while the last program beat of an earlier packet
+       has not been taken.
+
+The induction needs 35 invariants, each asserted, that tie the harness's beat
+count and packet counts to the unit's phase, emitter state, beat position,
+intake flags and the entries of its program buffer. The harness reads those
+signals by name, so a renamed signal stops the proof from elaborating rather
+than letting it pass. The program buffer is mapped to flops and split by the
+bits that are read, so the codeword bits, which no property reads, fall away.
+The cover task drives the inputs as a cooperating source and sink (packets
+back to back, a header alone, a packet of one beat, completions taken once
+the queue is full), which only adds assumptions. On Bitwuzla it reaches a
+packet sent at step 268, an aborted packet at 534, the end of a long packet at
+777, a header refused with four packets open at 1,044 and a full completion
+queue at 1,069, in about 2.5 minutes. The tag and status of later
+completions are left to the unit's checker and the unit test. On copies of
+the unit the proof fails for a header limit of five, ``prog_tlast`` on beat
+34, a start flag on a codeword beat, an abort flag on every parity beat, a
+data beat taken before the last beat has left, a changed header tag, a phase
+reset to data, a completion queue of three entries and no completion for an
+aborted packet.
 
 On a copy of the tree, the statistics proof fails at step 1 when the
 counters wrap instead of saturating or the groups ignore the clear, and at

@@ -6,12 +6,14 @@ checks and decodes a rate-0.889 quasi-cyclic LDPC codeword (8 x 72 base
 matrix, circulant size Z = 512, 36,864 bits), descrambles it, checks its
 CRC-32 and streams the 4 KiB information block toward host DMA, followed by
 one completion per request. When a decode fails it climbs a ladder of retry
-reads. The block runs on one 320 MHz clock and targets ASAP7 with its SRAM
-macros.
+reads. On the write side it encodes host data into scrambled codewords of the
+same code and sends them toward the channel sequencer for programming. The
+block runs on one 320 MHz clock and targets ASAP7 with its SRAM macros.
 
-This is release 1.0, the read path. Its default build has every unit of the
-diagram, and the three build options below can leave out the bit-flipping
-decoder, the read-level tracker and the statistics counters.
+Release 1.0 was the read path. The write-path encoder is the first item of
+later work. The default build has every unit of the diagram, and the three
+build options below can leave out the bit-flipping decoder, the read-level
+tracker and the statistics counters.
 
 ```
  command ──> ctx ──start──> seq ──flash cmd──> channel sequencer
@@ -25,6 +27,9 @@ decoder, the read-level tracker and the statistics counters.
               │                       llr ──> ms ──> out ──> output data
               ◀──────── commit, done ───────────────┘
               └──> completion
+
+ write data ──> enc ──> program data ──> channel sequencer
+                 └────> write completion
 ```
 
 ## Features
@@ -61,6 +66,13 @@ As built and tested in this release:
   `include/tvn_regs.h`.
 - Weighted bit-flipping front decoder with the dual-diagonal parity solve and
   a programmable pass cap, ahead of the min-sum core for every hard decode.
+- Write-path encoder: header parse and length check, CRC-32 and scrambler at
+  128 bits a cycle, row sums through the syndrome unit's own block engine and
+  the dual-diagonal parity solve, one program beat a cycle at Z = 512, with a
+  start flag on each program header and an abort flag on a packet of the
+  wrong length, and write completions in packet order with a four-entry
+  queue. The scrambler, the CRC step and the block engine are single modules
+  shared with the read path.
 
 The specification is in `doc/`: the *Interface specification* (ports,
 formats, registers, outcome of every meeting of requests), the *Decoding
@@ -91,6 +103,7 @@ from Debian, both of which `.ci/run` installs.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, and on the min-sum core's flat-port top at Z = 8 and at Z = 32, its layout size, side by side, waivers in `lint/waivers.vlt` and `syn/unit_lint.vlt` |
+| `make lint-enc` | Verilator `-Wall` and slang on the encoder alone at Z = 64 and Z = 512 |
 | `make elab` | Yosys reads the five builds at Z = 64 and the min-sum core's layout top at Z = 32 and rejects latches, loops, undriven and multiply driven nets |
 | `make test` | Model, unit and top-level tests and the review-table check; ends with `N passed, N failed` |
 | `make test-<name>` | One test of `make test` with its builds (`make list-tests` names them) |
@@ -124,19 +137,22 @@ How the builds and tests are scheduled and cached is described in the
 
 ## Results
 
-The release RTL is that of commit 1d7fe36, which later commits change only in
-tests, scripts and documents. Commit 3624b3d differs from it only in the
-min-sum datapath's copy count at Z = 8, which leaves its netlist at Z = 16, 32
-and 64 as it is. The unit layouts of earlier commits ran on the release RTL of
-their unit, and a figure whose commit is not recorded is of the release RTL.
-Targets at Z = 512 are the product's, and the conditions are those of the
-test.
+The RTL of release 1.0 is that of commit 1d7fe36. Commit 3624b3d differs from
+it only in the min-sum datapath's copy count at Z = 8, which leaves its
+netlist at Z = 16, 32 and 64 as it is. Commit eb0ee12 moved the block engine,
+the scrambler and the CRC step of the syndrome and output units into shared
+modules, and commit c639eba added the write-path encoder and its registers.
+Later commits change only tests, scripts and documents. The unit layouts of
+earlier commits ran on the release RTL of their unit, and a figure whose
+commit is not recorded is of the release RTL. Targets at Z = 512 are the
+product's, and the conditions are those of the test.
 
 | Figure | Required | Measured | Measured by | Commit |
 |---|---|---|---|---|
 | Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes (2-bit, raw BER 1.3e-2, one at a time) | `make test-tb_latency_z512` | fd0112d |
-| Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords, beside 4 soft decodes, conditions as above | `make test-tb_latency_short_z512` | fc34f08 |
-| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 requests at raw BER 1e-3, read time 2,000 to 2,200 cycles | `make test-tb_throughput_z512` | fc34f08 |
+| Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords, beside 4 soft decodes, conditions as above, and beside 339 write packets at 4.39 GB/s | `make test-tb_latency_short_z512` | 5391842 |
+| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 requests at raw BER 1e-3, read time 2,000 to 2,200 cycles, beside 101 write packets at 4.39 GB/s | `make test-tb_throughput_z512` | 5391842 |
+| Write throughput, user data | 4.0 GB/s | 4.39 GB/s over 32 back-to-back packets with a ready sink, 298 cycles a packet, every program beat and completion equal to the C model | `make test-tb_write_throughput_z512` | 5391842 |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 (*Decoding specification*, Failure rate against the floating-point model) | `make ber` | 4e38b0e |
 | Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 (*Decoding specification*, Hard input) | `make ber BER_FLAGS="--hard --unquantized"` | 4e38b0e |
 | Bit-exact with the C model | every decode | every min-sum decode at Z = 8, 32, 64 and 512 and every bit-flipping decode at Z = 64 and 512, with preemption and kills | `make test-ms_z8 test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512` | fc34f08 |
@@ -146,11 +162,11 @@ test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4 in the C model (*Decoding specification*, Measured figures) | `make bf_figures` | 4e38b0e |
 | Min-sum iteration length | | 314 cycles, 41 of them idle (*Microarchitecture*, Min-sum core) | `make test-ms_schedule` | fc34f08 |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
-| Synthesis at Z = 64 | | 210,733 cells and 100 macros (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | fd0112d |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +298.2 ps with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | fd0112d |
-| Synthesis at Z = 512 | | 1,105,170 cells and 540 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | 4e38b0e |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +297.6 ps with an ideal clock, no failing endpoint | `make synth` | 4e38b0e |
-| Unit layout | every unit passes (*Microarchitecture*, Flow) | all eleven units pass: ten at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, fd0112d for the min-sum blocks, fddaf51 for the parent |
+| Synthesis at Z = 64 | | 226,386 cells (15,101 in the encoder) and 100 macros (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | c639eba |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +286.8 ps with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | c639eba |
+| Synthesis at Z = 512 | | 1,181,983 cells (70,832 in the encoder) and 540 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | c639eba |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +312.6 ps with an ideal clock, no failing endpoint, none of the worst 3,000 endpoints in the encoder | `make synth` | c639eba |
+| Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of fd0112d |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` and `tb hard` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of fd0112d |
 | Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches over the 54 Z = 64 top-level tests with 7 exclusion rules (91.4 % and 96.5 % without), every cover point hit | `make coverage` | fc34f08 |
@@ -177,6 +193,18 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   monitors probe interfaces inside `tvn_top` that the netlist does not have.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
+- The write traffic beside the reads in `tb_throughput_z512` and
+  `tb_latency_short_z512` uses page type 7, which the block passes through,
+  so the channel model checks and drops those packets without storing cells,
+  to keep the runs short. The long run `make test-tb_latency_z512` has not
+  been repeated with write traffic.
+- The encoder has no cell budget, because it was added after the budgets
+  were set.
+- The gate-level runs are of the netlist of commit fd0112d, which has no
+  encoder. The gate-level wrapper and reset testbench take the write ports,
+  but have not been run on a netlist with the encoder.
+- The encoder alone (`make lint-enc`) is not part of `make lint`, which lints
+  it inside every shipped build of `tvn_top`.
 - A budget of G + 1 cycles cannot be tested, because budgets come in units of
   64 cycles, so the tests take the nearest budgets on either side of G.
 - A stale burst after a reset is checked only by `tb_reset` and
