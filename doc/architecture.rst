@@ -1991,10 +1991,11 @@ top-level testbench does.
      - Every flop, net and macro word starts unknown. ``rst_n`` is held low
        for one cycle, which is all the *Interface specification* asks for,
        and in a second run for eight cycles, as in the top-level testbench.
-       During reset the seven ready, valid and interrupt outputs named in the
+       During reset the ten ready, valid and interrupt outputs named in the
        specification must be low from the first edge on. After reset, with
        idle inputs, they must be known in each of 508 cycles, with
-       ``cmd_tready`` high and every valid and ``irq`` low. An APB read of
+       ``cmd_tready`` and ``wr_tready`` high and every valid and ``irq``
+       low. An APB read of
        ``ID`` starts in the first cycle after reset and is followed by reads
        of ``BUILD``, ``STATUS`` and ``IRQ_STATUS``, each compared with the
        reset value of the register table. ``out_tlast`` is checked while
@@ -2006,26 +2007,26 @@ top-level testbench does.
        runs above would prove nothing.
    * - Top-level test
      - Verilator
-     - ``tb clean`` and ``tb hard`` of the top-level testbench, built against
-       the netlist instead of the RTL, with the flops and macro words randomized at
-       start.
+     - ``tb clean``, ``tb hard`` and ``tb write`` of the top-level testbench,
+       built against the netlist instead of the RTL, with the flops and macro
+       words randomized at start.
 
-Verilator 5.052 does not finish elaborating the 393,000 cell instances of
-the netlist. One build was stopped after 25 minutes, and another, with stage
-logging, after 20 minutes, still inlining modules. The top-level test is
+Verilator 5.052 does not finish elaborating the netlist as it is. On the
+release netlist one build was stopped after 25 minutes, and another, with
+stage logging, after 20 minutes, still inlining modules. The top-level test is
 therefore built from a flat copy. Yosys writes it from the netlist and the
 combinational cell models of the platform, with their timing blocks and
 primitive tables removed and with the flop model ``dv/gls/tvn_gls_dff.v``,
 which behaves as the platform's ``DFFHQx4`` does with known inputs. The
-macros stay instances of their models. The copy leaves out the 5,297 cells
-whose outputs drive nothing.
+macros stay instances of their models. The copy leaves out the cells whose
+outputs drive nothing, 966 of the 226,286 cells of the netlist with the
+encoder.
 
 The table gives the runs on the Z = 64 netlist of the block run in the
-Synthesis section (commit fd0112d, release RTL), with the testbench of that
-commit, on the shared build machine beside two layouts and test runs. Icarus
-took 232 s to compile the netlist, Yosys 803 s to write the flat copy and
-Verilator with its C++ compile 835 s, and the whole of ``make gls`` took 44
-minutes at 5.7 GB.
+Synthesis section (commit c639eba, with the encoder), with the testbench of
+commit 3df9faa, beside a two-core CI run. Icarus took 50 s to compile the
+netlist, Yosys 165 s to write the flat copy and Verilator with its C++
+compile 637 s.
 
 .. list-table::
    :header-rows: 1
@@ -2034,30 +2035,35 @@ minutes at 5.7 GB.
      - Run time
      - Result
    * - Reset, one cycle
-     - 354 s
+     - 82 s
      - Pass. No control output unknown in 508 cycles, and the four
        registers read their reset values.
    * - Reset, eight cycles
-     - 255 s
+     - 57 s
      - Pass, as above.
    * - Without reset
-     - 172 s
+     - 53 s
      - Control outputs unknown in all 508 cycles, as required.
    * - ``tb clean``
-     - 7 s
+     - 11 s
      - Pass. 48 requests complete OK at tier 0 in 14,079 cycles, with output
        data, completions and counters checked.
    * - ``tb hard``
-     - 9 s
+     - 10 s
      - Pass. 48 requests complete OK in 16,595 cycles, 47 at tier 0 and one
        at tier 1 after the CRC miscorrection that the test plants. Of 45
        decodes, 43 end in the bit-flipping decoder and 2 in the min-sum core
        in up to 6 iterations.
+   * - ``tb write``
+     - 6 s
+     - Pass. 27 write packets are sent, every program beat and completion
+       equal to the C model, and the 27 pages read back OK in 9,252 cycles.
 
 Every page of ``tb clean`` takes the zero-syndrome bypass, so that run
 covers the syndrome unit, the descrambler, the CRC and the output path of the
 netlist, but neither decoder. ``make gls`` therefore runs ``tb hard`` after
-it on the same build (``GLS_TB_TESTS``), which brings in both decoders. The
+it on the same build (``GLS_TB_TESTS``), which brings in both decoders, and
+``tb write``, which brings in the encoder. The
 build defines ``TVN_GLS``, which leaves out the monitors of ``tb_start_wait``
 and ``tb_sweep_wait``, because they probe interfaces inside ``tvn_top`` that
 the netlist does not have. Those two tests cannot pass at gate level.
@@ -2396,11 +2402,11 @@ prints the wall time and processor time of each stage as it ends and again
 at the end. The formal stage runs alone, because every proof has a
 wall-clock limit.
 
-The table gives two runs, each in a clean clone with an empty ``HOME``, both
-of the release RTL. The eight-core run is of commit fc34f08, beside the layout
-of the min-sum parent, and the two-core run of commit b3a8934, whose tests are
-those of fc34f08, under ``taskset -c 6,7`` on an otherwise idle machine. Both
-ran 92 tests, and every stage passed in both.
+The table gives two runs of commit 3df9faa, the RTL with the write-path
+encoder, each in a clean clone with an empty ``HOME``. The eight-core run had
+the machine to itself but for a gate-level reset run of one core in its first
+minutes, and the two-core run ran under ``taskset -c 6,7`` beside a gate-level
+build on four other cores. Both ran 101 tests, and every stage passed in both.
 
 .. list-table::
    :header-rows: 1
@@ -2411,40 +2417,46 @@ ran 92 tests, and every stage passed in both.
      - Two cores, wall
      - Two cores, processor
    * - lint
-     - 31 s
-     - 178 s
-     - 94 s
-     - 186 s
+     - 56 s
+     - 345 s
+     - LINT2W
+     - LINT2C
    * - elab
-     - 11 s
-     - 55 s
-     - 29 s
-     - 58 s
+     - 17 s
+     - 89 s
+     - ELAB2W
+     - ELAB2C
    * - formal
-     - 41 s
-     - 177 s
-     - 102 s
-     - 202 s
+     - 190 s
+     - 589 s
+     - FORMAL2W
+     - FORMAL2C
    * - test
-     - 657 s
-     - 4,011 s
-     - 1,973 s
-     - 3,823 s
+     - 1,087 s
+     - 7,600 s
+     - TEST2W
+     - TEST2C
    * - coverage
-     - 2 s
-     - 1 s
-     - 2 s
-     - 1 s
+     - 4 s
+     - 4 s
+     - COV2W
+     - COV2C
    * - mutants
-     - 79 s
-     - 426 s
-     - 217 s
-     - 426 s
+     - 139 s
+     - 949 s
+     - MUT2W
+     - MUT2C
    * - Total
-     - 821 s
-     - 4,848 s
-     - 2,417 s
-     - 4,696 s
+     - 1,493 s
+     - 9,576 s
+     - TOTAL2W
+     - TOTAL2C
+
+The write path added nine tests and two proofs, and a top-level test without
+writes runs about 13 % slower than before it (``tb_soft_kill`` took 354 s
+alone against 313 s at commit 8f46b47). The testbench now steps its write
+driver, program sink and completion sink in every cycle, and every build
+holds the encoder. Which of the two costs more was not measured.
 
 Objects are keyed on a checksum of the precompiled header, because a header
 compiled again after its objects were stored made every object of its model

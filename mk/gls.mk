@@ -5,15 +5,16 @@ GLS_NETLIST ?= $(firstword $(wildcard $(GLS_RESULTS)/1_synth.v $(GLS_RESULTS)/1_
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS := $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(wildcard $(GLS_CELL_DIR)/empty.v)
 GLS_MACROS := $(wildcard rtl/macros/*.sv)
-# verilator stalls inlining the netlist's 393,000 cell instances, so its build reads a flat
+# verilator stalls inlining the netlist's cell instances, so its build reads a flat
 # copy that yosys writes from the netlist and the combinational cell models, without their
 # timing blocks and primitive tables, and with the flop of dv/gls
 GLS_COMBINATIONAL_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_,$(file)),,$(file)))
 GLS_FLAT_CELLS := $(addprefix $(GLS_BUILD)/cells/,$(notdir $(GLS_COMBINATIONAL_CELLS)))
 GLS_RESET_CYCLES ?= 1 8
 GLS_IDLE_CYCLES ?= 500
-# tb clean takes the zero-syndrome bypass on every page, and tb hard brings in both decoders
-GLS_TB_TESTS ?= clean hard
+# tb clean takes the zero-syndrome bypass on every page, tb hard brings in both decoders and
+# tb write the encoder
+GLS_TB_TESTS ?= clean hard write
 
 # the top-level testbench files, listed here because tb.mk is read after this file
 # TVN_GLS leaves out the monitors of tb_start_wait and tb_sweep_wait, which probe inside tvn_top

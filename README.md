@@ -167,12 +167,12 @@ product's, and the conditions are those of the test.
 | Synthesis at Z = 512 | | 1,181,983 cells (70,832 in the encoder) and 540 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | c639eba |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +312.6 ps with an ideal clock, no failing endpoint, none of the worst 3,000 endpoints in the encoder | `make synth` | c639eba |
 | Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of fd0112d |
-| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean` and `tb hard` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of fd0112d |
-| Line and branch coverage of `rtl/` | 90 % | 96.0 % of lines and 97.5 % of branches over the 54 Z = 64 top-level tests with 7 exclusion rules (91.4 % and 96.5 % without), every cover point hit | `make coverage` | fc34f08 |
-| Formal proofs | all pass | 18 of 18 (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | fc34f08 |
-| Mutants | every row killed or proved, at most two waived | 29 of 31 rows killed, m12 and m39 proved equivalent on an earlier commit (`dv/mutants/known_survivors.tsv`), none waived, nine retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | fc34f08 |
-| CI wall time | half an hour on eight cores | 822 s on eight cores beside a layout, 92 tests (*Microarchitecture*, Continuous integration) | `bash .ci/run` | fc34f08 |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of c639eba |
+| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard` and `tb write` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of c639eba |
+| Line and branch coverage of `rtl/` | 90 % | 96.3 % of lines and 97.6 % of branches over the 60 Z = 64 top-level tests with 10 exclusion rules (91.4 % and 96.2 % without), 100 % of lines and branches of `rtl/enc`, every cover point hit | `make coverage` | 3df9faa |
+| Formal proofs | all pass | 20 of 20 (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | 3df9faa |
+| Mutants | every row killed or proved, at most two waived | 34 of 36 rows killed, the six of the encoder among them, m12 and m39 proved equivalent on an earlier commit (`dv/mutants/known_survivors.tsv`), none waived, ten retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | 3df9faa |
+| CI wall time | half an hour on eight cores | 1,493 s on eight cores, 101 tests (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 3df9faa |
 | CI wall time on two cores | two hours | 2,417 s, 92 tests (*Microarchitecture*, Continuous integration) | `bash .ci/run` | b3a8934 |
 
 ## Known issues
@@ -200,9 +200,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   been repeated with write traffic.
 - The encoder has no cell budget, because it was added after the budgets
   were set.
-- The gate-level runs are of the netlist of commit fd0112d, which has no
-  encoder. The gate-level wrapper and reset testbench take the write ports,
-  but have not been run on a netlist with the encoder.
 - The encoder alone (`make lint-enc`) is not part of `make lint`, which lints
   it inside every shipped build of `tvn_top`.
 - A budget of G + 1 cycles cannot be tested, because budgets come in units of
