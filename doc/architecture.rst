@@ -1330,8 +1330,8 @@ the emitter waits for the engine before it takes each data beat.
 The CRC of the last beat is formed from the intake register, through the
 96-bit CRC step and the scrambler's keystream, into the program buffer and the
 engine's input register, about a dozen XOR levels. The p64 sum is taken from
-the accumulator register into the parity register in its own cycle, and the
-later columns need two XORs each.
+the accumulator register into the parity register in its own cycle, and each
+later column takes an eight-way row select and one or two XORs.
 
 The completion tag is taken from the header beat as it leaves the program
 port, and the completion is pushed into the four-entry queue at the
@@ -2419,38 +2419,38 @@ build on four other cores. Both ran 101 tests, and every stage passed in both.
    * - lint
      - 56 s
      - 345 s
-     - LINT2W
-     - LINT2C
+     - 151 s
+     - 300 s
    * - elab
      - 17 s
      - 89 s
-     - ELAB2W
-     - ELAB2C
+     - 34 s
+     - 67 s
    * - formal
      - 190 s
      - 589 s
-     - FORMAL2W
-     - FORMAL2C
+     - 241 s
+     - 399 s
    * - test
      - 1,087 s
      - 7,600 s
-     - TEST2W
-     - TEST2C
+     - 3,091 s
+     - 6,064 s
    * - coverage
      - 4 s
      - 4 s
-     - COV2W
-     - COV2C
+     - 4 s
+     - 3 s
    * - mutants
      - 139 s
      - 949 s
-     - MUT2W
-     - MUT2C
+     - 356 s
+     - 699 s
    * - Total
      - 1,493 s
      - 9,576 s
-     - TOTAL2W
-     - TOTAL2C
+     - 3,877 s
+     - 7,532 s
 
 The write path added nine tests and two proofs, and a top-level test without
 writes runs about 13 % slower than before it (``tb_soft_kill`` took 354 s

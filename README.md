@@ -173,7 +173,7 @@ product's, and the conditions are those of the test.
 | Formal proofs | all pass | 20 of 20 (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | 3df9faa |
 | Mutants | every row killed or proved, at most two waived | 34 of 36 rows killed, the six of the encoder among them, m12 and m39 proved equivalent on an earlier commit (`dv/mutants/known_survivors.tsv`), none waived, ten retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | 3df9faa |
 | CI wall time | half an hour on eight cores | 1,493 s on eight cores, 101 tests (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 3df9faa |
-| CI wall time on two cores | two hours | 2,417 s, 92 tests (*Microarchitecture*, Continuous integration) | `bash .ci/run` | b3a8934 |
+| CI wall time on two cores | two hours | 3,877 s, 101 tests (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 3df9faa |
 
 ## Known issues
 
