@@ -91,19 +91,11 @@ class tvn_tb_nand;
   function tvn_tb_page write_page(int die, int page_addr, int cw_index, int page_type,
                                   cells_e cells, real raw_ber, real retention = 0.0,
                                   real disturb = 0.0, int unsigned data_seed = 0);
-    tvn_tb_page page;
-    page = new();
-    page.die = die;
-    page.page_addr = page_addr;
-    page.cw_index = cw_index;
-    page.page_type = page_type;
-    page.cells = cells;
-    page.retention = retention;
-    page.disturb = disturb;
-    page.sigma = (cells == CellsNormal) ? sigma_for(page_type, raw_ber) : 0.0;
-    model_make_codeword(die, page_addr, cw_index, data_seed, n, k, page.info, page.codeword);
-    store_cells(page);
-    return page;
+    bits_t info;
+    bits_t codeword;
+    model_make_codeword(die, page_addr, cw_index, data_seed, n, k, info, codeword);
+    return program_page(die, page_addr, cw_index, page_type, codeword, info, cells, raw_ber,
+                        retention, disturb);
   endfunction
 
   // a programmed page keeps the codeword that came on the program data port and the
