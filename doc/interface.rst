@@ -181,7 +181,7 @@ Ports
      - APB control.
    * - ``paddr``
      - in
-     - 12
+     - 13
      - Byte address. Bits 1 and 0 are ignored.
    * - ``pwdata``, ``prdata``
      - in, out
@@ -208,9 +208,10 @@ While ``rst_n`` is low, ``cmd_tready``, ``fdata_tready``, ``wr_tready``,
 ``wcpl_tvalid`` and ``irq`` are low, so no transfer happens on any port. In
 the first cycle after ``rst_n`` returns high ``cmd_tready``, ``wr_tready`` and
 ``pready`` are high and every register holds its reset value. Reset ends every
-request without a completion, frees every read ID, soft-read buffer and sweep
-slot, clears the offset history and clears every counter. What it does to a
-write in flight is given in *Write path*.
+request without a completion, frees every read ID, soft-read buffer, sweep
+slot and rebuild slot, clears the offset history, every counter and the stripe
+descriptors' member counts, and clears ``REBUILD_PAGE_BITS``. What it does to
+a write in flight is given in *Write path*.
 
 The channel sequencer keeps its own state. It must be reset or flushed
 together with the block, so that no burst of a read issued before the reset
@@ -266,6 +267,13 @@ A command is one 128-bit beat. Reserved bits are ignored.
    * - 95:80
      - ``cycle_budget``
      - Cycle budget code C (read only). The budget is B = 64 (C + 1) cycles.
+   * - 96
+     - ``stripe_enable``
+     - The page is a member of a stripe, so the request may be rebuilt
+       (read only).
+   * - 103:100
+     - ``stripe_index``
+     - Stripe descriptor of the page, 0 to 15 (read only).
 
 ``cmd_tready`` is high whenever the block is out of reset. Commands are taken
 one per cycle and are never held for lack of a context. A cancel uses its
@@ -397,7 +405,7 @@ tags. For a request with status OK the completion follows the last data beat.
      - 0 OK, 1 uncorrectable, 2 erased, 3 timeout, 4 cancelled.
    * - 14:12
      - ``tier``
-     - Highest ladder tier entered. 5 for uncorrectable.
+     - Highest ladder tier entered. 6 for uncorrectable.
    * - 21:16
      - ``iterations``
      - Min-sum iterations, or bit-flipping passes, of the decode that
@@ -405,7 +413,8 @@ tags. For a request with status OK the completion follows the last data beat.
        status other than OK.
    * - 30:24
      - ``reads_used``
-     - Flash commands sent for the request.
+     - Flash commands sent for the request, the peer reads of a rebuild
+       included. The count saturates at 127.
    * - 47:32
      - ``corrected``
      - Bits of the codeword that the decoder changed against the channel
@@ -460,14 +469,23 @@ is cancelled or times out.
    * - 4 soft 3-bit
      - 7
      - Seven reads merged into a count per cell, soft decode.
-   * - 5 uncorrectable
+   * - 5 rebuild
+     - see *Parity rebuild*
+     - The codeword is rebuilt from the other members of its stripe. Only
+       for a command with ``stripe_enable`` while ``REBUILD_CONFIG.ENABLE``
+       is 1.
+   * - 6 uncorrectable
      - 0
      - Completion with status uncorrectable.
 
 A request may send at most 1 + ``retry_budget`` reads. Tier 0 always runs.
 Table retry uses as many entries as the remaining budget allows. A later tier
 that needs more reads than remain is skipped and the ladder tries the next.
-Tier 5 is reached when no remaining tier fits or all have failed.
+The ladder reaches its end when no remaining tier fits or all have failed.
+There a request enters tier 5 when its command has ``stripe_enable`` and
+``REBUILD_CONFIG.ENABLE`` is 1, and completes uncorrectable at tier 6
+otherwise. A failed rebuild also ends at tier 6. The reads of tier 5 do not
+count against the retry budget.
 
 Each hard read is handled in order as follows.
 
@@ -540,15 +558,17 @@ Offset history
 ~~~~~~~~~~~~~~
 
 The block keeps one offset per read level for each die, zero after reset.
-A request that completes OK from a read of tier 1 or above writes the
+A request that completes OK from its own read of tier 1 to 4 writes the
 offsets of that read into its die's entry, at the read levels of its page
 type (for a soft tier, the centre of the tier). The write is made before
 the completion is presented, so a read command accepted after that
 completion has been presented uses the new offsets in its tier 0 read. A
 request accepted earlier may use the old or the new offsets. When two
 requests of one die complete OK close together, which of their offsets
-remain in the history is free. Without the read-level tracker the history
-stays zero and tier 2 is skipped.
+remain in the history is free. A rebuilt request and the peer reads of a
+rebuild never write the history, and neither does a request that completes
+uncorrectable, erased, timed out or cancelled. Without the read-level
+tracker the history stays zero and tier 2 is skipped.
 
 Cycle budget
 ------------
@@ -666,6 +686,165 @@ resource.
        request, or with an unknown read ID, counts no read fault and no wrong
        length. When the cancel or timeout falls within the burst, whether it
        counts is free.
+
+Parity rebuild
+--------------
+
+Firmware can place the pages of a stripe on different dies, at the same page
+within their blocks, with one member holding the XOR of the other members'
+user bits (the first K - 32 bits of the information word). That member is an
+ordinary page with its own CRC, written through the write path or by any
+other writer. When the ladder of a request whose command names a stripe
+fails, tier 5 reads the same codeword of every other member, decodes and
+checks each as a hard read, and returns the XOR of their information words
+as the request's data, CRC checked like any other data.
+
+Stripe descriptors
+~~~~~~~~~~~~~~~~~~
+
+The block holds 16 stripe descriptors. Descriptor d has a member count M
+(``STRIPE_MEMBERS`` d) and, for each member m = 0 to M - 1, a die D_m and a
+block address B_m (``STRIPE_MEMBER`` (d, m)). A descriptor is valid when M is
+2 to 32. Reset sets every member count to 0, so every descriptor is invalid
+until it is written. The member words are not reset.
+
+``REBUILD_PAGE_BITS`` gives P, the number of low page-address bits that
+select the page within a block, used clamped to 24. With mask = 2^P - 1 and
+the request's die and page address A:
+
+- the page address of member m is (B_m AND NOT mask) OR (A AND mask);
+- member m is the lost member when D_m equals the request's die and
+  B_m AND NOT mask equals A AND NOT mask.
+
+Every descriptor has a 24-bit write count, readable in ``STRIPE_MEMBERS``.
+Every accepted write to ``STRIPE_MEMBERS`` d or to a ``STRIPE_MEMBER`` word of
+descriptor d advances the count of d by one, and every accepted write to
+``REBUILD_PAGE_BITS`` advances all sixteen. The count wraps. When a read
+command is accepted, the count of the descriptor named by its
+``stripe_index`` is sampled for the request.
+
+Rebuild
+~~~~~~~
+
+A request enters tier 5 at the end of its ladder as given in *Requests*. It
+first takes one of two rebuild slots. A request that finds both slots held
+waits, and its cycle budget keeps running. When several requests wait, the
+order in which they are served is free.
+
+When the request takes a slot, the rebuild ends at once in a stripe
+mismatch if the descriptor is not valid, if its write count differs from the
+request's sample, or if a write to the descriptor or to
+``REBUILD_PAGE_BITS`` is accepted in that cycle. Otherwise the block goes
+through the members in order. Each member other than the lost member is a
+peer. A peer is read at the request's page type and codeword index, at its
+own die and page address. Its first read uses the offset history of its own
+die, as a tier 0 read would. Each failed attempt of a peer (read fault, wrong
+length, a min-sum decode stopped at its limit or a CRC failure) is followed
+by a read at the next retry-table entry of the page type, e = 0, 1, ..., so
+a peer has at most 1 + R reads, with R the smaller of ``PEER_RETRIES`` and
+``RETRY_ENTRIES`` of the page type, each clamped to 8. Each peer read is
+handled as a hard read (*Requests*): the zero-syndrome bypass, the
+bit-flipping decoder and the min-sum core at the hard iteration limit, and
+the descrambler with the peer's own die, page address and codeword index.
+Errors of peer bursts are counted as for any read. First reads are sent in
+member order. Reads of different peers may be outstanding together and their
+answers may arrive in any order. The request's limit of 8 reads outstanding
+holds for peer reads.
+
+When every peer has passed its CRC and exactly one member was found lost,
+the rebuilt word is the XOR of the information words of the n = M - 1 peers.
+When n is even, the CRC of K - 32 zero user bits (CRC-32 as in *Codeword*,
+over all-zero data) is XORed into its last 32 bits, so that the word carries
+the CRC of its own user bits when every peer was clean. The rebuilt word is
+CRC checked. On a pass it is sent as the request's data with a completion of
+status OK, ``tier`` 5, ``iterations`` 0 and ``corrected`` 0, and
+``reads_used`` counts the request's own reads and every peer read. Data that
+fails the CRC is never sent.
+
+The rebuild fails, and the request completes uncorrectable at tier 6 with no
+data, when:
+
+- a peer is found erased (its zero count at most ``ERASED_THRESHOLD``);
+- a peer fails all of its 1 + R reads;
+- the stripe mismatches, at entry as above, or because the number of members
+  found lost is not exactly one;
+- the rebuilt word fails its CRC.
+
+A stripe mismatch increments ``STRIPE_MISMATCH_COUNT`` and raises interrupt
+event 8. A rebuilt word that fails its CRC increments ``REBUILD_CRC_COUNT``
+and raises interrupt event 9, and is not counted as a miscorrection. Every
+failed rebuild increments ``REBUILD_FAIL_COUNT``. A mismatch in the lost
+count is found once every member has been looked at, or earlier once two
+members are lost, so how many peer reads of such a request are sent and
+counted in ``reads_used`` is free. Peer reads still outstanding when a
+rebuild ends are dropped on arrival.
+
+Neither a peer read nor a rebuilt request writes the offset history (see
+*Offset history*).
+
+A rebuild of M members sends at least M - 1 reads. At Z = 512 each peer
+takes 288 flash input beats, which is the serial stage. A stripe of 16 members
+at a read time T of 2,000 cycles takes about 2 T + 15 x 288 cycles, with one
+accumulate transfer of 256 cycles per peer on the output side and the
+rebuilt word after the last one. The peer transfers share the output port
+with host data, one K/128-cycle transfer per peer. The latency and
+throughput targets are those of traffic without rebuilds.
+
+Rebuild outcomes where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rebuild slot is in use from the cycle a request takes it until it is
+released. ``REBUILD_STATUS`` shows the slots in use. A slot is released when
+the rebuilt word has been taken into the output path, when a failed rebuild
+has ended, or when its request is cancelled or times out. A peer word that
+the block has begun to move into the slot is always moved in full first, so
+a release can follow the kill by up to K/128 + 8 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Write to ``STRIPE_MEMBERS`` d or a ``STRIPE_MEMBER`` word of d while a
+       slot in use holds descriptor d
+     - PSLVERR. The write is ignored and the write count does not move.
+   * - Write to ``REBUILD_PAGE_BITS`` while any slot is in use
+     - PSLVERR. The write is ignored and no write count moves.
+   * - Write to descriptor d, or to ``REBUILD_PAGE_BITS``, after a request
+       naming d was accepted and before it takes a slot
+     - The write is accepted. The request's rebuild, if it comes to one, ends
+       in a stripe mismatch at entry.
+   * - Descriptor write in the cycle a read command naming it is accepted
+     - The order is free. The request either uses the descriptor as written
+       or ends its rebuild in a stripe mismatch at entry.
+   * - Descriptor write accepted in the cycle a request takes a slot with
+       that descriptor
+     - Stripe mismatch at entry.
+   * - Two rebuilds in progress and a third request reaching tier 5
+     - The third waits for a slot and can time out while waiting. Its tier is
+       4 or lower until its first peer read is sent.
+   * - Cancel or timeout during a rebuild
+     - Completion cancelled or timeout with no data, ``tier`` 5 once a peer
+       read has been sent. Outstanding peer reads are dropped on arrival and
+       the slot is released.
+   * - Cancel or timeout while a peer word is being moved into the slot
+     - As above. The move finishes and the slot is released after it.
+   * - New read command on the tag of a cancelled, timed-out or failed
+       rebuild
+     - Accepted once the tag is idle. Its first read is sent after the slot
+       of the previous request has been released and every buffer and job of
+       that request has been freed, as in *Meeting requests*.
+   * - Peer burst or peer word of a request that has ended
+     - Dropped. It never reaches the slot's next owner.
+   * - Reset during a rebuild
+     - The request ends with no completion, as every request does. Slots,
+       member counts, write counts and ``REBUILD_PAGE_BITS`` are cleared, so
+       every descriptor must be written again.
+   * - Rebuild and host data on the output port
+     - A peer word is moved into its slot only while no host data word has
+       asked for or been given its output grant, so a granted request still
+       streams within the guard G of *Cycle budget*.
+
 
 Write path
 ----------
@@ -893,12 +1072,12 @@ every request.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Bits 7:0, one bit per interrupt event, set by the event.
+     - Bits 9:0, one bit per interrupt event, set by the event.
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - Bits 7:0. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
+     - Bits 9:0. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is
        nonzero.
    * - 0x020
      - ``ERASED_THRESHOLD``
@@ -989,6 +1168,57 @@ every request.
      - RO, write clears
      - 0
      - Write packets with a length error.
+   * - 0x068
+     - ``REBUILD_CONFIG``
+     - RW idle
+     - 0x400
+     - Bit 0 is ``ENABLE``, which lets a request with ``stripe_enable`` enter
+       tier 5. Bits 11:8 are ``PEER_RETRIES``, the retries of each peer,
+       used clamped to 8.
+   * - 0x06C
+     - ``REBUILD_PAGE_BITS``
+     - RW
+     - 0
+     - Bits 4:0, the low page-address bits that select the page within a
+       block, used clamped to 24. A write while a rebuild slot is in use
+       gets PSLVERR.
+   * - 0x070
+     - ``REBUILD_STATUS``
+     - RO
+     - 0
+     - Bits 1:0, one bit per rebuild slot in use.
+   * - 0x074
+     - ``REBUILD_START_COUNT``
+     - RO, write clears
+     - 0
+     - Rebuild slots taken.
+   * - 0x078
+     - ``REBUILD_DONE_COUNT``
+     - RO, write clears
+     - 0
+     - Completions of status OK and ``tier`` 5, counted when taken.
+   * - 0x07C
+     - ``REBUILD_FAIL_COUNT``
+     - RO, write clears
+     - 0
+     - Rebuilds that ended uncorrectable.
+   * - 0x080
+     - ``STRIPE_MISMATCH_COUNT``
+     - RO, write clears
+     - 0
+     - Stripe mismatches.
+   * - 0x084
+     - ``REBUILD_CRC_COUNT``
+     - RO, write clears
+     - 0
+     - Rebuilt words that failed their CRC.
+   * - 0x0C0 + 4 d
+     - ``STRIPE_MEMBERS``
+     - RW
+     - 0
+     - Descriptor d = 0 to 15. Bits 5:0 hold the member count, bits 31:8
+       the write count (read only). A write while a slot in use holds
+       descriptor d gets PSLVERR.
    * - 0x200 to 0x2DC
      - ``RETRY_TABLE``
      - RW idle
@@ -1008,14 +1238,22 @@ every request.
      - 0
      - Statistics counters, see below. Zero without the statistics
        counters.
+   * - 0x1000 + 0x80 d + 4 m
+     - ``STRIPE_MEMBER``
+     - RW
+     - none
+     - Member m = 0 to 31 of descriptor d = 0 to 15. Bits 23:0 hold the
+       block address and bits 28:24 the die. A write while a slot in use
+       holds descriptor d gets PSLVERR.
 
-A read of ``RETRY_TABLE``, ``LLR_TABLE`` or ``STATS`` holds ``pready`` low
+A read of ``RETRY_TABLE``, ``LLR_TABLE``, ``STATS`` or ``STRIPE_MEMBER`` holds ``pready`` low
 for two cycles. Every other access completes without wait states.
 
-The counters at 0x040 to 0x064 are 32 bits and wrap. A write that clears one
+The counters at 0x040 to 0x064 and 0x074 to 0x084 are 32 bits and wrap. A write that clears one
 of them in the cycle of a new event leaves the counter at 1. Interrupt events
 0 to 5 are those of the table of meeting requests, event 6 is a timeout
-completion and event 7 a write length error. A read whose access phase
+completion, event 7 a write length error, event 8 a stripe mismatch and
+event 9 a rebuilt word that failed its CRC (*Parity rebuild*). A read whose access phase
 comes two or more cycles after the cycle in which a program packet's last
 beat is taken sees that packet in ``WRITE_SENT_COUNT`` or
 ``WRITE_LENGTH_COUNT``, and ``irq`` reflects its event 7 from that cycle. A
@@ -1046,7 +1284,7 @@ on reads, and no access raises PSLVERR.
    * - Offset
      - Counter
    * - 0x800 + 4 t
-     - Completions with ``tier`` t, t = 0 to 5.
+     - Completions with ``tier`` t, t = 0 to 6.
    * - 0x820 + 4 s
      - Completions with ``status`` s, s = 0 to 4.
    * - 0x840 + 4 p

@@ -30,6 +30,11 @@ rtl/common/tvn_sweep_figures_if.sv
 rtl/common/tvn_history_if.sv
 rtl/common/tvn_stats_if.sv
 rtl/common/tvn_write_report_if.sv
+rtl/common/tvn_rbd_reserve_if.sv
+rtl/common/tvn_peer_if.sv
+rtl/common/tvn_accumulate_if.sv
+rtl/common/tvn_rbd_regs_if.sv
+rtl/common/tvn_accept_if.sv
 rtl/common/tvn_keep_copy.sv
 rtl/common/tvn_fifo.sv
 rtl/common/tvn_sram_macro.sv

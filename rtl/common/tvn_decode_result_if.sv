@@ -9,6 +9,7 @@ interface tvn_decode_result_if;
   logic soft_job;
   logic success;
   logic [IterWidth-1:0] iterations;
+  peer_mark_t peer;
 
   modport sched(
       output valid,
@@ -17,6 +18,7 @@ interface tvn_decode_result_if;
       output soft_job,
       output success,
       output iterations,
+      output peer,
       input ready
   );
   modport seq(
@@ -26,6 +28,7 @@ interface tvn_decode_result_if;
       input soft_job,
       input success,
       input iterations,
+      input peer,
       output ready
   );
 endinterface

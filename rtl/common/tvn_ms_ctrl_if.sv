@@ -11,6 +11,7 @@ interface tvn_ms_ctrl_if;
   gen_t start_gen;
   logic [31:0] start_seed;
   logic [IterWidth-1:0] start_limit;
+  peer_mark_t start_peer;
 
   logic result_valid;
   logic result_ready;
@@ -19,6 +20,7 @@ interface tvn_ms_ctrl_if;
   gen_t result_gen;
   logic result_success;
   logic [IterWidth-1:0] result_iterations;
+  peer_mark_t result_peer;
 
   modport sched(
       input slot_free,
@@ -29,13 +31,15 @@ interface tvn_ms_ctrl_if;
       output start_gen,
       output start_seed,
       output start_limit,
+      output start_peer,
       input result_valid,
       output result_ready,
       input result_slot,
       input result_tag,
       input result_gen,
       input result_success,
-      input result_iterations
+      input result_iterations,
+      input result_peer
   );
   modport core(
       output slot_free,
@@ -46,12 +50,14 @@ interface tvn_ms_ctrl_if;
       input start_gen,
       input start_seed,
       input start_limit,
+      input start_peer,
       output result_valid,
       input result_ready,
       output result_slot,
       output result_tag,
       output result_gen,
       output result_success,
-      output result_iterations
+      output result_iterations,
+      output result_peer
   );
 endinterface

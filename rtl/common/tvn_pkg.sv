@@ -44,7 +44,7 @@ package tvn_pkg;
   localparam int unsigned CountWidth = 16;
 
   // registers
-  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbAddrWidth = 13;
   localparam int unsigned ApbDataWidth = 32;
   localparam int unsigned RetryEntriesMax = 8;
   localparam int unsigned RetryEntryWidth = $clog2(RetryEntriesMax + 1);
@@ -77,6 +77,21 @@ package tvn_pkg;
   localparam int unsigned WriteQueueDepth = 4;
   localparam int unsigned WriteQueueWidth = $clog2(WriteQueueDepth + 1);
 
+  // cross-die parity rebuild
+  localparam int unsigned StripeCount = 16;
+  localparam int unsigned StripeWidth = $clog2(StripeCount);
+  localparam int unsigned MembersMax = 32;
+  localparam int unsigned MemberWidth = $clog2(MembersMax);
+  localparam int unsigned MemberCountWidth = $clog2(MembersMax + 1);
+  localparam int unsigned MembersMin = 2;
+  localparam int unsigned RebuildSlotCount = 2;
+  localparam int unsigned RebuildSlotWidth = $clog2(RebuildSlotCount);
+  // A request lives at most 2^22 cycles and an APB write takes two, so a
+  // count this wide never comes back to its sample.
+  localparam int unsigned WriteCountWidth = 24;
+  localparam int unsigned PageBitsWidth = $clog2(PageAddrWidth + 1);
+  localparam int unsigned PeerRetryWidth = RetryEntryWidth;
+
   // bit-flipping pass cap
   localparam int unsigned BfPassCapMax = 8;
   localparam int unsigned BfPassWidth = $clog2(BfPassCapMax + 1);
@@ -90,6 +105,16 @@ package tvn_pkg;
   typedef offset_t [PageLevelsMax-1:0] page_offsets_t;
   typedef logic [SoftBufWidth-1:0] soft_buf_t;
   typedef logic [SweepSlotWidth-1:0] sweep_slot_t;
+  typedef logic [RebuildSlotWidth-1:0] rebuild_slot_t;
+  typedef logic [MemberWidth-1:0] member_t;
+  typedef logic [StripeWidth-1:0] stripe_t;
+
+  // a peer codeword of a rebuild: its slot and member
+  typedef struct packed {
+    logic valid;
+    rebuild_slot_t slot;
+    member_t member;
+  } peer_mark_t;
 
   typedef enum logic [7:0] {
     OpRead   = 8'h01,
@@ -121,7 +146,8 @@ package tvn_pkg;
     TierValley = 3'd2,
     TierSoft2 = 3'd3,
     TierSoft3 = 3'd4,
-    TierFail = 3'd5
+    TierRebuild = 3'd5,
+    TierFail = 3'd6
   } tier_e;
 
   typedef enum logic [1:0] {
@@ -149,7 +175,10 @@ package tvn_pkg;
 
   // command beat, 128 bits
   typedef struct packed {
-    logic [31:0] reserved3;
+    logic [23:0] reserved4;
+    stripe_t stripe_index;
+    logic [2:0] reserved3;
+    logic stripe_enable;
     logic [CycleBudgetWidth-1:0] cycle_budget;
     logic [1:0] reserved2;
     logic [RetryBudgetWidth-1:0] retry_budget;
@@ -178,6 +207,8 @@ package tvn_pkg;
     logic [PageTypeWidth-1:0] page_type;
     logic [WlGroupWidth-1:0] wl_group;
     logic [RetryBudgetWidth-1:0] retry_budget;
+    logic stripe_enable;
+    stripe_t stripe_index;
   } request_t;
 
   // flash command toward the channel sequencer
@@ -246,6 +277,21 @@ package tvn_pkg;
     logic [SweepStepWidth-1:0] step;
   } read_aux_t;
 
+  // A peer read keeps its slot in aux.unit and its member in the low bits of
+  // aux.level and aux.step.
+  function automatic read_aux_t peer_aux(input rebuild_slot_t slot, input member_t member);
+    read_aux_t aux;
+    logic [PageLevelWidth+SweepStepWidth-1:0] member_bits;
+    member_bits = (PageLevelWidth + SweepStepWidth)'(member);
+    aux.unit = SoftBufWidth'(slot);
+    {aux.level, aux.step} = member_bits;
+    return aux;
+  endfunction
+
+  function automatic member_t aux_member(input read_aux_t aux);
+    return MemberWidth'({aux.level, aux.step});
+  endfunction
+
   // read tracker entry
   typedef struct packed {
     logic valid;
@@ -313,6 +359,7 @@ package tvn_pkg;
     logic [WlGroupWidth-1:0] wl_group;
     logic [31:0] seed;
     logic [IterWidth-1:0] iter_limit;
+    peer_mark_t peer;
   } job_t;
 
   // header of a codeword offered to the output unit
@@ -320,8 +367,10 @@ package tvn_pkg;
     tag_t tag;
     gen_t gen;
     logic soft_job;
+    logic plain;
     logic [31:0] seed;
     logic [IterWidth-1:0] iterations;
+    peer_mark_t peer;
   } source_header_t;
 
   // configuration fanned out from the register block
@@ -338,10 +387,17 @@ package tvn_pkg;
     logic [StepSizeWidth-1:0] sweep_step;
     logic [CountWidth-1:0] sweep_margin;
     logic [BfPassWidth-1:0] bf_pass_cap;
+    logic rebuild_enable;
+    logic [PeerRetryWidth-1:0] peer_retries;
   } config_t;
 
   // error and statistics events, one cycle each
   typedef struct packed {
+    logic rebuild_start;
+    logic rebuild_done;
+    logic rebuild_fail;
+    logic stripe_mismatch;
+    logic rebuild_crc;
     logic busy_tag;
     logic bad_opcode;
     logic idle_cancel;
