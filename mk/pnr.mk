@@ -195,7 +195,7 @@ $(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt $(
 $(PNR_MS_PARENT)/floorplan.txt $(PNR_MS_PARENT)/summary.txt: PART = tvn_ms
 
 $(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt): $(PNR_RTL) syn/config.mk \
-	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/ms_slot_macro_place.tcl syn/floorplan_summary.py pnr-force
+	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/ms_slot_macro_place.tcl syn/macro_place_lib.tcl syn/floorplan_summary.py pnr-force
 	@mkdir -p $(@D)
 	@echo "synthesis and floorplan of $(PART) at Z = $(PNR_MS_Z), log in $(@D)/floorplan_flow.log"
 ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
@@ -205,7 +205,7 @@ else
 endif
 
 $(PNR_MS_PARENT)/floorplan.txt: $(PNR_MS_PARENT_TOP) \
-	$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt) syn/ms_macro_place.tcl syn/floorplan_summary.py \
+	$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/floorplan.txt) syn/ms_macro_place.tcl syn/macro_place_lib.tcl syn/floorplan_summary.py \
 	pnr-force
 	@mkdir -p $(@D)
 	@$(PNR_MS_LINKS)
@@ -218,7 +218,7 @@ else
 endif
 
 $(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/summary.txt): $(PNR_RTL) syn/config.mk \
-	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/ms_slot_macro_place.tcl syn/pnr_report.tcl pnr-force
+	syn/constraint.sdc syn/ms_pdn.tcl syn/macro_check.tcl syn/ms_slot_macro_place.tcl syn/macro_place_lib.tcl syn/pnr_report.tcl pnr-force
 	@mkdir -p $(@D)
 	@echo "layout $(PART) at Z = $(PNR_MS_Z), log in $(@D)/flow.log"
 ifeq ($(findstring n,$(firstword -$(MAKEFLAGS))),)
@@ -228,7 +228,7 @@ else
 endif
 
 $(PNR_MS_PARENT)/summary.txt: $(PNR_MS_PARENT_TOP) \
-	$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/summary.txt) syn/ms_macro_place.tcl syn/pnr_report.tcl \
+	$(foreach block,$(PNR_MS_BLOCKS),$(call pnr_ms_folder,$(block))/summary.txt) syn/ms_macro_place.tcl syn/macro_place_lib.tcl syn/pnr_report.tcl \
 	pnr-force
 	@mkdir -p $(@D)
 	@$(PNR_MS_LINKS)

@@ -4,6 +4,8 @@
 # the lower half of the core and the datapath above them, centred. Set in one row
 # across the core, the three blocks left channels of under 10 um, in which global
 # routing could not clear its overflow.
+source [file join [file dirname [info script]] macro_place_lib.tcl]
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -21,7 +23,7 @@ foreach inst [$block getInsts] {
 if { [llength $slots] != 2 || [llength $datapath] != 1 } {
   error "expected two slot memory blocks and one datapath block"
 }
-set slots [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $slots]
+set slots [sort_by_name $slots]
 set datapath [lindex $datapath 0]
 
 set slot_width [[[lindex $slots 0] getMaster] getWidth]
@@ -37,15 +39,11 @@ if { $gap_x <= 0 || $gap_y <= 0 || $datapath_width > [$core dx] } {
 }
 
 # edges on the placement sites and rows
-set site [lindex [[lindex [$block getRows] 0] getSite] 0]
+set site [row_site $block]
 set site_width [$site getWidth]
 set row_height [$site getHeight]
 proc snap { value origin step } {
   return [expr { $origin + (($value - $origin) / $step) * $step }]
-}
-proc place_block { inst x y dbu } {
-  log_cmd place_macro -macro_name [$inst getName] \
-    -location [list [expr { double($x) / $dbu }] [expr { double($y) / $dbu }]] -orientation R0
 }
 
 set slot_y [snap [expr { [$core yMin] + $gap_y }] [$core yMin] $row_height]

@@ -4,6 +4,8 @@
 # are therefore set in one row along the bottom of the core, all in R0 with the pin
 # edge to the left, with equal gaps for pin wires and hold buffers between them and
 # at both ends, so that no macro walls in the ports on a side edge.
+source [file join [file dirname [info script]] macro_place_lib.tcl]
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -14,13 +16,13 @@ foreach inst [$block getInsts] {
     lappend macros $inst
   }
 }
-set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
+set macros [sort_by_name $macros]
 
 set width 0
 foreach inst $macros {
   incr width [[$inst getMaster] getWidth]
 }
-set site [lindex [[lindex [$block getRows] 0] getSite] 0]
+set site [row_site $block]
 set site_width [$site getWidth]
 set gap [expr { (([$core dx] - $width) / ([llength $macros] + 1) / $site_width) * $site_width }]
 if { $gap <= 0 } {
@@ -29,7 +31,6 @@ if { $gap <= 0 } {
 
 set x [expr { [$core xMin] + $gap }]
 foreach inst $macros {
-  log_cmd place_macro -macro_name [$inst getName] \
-    -location [list [expr { double($x) / $dbu }] [expr { double([$core yMin]) / $dbu }]] -orientation R0
+  place_block $inst $x [$core yMin] $dbu
   set x [expr { $x + [[$inst getMaster] getWidth] + $gap }]
 }
