@@ -737,8 +737,10 @@ request's sample, or if a write to the descriptor or to
 ``REBUILD_PAGE_BITS`` is accepted in that cycle. Otherwise the block goes
 through the members in order. Each member other than the lost member is a
 peer. A peer is read at the request's page type and codeword index, at its
-own die and page address. Its first read uses the offset history of its own
-die, as a tier 0 read would. Each failed attempt of a peer (read fault, wrong
+own die and page address, and decoded with the LLR table of the request's
+wordline group. Its first read uses the offset history of its own die as it
+stands when the read is sent. A history write close to that time may or may
+not be seen. Each failed attempt of a peer (read fault, wrong
 length, a min-sum decode stopped at its limit or a CRC failure) is followed
 by a read at the next retry-table entry of the page type, e = 0, 1, ..., so
 a peer has at most 1 + R reads, with R the smaller of ``PEER_RETRIES`` and
@@ -776,8 +778,29 @@ and raises interrupt event 9, and is not counted as a miscorrection. Every
 failed rebuild increments ``REBUILD_FAIL_COUNT``. A mismatch in the lost
 count is found once every member has been looked at, or earlier once two
 members are lost, so how many peer reads of such a request are sent and
-counted in ``reads_used`` is free. Peer reads still outstanding when a
-rebuild ends are dropped on arrival.
+counted in ``reads_used`` is free. When a mismatch and a failed peer could
+both end a rebuild, whichever is found first ends it, and only a mismatch
+that ends it is counted as one. Peer reads still outstanding when a rebuild
+ends are dropped on arrival. The ``reads_used`` of a failed rebuild counts
+every flash command of the request, except that a peer read allocated in the
+cycle the failure is decided may or may not be counted.
+
+A peer decode is counted in the statistics like any decode. A peer that
+fails its CRC after a zero syndrome or a decoder success is counted as a
+miscorrection with interrupt event 5. The CRC of the rebuilt word guards the
+block's own accumulate path. Because the CRC is affine, the XOR of clean
+peer words of the right count always carries the CRC of its user bits, so
+with a working block the check passes whatever data the peers hold, and a
+stripe whose members hold data of other stripes returns wrong data as OK.
+The write counts and the lost-member rule are the guard against such a
+descriptor.
+
+The counters and interrupt bits of a rebuild that ends uncorrectable are
+updated no later than the cycle its completion is presented. A read of
+``REBUILD_DONE_COUNT`` whose access phase comes two or more cycles after a
+rebuilt completion is taken sees it. A cancel or timeout during a rebuild is
+not counted as a failed rebuild. ``REBUILD_START_COUNT`` counts the slot
+taken, whatever the rebuild's end.
 
 Neither a peer read nor a rebuilt request writes the offset history (see
 *Offset history*).
@@ -1216,8 +1239,8 @@ every request.
      - ``STRIPE_MEMBERS``
      - RW
      - 0
-     - Descriptor d = 0 to 15. Bits 5:0 hold the member count, bits 31:8
-       the write count (read only). A write while a slot in use holds
+     - Descriptor d = 0 to 15. Bits 5:0 hold the member count, stored as
+       written even outside 2 to 32, bits 31:8 the write count (read only). A write while a slot in use holds
        descriptor d gets PSLVERR.
    * - 0x200 to 0x2DC
      - ``RETRY_TABLE``
