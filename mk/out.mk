@@ -6,6 +6,7 @@ LINT_FILES_REGS := rtl/regs/tvn_regs.sv rtl/regs/tvn_regs_checker.sv
 
 OUT_COMMON_FILES := rtl/common/tvn_pkg.sv rtl/common/tvn_code_pkg.sv rtl/common/tvn_macro_pkg.sv \
 	rtl/common/tvn_source_if.sv rtl/common/tvn_commit_if.sv rtl/common/tvn_crc_result_if.sv \
+	rtl/common/tvn_accumulate_if.sv \
 	rtl/common/tvn_kill_if.sv rtl/common/tvn_event_if.sv rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_table_if.sv rtl/common/tvn_ram_1r1w.sv rtl/common/tvn_ram_row_select.sv \
 	rtl/common/tvn_keep_copy.sv rtl/common/tvn_regfile_macro.sv \
@@ -13,8 +14,8 @@ OUT_COMMON_FILES := rtl/common/tvn_pkg.sv rtl/common/tvn_code_pkg.sv rtl/common/
 	$(wildcard rtl/macros/fakeregfile_*.sv)
 
 OUT_SOURCES := $(OUT_COMMON_FILES) $(LINT_FILES_OUT) rtl/out/tvn_out_bind.sv dv/out/tb_out.sv
-REGS_SOURCES := $(OUT_COMMON_FILES) rtl/common/tvn_write_report_if.sv $(LINT_FILES_REGS) rtl/regs/tvn_regs_bind.sv \
-	dv/regs/tb_regs.sv
+REGS_SOURCES := $(OUT_COMMON_FILES) rtl/common/tvn_write_report_if.sv rtl/common/tvn_rbd_regs_if.sv \
+	$(LINT_FILES_REGS) rtl/regs/tvn_regs_bind.sv dv/regs/tb_regs.sv
 
 OUT_VERILATOR := $(VERILATOR_BUILD) --binary --timing --assert $(VERILATOR_JOBS) -O2 -Wno-fatal -Wno-lint -Wno-style \
 	$(VERILATOR_ELAB_ERRORS) --x-assign unique --x-initial unique

@@ -24,6 +24,7 @@ module tvn_ms_tb;
     tag_t tag;
     gen_t gen;
     logic [31:0] seed;
+    peer_mark_t peer;
     int limit;
     int beta;
     byte llr[];
@@ -71,6 +72,7 @@ module tvn_ms_tb;
   int preemptions;
   int failures_checked;
   int successes_checked;
+  int peer_results;
   int max_iterations_seen;
   int success_iterations;
   ms_job active[2];
@@ -204,6 +206,13 @@ module tvn_ms_tb;
     job.kill_after_last = -1;
     job.kill_after_header = -1;
     job.start_with_column = random_word() % 2;
+    // A separate generator marks peers, so the job stream stays as it was.
+    job.peer = '0;
+    if (!slot && $urandom_range(0, 2) == 0) begin
+      job.peer.valid  = 1'b1;
+      job.peer.slot   = rebuild_slot_t'($urandom);
+      job.peer.member = member_t'($urandom);
+    end
     make_llr(job, level);
     foreach (model_llr[n]) model_llr[n] = job.llr[n];
     ok = tvn_model_ms_decode(model_llr, beta, limit, model_decision, job.iterations, job.corrected);
@@ -267,6 +276,7 @@ module tvn_ms_tb;
     ctrl.start_gen   <= job.gen;
     ctrl.start_seed  <= job.seed;
     ctrl.start_limit <= IterWidth'(job.limit);
+    ctrl.start_peer  <= job.peer;
     if (job.start_with_column) drive_column(job, 0);
     if (job.kill_at_start) begin
       kill.valid <= 1'b1;
@@ -388,6 +398,10 @@ module tvn_ms_tb;
             job.gen
             ));
     end
+    if (ctrl.result_peer != job.peer) begin
+      error($sformatf("job %0d: result peer %p, expected %p", job.id, ctrl.result_peer, job.peer));
+    end
+    if (job.peer.valid) peer_results++;
     if (ctrl.result_success != job.success || int'(ctrl.result_iterations) != job.iterations) begin
       error($sformatf(
             "job %0d (kind %0d, slot %0d, beta %0d, limit %0d): success %0d after %0d iterations, model %0d after %0d",
@@ -442,7 +456,8 @@ module tvn_ms_tb;
       return;
     end
     if (header.tag != job.tag || header.gen != job.gen || header.soft_job != slot ||
-        header.seed != job.seed || int'(header.iterations) != job.iterations) begin
+        header.seed != job.seed || int'(header.iterations) != job.iterations ||
+        header.plain || header.peer != job.peer) begin
       error($sformatf("job %0d: header %p differs", job.id, header));
     end
     job.header_taken = 1'b1;
@@ -792,6 +807,7 @@ module tvn_ms_tb;
     rst_n = 1'b0;
     load.valid = 1'b0;
     ctrl.start_valid = 1'b0;
+    ctrl.start_peer = '0;
     kill.valid = 1'b0;
     config_bus.cfg = '0;
     config_bus.cfg.ms_offset = 2'd3;
@@ -815,10 +831,12 @@ module tvn_ms_tb;
     if (ctrl.slot_free != 2'b11) error("slots not free at the end");
     if (ctrl.result_valid) error("result left over at the end");
     if (kill.busy != '0) error("busy tags left at the end");
+    if (peer_results == 0) error("no result of a peer job was checked");
 
     $display(
         "ms_z%0d: %0d results checked (%0d success, %0d failure), %0d decisions and %0d columns checked against the C model",
         Z, results_checked, successes_checked, failures_checked, decisions_checked, beats_checked);
+    $display("ms_z%0d: %0d results of peer jobs checked", Z, peer_results);
     if (successes_checked > 0) begin
       $display("ms_z%0d: successful decodes took %.2f iterations on average, at most %0d seen", Z,
                real'(success_iterations) / successes_checked, max_iterations_seen);

@@ -18,8 +18,10 @@ module tb_out;
   tvn_source_if #(.Z(Z)) bypass ();
   tvn_source_if #(.Z(Z)) ms_hard ();
   tvn_source_if #(.Z(Z)) ms_soft ();
+  tvn_source_if #(.Z(Z)) rebuilt ();
   tvn_commit_if commit ();
   tvn_crc_result_if crc_result ();
+  tvn_accumulate_if accumulate ();
   tvn_kill_if kill ();
   tvn_event_if out_events ();
 
@@ -37,8 +39,10 @@ module tb_out;
       .bypass(bypass),
       .ms_hard(ms_hard),
       .ms_soft(ms_soft),
+      .rebuilt(rebuilt),
       .commit(commit),
       .crc_result(crc_result),
+      .accumulate(accumulate),
       .kill(kill),
       .events(out_events),
       .out_tvalid(out_tvalid),
@@ -166,6 +170,8 @@ module tb_out;
     logic [31:0] seed;
     logic [IterWidth-1:0] iterations;
     logic [CorrCountWidth-1:0] corrected;
+    peer_mark_t peer;
+    bit unscrambled;
     bit [K-1:0] plain;
     bit [K-1:0] sent;
     bit expect_pass;
@@ -180,32 +186,52 @@ module tb_out;
     longint taken_cycle;
     int verdicts;
     bit verdict_pass;
+    peer_mark_t verdict_peer;
     int requests;
     longint request_cycle;
     bit granted;
     int beats;
     bit data_ok;
     int done_count;
+    longint kill_seen_cycle;
+    int kill_at_beat;
+    int transfers;
+    int transfer_beats;
+    longint first_beat_cycle;
+    bit transfer_ok;
   endclass
 
   localparam int unsigned SourceBypass = 0;
   localparam int unsigned SourceHard = 1;
   localparam int unsigned SourceSoft = 2;
+  localparam int unsigned SourceRebuilt = 3;
+  localparam int unsigned Sources = 4;
+
+  // a transfer's first beat follows its start by this many cycles
+  localparam int unsigned TransferLatency = 3;
 
   int errors;
   longint cycle;
   int next_id;
   codeword by_key[int];
   codeword all_words[$];
-  codeword pending[3][$];
+  codeword pending[Sources][$];
   int taken_order[$];
   int miscorrections;
   int fail_verdicts;
+  int rebuild_crc_events;
+  int plain_fail_verdicts;
+  int peer_transfers;
+  int kills_in_transfer;
+  int hard_contended;
+  int sweep_dropped;
+  int sweep_moved;
   int out_ready_percent;
   bit hold_output;
   int crc_ready_percent;
   int refuse_percent;
-  bit [2:0] driver_busy;
+  int response_delay_max;
+  bit [Sources-1:0] driver_busy;
 
   function automatic int key_of(tag_t tag, gen_t gen);
     return int'(tag) * 16 + int'(gen);
@@ -218,8 +244,10 @@ module tb_out;
     $finish;
   endfunction
 
+  // A rebuilt word is sent unscrambled. Some of them carry a nonzero seed, which the
+  // plain flag must override.
   function automatic codeword make_word(int source, bit corrupt, bit refuse,
-                                        logic [31:0] crc_flip = '0);
+                                        logic [31:0] crc_flip = '0, bit peer = 1'b0);
     codeword w;
     logic [31:0] crc;
     bit [K-1:0] received;
@@ -228,24 +256,33 @@ module tb_out;
     w.source = source;
     w.tag = tag_t'(w.id % 32);
     w.gen = gen_t'((w.id / 32) % 16);
+    w.unscrambled = source == SourceRebuilt;
     w.seed = scrambler_seed(5'($urandom), 24'($urandom), 2'($urandom));
-    w.iterations = IterWidth'($urandom_range(0, 20));
-    w.corrected = CorrCountWidth'($urandom);
+    if (w.unscrambled && $urandom_range(0, 1) == 0) w.seed = '0;
+    w.iterations = w.unscrambled ? '0 : IterWidth'($urandom_range(0, 20));
+    w.corrected = w.unscrambled ? '0 : CorrCountWidth'($urandom);
+    w.peer = '0;
+    if (peer) begin
+      w.peer.valid  = 1'b1;
+      w.peer.slot   = rebuild_slot_t'($urandom);
+      w.peer.member = member_t'($urandom);
+    end
     for (int i = 0; i < K / 32; i++) w.plain[i*32+:32] = $urandom;
     crc = reference_crc(w.plain, K - 32);
     crc ^= crc_flip;
     for (int i = 0; i < 32; i++) w.plain[K-32+i] = crc[31-i];
-    w.sent = reference_scramble(w.plain, w.seed);
+    w.sent = w.unscrambled ? w.plain : reference_scramble(w.plain, w.seed);
     if (corrupt) begin
       int position;
       position = $urandom_range(0, K - 1);
       w.sent[position] = !w.sent[position];
     end
-    received = reference_scramble(w.sent, w.seed);
+    received = w.unscrambled ? w.sent : reference_scramble(w.sent, w.seed);
     w.expect_pass = reference_pass(received);
     w.plain = received;
     w.refuse = refuse;
     w.gap_percent = 0;
+    w.kill_at_beat = -1;
     by_key[key_of(w.tag, w.gen)] = w;
     all_words.push_back(w);
     return w;
@@ -312,7 +349,8 @@ module tb_out;
     case (source)
       SourceBypass: return bypass.header_valid;
       SourceHard: return ms_hard.header_valid;
-      default: return ms_soft.header_valid;
+      SourceSoft: return ms_soft.header_valid;
+      default: return rebuilt.header_valid;
     endcase
   endfunction
 
@@ -320,7 +358,17 @@ module tb_out;
     case (source)
       SourceBypass: return bypass.header_ready;
       SourceHard: return ms_hard.header_ready;
-      default: return ms_soft.header_ready;
+      SourceSoft: return ms_soft.header_ready;
+      default: return rebuilt.header_ready;
+    endcase
+  endfunction
+
+  function automatic source_header_t header_of(int source);
+    case (source)
+      SourceBypass: return bypass.header;
+      SourceHard: return ms_hard.header;
+      SourceSoft: return ms_soft.header;
+      default: return rebuilt.header;
     endcase
   endfunction
 
@@ -328,7 +376,8 @@ module tb_out;
     case (source)
       SourceBypass: return bypass.data_ready;
       SourceHard: return ms_hard.data_ready;
-      default: return ms_soft.data_ready;
+      SourceSoft: return ms_soft.data_ready;
+      default: return rebuilt.data_ready;
     endcase
   endfunction
 
@@ -337,8 +386,10 @@ module tb_out;
     h.tag = w.tag;
     h.gen = w.gen;
     h.soft_job = source == SourceSoft;
+    h.plain = w.unscrambled;
     h.seed = w.seed;
     h.iterations = w.iterations;
+    h.peer = w.peer;
     case (source)
       SourceBypass: begin
         bypass.header_valid = valid;
@@ -348,9 +399,13 @@ module tb_out;
         ms_hard.header_valid = valid;
         ms_hard.header = h;
       end
-      default: begin
+      SourceSoft: begin
         ms_soft.header_valid = valid;
         ms_soft.header = h;
+      end
+      default: begin
+        rebuilt.header_valid = valid;
+        rebuilt.header = h;
       end
     endcase
   endfunction
@@ -373,11 +428,17 @@ module tb_out;
         ms_hard.data_last = last;
         ms_hard.corrected = w.corrected;
       end
-      default: begin
+      SourceSoft: begin
         ms_soft.data_valid = valid;
         ms_soft.data = data;
         ms_soft.data_last = last;
         ms_soft.corrected = w.corrected;
+      end
+      default: begin
+        rebuilt.data_valid = valid;
+        rebuilt.data = data;
+        rebuilt.data_last = last;
+        rebuilt.corrected = w.corrected;
       end
     endcase
   endfunction
@@ -421,7 +482,7 @@ module tb_out;
     commit.req_ready <= $urandom_range(0, 99) < 70;
   end
 
-  // context model answering commit requests one or two cycles after they are taken
+  // context model answering commit requests one cycle or more after they are taken
   initial begin
     codeword w;
     bit grant;
@@ -437,6 +498,7 @@ module tb_out;
         end
         w = by_key[key_of(commit.req_tag, commit.req_gen)];
         w.requests++;
+        if (w.peer.valid) error($sformatf("peer word %0d asked for a commit", w.id));
         if (commit.req_corrected != w.corrected || commit.req_iterations != w.iterations)
           error($sformatf(
                 "word %0d commit fields %0d %0d, expected %0d %0d",
@@ -447,8 +509,7 @@ module tb_out;
                 w.iterations
                 ));
         grant = !w.refuse && !w.killed;
-        @(negedge clk);
-        if ($urandom_range(0, 1) == 1) @(negedge clk);
+        repeat ($urandom_range(1, response_delay_max)) @(negedge clk);
         commit.rsp_valid = 1'b1;
         commit.rsp_grant = grant;
         w.granted = grant;
@@ -464,9 +525,24 @@ module tb_out;
   int stream_beats;
   codeword header_seen[$];
   bit request_seen;
+  bit request_open;
+  bit grant_open;
+  longint wait_since[Sources];
+  longint last_admit[Sources];
+  bit [K-1:0] transfer_data;
+  int transfer_beats;
+  codeword transfer_word;
+  bit transfer_gap;
+
+  function automatic bit is_hard(int source);
+    return source != SourceSoft;
+  endfunction
 
   initial begin
     codeword w;
+    int admitted;
+    foreach (wait_since[s]) wait_since[s] = 0;
+    foreach (last_admit[s]) last_admit[s] = -1;
     forever begin
       sample ();
       cycle++;
@@ -477,16 +553,36 @@ module tb_out;
           error($sformatf("tag %0d not busy after its header was taken", header_seen[i].tag));
       end
       header_seen.delete();
-      for (int s = 0; s < 3; s++) begin
+      admitted = -1;
+      for (int s = 0; s < Sources; s++) begin
         if (header_valid_of(s) && header_ready_of(s)) begin
           source_header_t h;
-          h = s == SourceBypass ? bypass.header : s == SourceHard ? ms_hard.header : ms_soft.header;
+          h = header_of(s);
           w = by_key[key_of(h.tag, h.gen)];
           w.taken = 1'b1;
           w.taken_cycle = cycle;
           taken_order.push_back(w.id);
           header_seen.push_back(w);
+          admitted = s;
         end
+      end
+
+      // No hard source is admitted twice while another hard header waits through both.
+      if (admitted >= 0 && is_hard(admitted)) begin
+        for (int s = 0; s < Sources; s++) begin
+          if (s != admitted && is_hard(s) && header_valid_of(s)) hard_contended++;
+          if (s != admitted && is_hard(
+                  s
+              ) && header_valid_of(
+                  s
+              ) && last_admit[admitted] >= 0 && wait_since[s] <= last_admit[admitted])
+            error($sformatf(
+                  "hard source %0d waited through two admissions of source %0d", s, admitted));
+        end
+        last_admit[admitted] = cycle;
+      end
+      for (int s = 0; s < Sources; s++) begin
+        if (!header_valid_of(s) || (header_ready_of(s) && s == admitted)) wait_since[s] = cycle + 1;
       end
 
       // commit requests, timed from the rise of req_valid
@@ -500,18 +596,80 @@ module tb_out;
         w = by_key[key_of(crc_result.tag, crc_result.gen)];
         w.verdicts++;
         w.verdict_pass = crc_result.pass;
-        if (!crc_result.pass) fail_verdicts++;
+        w.verdict_peer = crc_result.peer;
+        if (!crc_result.pass && w.unscrambled) plain_fail_verdicts++;
+        else if (!crc_result.pass) fail_verdicts++;
       end
 
       if (out_events.events.miscorrection) miscorrections++;
-      if (out_events.events != '0 && out_events.events.miscorrection == 1'b0)
-        error("unexpected event from the output unit");
+      if (out_events.events.rebuild_crc) rebuild_crc_events++;
+      begin
+        events_t others;
+        others = out_events.events;
+        others.miscorrection = 1'b0;
+        others.rebuild_crc = 1'b0;
+        if (others != '0) error("unexpected event from the output unit");
+      end
+
+      // kills as the unit sees them
+      if (kill.valid && by_key.exists(key_of(kill.tag, kill.gen)))
+        by_key[key_of(kill.tag, kill.gen)].kill_seen_cycle = cycle;
+
+      // accumulate beats, back to back and never beside host traffic
+      if (transfer_beats != 0 && !accumulate.valid) transfer_gap = 1'b1;
+      if (accumulate.valid) begin
+        if (!kill.busy[accumulate.tag]) error("tag not busy during its transfer");
+        if (out_tvalid) error("accumulate beat beside an output beat");
+        if (grant_open) error("accumulate beat while a host word is granted");
+        if (!accumulate.last && (request_open || commit.req_valid))
+          error("accumulate beat while a commit request is open");
+        if (transfer_beats == 0) begin
+          transfer_gap  = 1'b0;
+          transfer_word = null;
+          if (!by_key.exists(key_of(accumulate.tag, accumulate.gen))) begin
+            error($sformatf("transfer of unknown tag %0d gen %0d", accumulate.tag, accumulate.gen));
+          end else begin
+            transfer_word = by_key[key_of(accumulate.tag, accumulate.gen)];
+            transfer_word.first_beat_cycle = cycle;
+            if (transfer_word.killed && cycle >= transfer_word.kill_seen_cycle + TransferLatency)
+              error($sformatf("word %0d began its transfer after its kill", transfer_word.id));
+          end
+        end
+        if (transfer_word != null) begin
+          if (accumulate.slot != transfer_word.peer.slot ||
+              accumulate.member != transfer_word.peer.member ||
+              accumulate.tag != transfer_word.tag || accumulate.gen != transfer_word.gen)
+            error($sformatf("transfer of word %0d changed its fields", transfer_word.id));
+          if (transfer_word.kill_at_beat == transfer_beats) begin
+            kill_queue.push_back(transfer_word);
+            kill_due.push_back(cycle);
+            kills_in_transfer++;
+          end
+        end
+        transfer_data[transfer_beats*StreamWidth+:StreamWidth] = accumulate.data;
+        transfer_beats++;
+        if (accumulate.last) begin
+          if (transfer_word != null) begin
+            transfer_word.transfers++;
+            transfer_word.transfer_beats = transfer_beats;
+            transfer_word.transfer_ok = transfer_data == transfer_word.plain && !transfer_gap;
+            peer_transfers++;
+          end
+          transfer_beats = 0;
+        end
+      end
+
+      // host port as the context model sees it
+      if (commit.rsp_valid) request_open = 1'b0;
+      else if (commit.req_valid && commit.req_ready) request_open = 1'b1;
+      if (commit.rsp_valid && commit.rsp_grant) grant_open = 1'b1;
 
       // output beats
       if (out_tvalid && out_tready) begin
         stream_data[stream_beats*StreamWidth+:StreamWidth] = out_tdata;
         stream_beats++;
         if (out_tlast) begin
+          grant_open = 1'b0;
           w = null;
           foreach (all_words[i]) begin
             if (all_words[i].tag == out_tid && all_words[i].granted && all_words[i].beats == 0)
@@ -549,9 +707,9 @@ module tb_out;
     while (quiet < 30) begin
       sample ();
       waited++;
-      if (pending[0].size() + pending[1].size() + pending[2].size() == 0 && driver_busy == '0 &&
-          kill_queue.size() == 0 &&
-          kill.busy == '0 && !crc_result.valid && !out_tvalid && !commit.req_valid)
+      if (pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() == 0 &&
+          driver_busy == '0 && kill_queue.size() == 0 && kill.busy == '0 && !crc_result.valid &&
+          !out_tvalid && !commit.req_valid && !accumulate.valid)
         quiet++;
       else quiet = 0;
       if (waited > 20000 * Z / 64) begin
@@ -568,12 +726,26 @@ module tb_out;
     int refused;
     int failed;
     int killed;
+    int moved;
     streamed = 0;
     refused  = 0;
     failed   = 0;
     killed   = 0;
+    moved    = 0;
     for (int i = first; i < last; i++) begin
       w = all_words[i];
+      if (w.verdicts == 1 && w.verdict_peer != w.peer)
+        error($sformatf("word %0d verdict peer %p, expected %p", w.id, w.verdict_peer, w.peer));
+      if (w.transfers > 1 || (w.transfers == 1 && (w.transfer_beats != Beats || !w.transfer_ok)))
+        error($sformatf(
+              "word %0d: %0d transfers, %0d beats, data and timing match %0d",
+              w.id,
+              w.transfers,
+              w.transfer_beats,
+              w.transfer_ok
+              ));
+      if (w.transfers != 0 && (!w.peer.valid || !w.expect_pass))
+        error($sformatf("word %0d moved to the accumulate port", w.id));
       if (w.killed) begin
         killed++;
         if (w.verdicts > 1 || w.requests > 1) error($sformatf("killed word %0d doubled", w.id));
@@ -583,6 +755,8 @@ module tb_out;
           error($sformatf("killed word %0d requested a commit after its kill", w.id));
         if (w.beats != 0 && (!w.data_ok || w.beats != Beats))
           error($sformatf("killed word %0d streamed bad data", w.id));
+        if (w.kill_at_beat >= 0 && w.transfers != 1)
+          error($sformatf("word %0d killed during its transfer was cut", w.id));
         continue;
       end
       if (!w.taken) begin
@@ -605,6 +779,13 @@ module tb_out;
           error($sformatf("word %0d failed its crc but was offered", w.id));
         continue;
       end
+      if (w.peer.valid) begin
+        moved++;
+        if (w.transfers != 1) error($sformatf("peer word %0d was not moved", w.id));
+        if (w.requests != 0 || w.beats != 0)
+          error($sformatf("peer word %0d reached the host port", w.id));
+        continue;
+      end
       if (w.requests != 1) begin
         error($sformatf("word %0d requested %0d commits", w.id, w.requests));
         continue;
@@ -619,8 +800,8 @@ module tb_out;
         error($sformatf("word %0d streamed %0d beats, data match %0d", w.id, w.beats, w.data_ok));
       if (w.done_count != 1) error($sformatf("word %0d done count %0d", w.id, w.done_count));
     end
-    $display("%s: %0d words, %0d streamed, %0d refused, %0d crc failures, %0d killed", phase,
-             last - first, streamed, refused, failed, killed);
+    $display("%s: %0d words, %0d streamed, %0d moved, %0d refused, %0d crc failures, %0d killed",
+             phase, last - first, streamed, moved, refused, failed, killed);
   endtask
 
   function automatic int order_index(codeword w);
@@ -660,6 +841,7 @@ module tb_out;
     codeword h2;
     codeword h3;
     codeword s1;
+    codeword p1;
     codeword w;
     int first;
     int source;
@@ -670,9 +852,15 @@ module tb_out;
     next_id = 0;
     miscorrections = 0;
     fail_verdicts = 0;
+    rebuild_crc_events = 0;
+    plain_fail_verdicts = 0;
+    peer_transfers = 0;
+    kills_in_transfer = 0;
+    hard_contended = 0;
     out_ready_percent = 100;
     crc_ready_percent = 100;
     refuse_percent = 0;
+    response_delay_max = 2;
     hold_output = 1'b0;
     driver_busy = '0;
     kill.valid = 1'b0;
@@ -681,9 +869,11 @@ module tb_out;
     bypass.header_valid = 1'b0;
     ms_hard.header_valid = 1'b0;
     ms_soft.header_valid = 1'b0;
+    rebuilt.header_valid = 1'b0;
     bypass.data_valid = 1'b0;
     ms_hard.data_valid = 1'b0;
     ms_soft.data_valid = 1'b0;
+    rebuilt.data_valid = 1'b0;
 
     // reference sanity
     if (check_string_crc() != 32'hFC891918)
@@ -699,6 +889,7 @@ module tb_out;
       drive_source(SourceBypass);
       drive_source(SourceHard);
       drive_source(SourceSoft);
+      drive_source(SourceRebuilt);
     join_none
 
     // clean and corrupted words from every source
@@ -822,13 +1013,137 @@ module tb_out;
     if (s1.taken || !s1.withdrawn) error("killed header was taken");
     check_words("kill filling", first, all_words.size());
 
+    // rebuilt words skip the descrambler, and their crc failures are no miscorrections
+    first = all_words.size();
+    for (int i = 0; i < 8; i++) send(make_word(SourceRebuilt, i % 3 == 1, i == 4));
+    drain("plain source");
+    check_words("plain source", first, all_words.size());
+    if (plain_fail_verdicts == 0 || rebuild_crc_events != plain_fail_verdicts)
+      error($sformatf(
+            "%0d rebuilt-word crc events for %0d failed plain verdicts",
+            rebuild_crc_events,
+            plain_fail_verdicts
+            ));
+
+    // clean and failing peer words from both decoder sources, beside host words
+    first = all_words.size();
+    for (int i = 0; i < 12; i++) begin
+      send(make_word(i % 2, i % 5 == 2, 1'b0, '0, i % 3 != 0));
+    end
+    drain("peer words");
+    check_words("peer words", first, all_words.size());
+
+    // a peer word held behind a host stream is dropped by its kill
+    first = all_words.size();
+    hold_output = 1'b1;
+    h1 = make_word(SourceBypass, 1'b0, 1'b0);
+    p1 = make_word(SourceHard, 1'b0, 1'b0, '0, 1'b1);
+    send(h1);
+    wait_taken(h1);
+    send(p1);
+    idle_cycles(150);
+    if (!h1.granted || p1.verdicts != 1 || !p1.verdict_pass)
+      error("peer word not waiting behind the held stream");
+    if (p1.transfers != 0 || accumulate.valid) error("peer word moved while a host word streams");
+    kill_word(p1);
+    idle_cycles(3);
+    if (kill.busy[p1.tag]) error("killed peer word still busy");
+    hold_output = 1'b0;
+    drain("peer kill waiting");
+    if (p1.transfers != 0) error("killed peer word was moved");
+    check_words("peer kill waiting", first, all_words.size());
+
+    // a kill during a transfer lets it finish, with a host word behind it in the other buffer
+    first = all_words.size();
+    for (int i = 0; i < 4; i++) begin
+      p1 = make_word(i % 2, 1'b0, 1'b0, '0, 1'b1);
+      p1.kill_at_beat = i == 0 ? 0 : $urandom_range(1, Beats - 8);
+      send(p1);
+      send(make_word(i % 2 == 0 ? SourceHard : SourceRebuilt, 1'b0, 1'b0));
+      drain("peer kill moving");
+    end
+    check_words("peer kill moving", first, all_words.size());
+
+    // kills swept across the cycle in which the port frees for a waiting peer word
+    first = all_words.size();
+    sweep_dropped = 0;
+    sweep_moved = 0;
+    for (int delay = Beats - 6; delay <= Beats + 6; delay++) begin
+      int waited;
+      hold_output = 1'b1;
+      h1 = make_word(SourceBypass, 1'b0, 1'b0);
+      p1 = make_word(SourceHard, 1'b0, 1'b0, '0, 1'b1);
+      send(h1);
+      wait_taken(h1);
+      send(p1);
+      waited = 0;
+      while (!(h1.granted && p1.verdicts == 1) && waited < 1000) begin
+        sample ();
+        waited++;
+      end
+      idle_cycles(10);
+      @(negedge clk);
+      hold_output = 1'b0;
+      repeat (delay) @(negedge clk);
+      kill_word(p1);
+      drain("kill sweep");
+      if (p1.transfers == 0) sweep_dropped++;
+      else sweep_moved++;
+    end
+    check_words("kill sweep", first, all_words.size());
+    if (sweep_dropped == 0 || sweep_moved == 0)
+      error($sformatf(
+            "kill sweep missed the port release, %0d dropped and %0d moved",
+            sweep_dropped,
+            sweep_moved
+            ));
+
+    // commit requests racing peer words for the port, with slow answers so that peer
+    // verdicts land while a request is open
+    first = all_words.size();
+    response_delay_max = 150;
+    for (int i = 0; i < RandomCount / 6; i++) begin
+      h1 = make_word($urandom_range(0, 1) == 0 ? SourceBypass : SourceRebuilt, 1'b0,
+                     $urandom_range(0, 99) < 20);
+      p1 = make_word(SourceHard, $urandom_range(0, 99) < 10, 1'b0, '0, 1'b1);
+      if ($urandom_range(0, 1) == 0) begin
+        send(h1);
+        idle_cycles($urandom_range(0, 80));
+        send(p1);
+      end else begin
+        send(p1);
+        idle_cycles($urandom_range(0, 80));
+        send(h1);
+      end
+      idle_cycles($urandom_range(0, 120));
+    end
+    drain("commit race");
+    response_delay_max = 2;
+    check_words("commit race", first, all_words.size());
+
+    // the three hard sources take turns
+    first = all_words.size();
+    hard_contended = 0;
+    for (int i = 0; i < 12; i++) begin
+      int hard_source;
+      hard_source = i % 3 == 0 ? SourceBypass : i % 3 == 1 ? SourceHard : SourceRebuilt;
+      send(make_word(hard_source, 1'b0, 1'b0, '0, hard_source != SourceRebuilt && i % 2 == 0));
+    end
+    drain("hard turns");
+    check_words("hard turns", first, all_words.size());
+    if (hard_contended < 6) error($sformatf("only %0d contended hard admissions", hard_contended));
+
     // random traffic with backpressure, failures, refusals and kills
     first = all_words.size();
     out_ready_percent = 60;
     crc_ready_percent = 50;
     for (int i = 0; i < RandomCount; i++) begin
-      source = $urandom_range(0, 2);
-      w = make_word(source, $urandom_range(0, 99) < 15, $urandom_range(0, 99) < 10);
+      bit peer;
+      source = $urandom_range(0, 9);
+      source = source < 3 ? SourceBypass : source < 6 ? SourceHard : source < 8 ? SourceSoft :
+          SourceRebuilt;
+      peer = source <= SourceHard && $urandom_range(0, 99) < 35;
+      w = make_word(source, $urandom_range(0, 99) < 15, $urandom_range(0, 99) < 10, '0, peer);
       w.gap_percent = $urandom_range(0, 3) == 0 ? 30 : 0;
       send(w);
       if ($urandom_range(0, 99) < 10) begin
@@ -843,6 +1158,16 @@ module tb_out;
     if (miscorrections != fail_verdicts)
       error($sformatf(
             "%0d miscorrection events for %0d failed verdicts", miscorrections, fail_verdicts));
+    if (rebuild_crc_events != plain_fail_verdicts)
+      error($sformatf(
+            "%0d rebuilt-word crc events for %0d failed plain verdicts",
+            rebuild_crc_events,
+            plain_fail_verdicts
+            ));
+    if (kills_in_transfer < 4) error("kills during a transfer not covered");
+    $display("%0d peer transfers, %0d kills during a transfer, %0d rebuilt-word crc failures",
+             peer_transfers, kills_in_transfer, rebuild_crc_events);
+    $display("kill sweep: %0d peer words dropped, %0d moved", sweep_dropped, sweep_moved);
 
     if (errors == 0) $display("out_unit Z=%0d: PASS", Z);
     else $display("out_unit Z=%0d: FAIL (%0d errors)", Z, errors);

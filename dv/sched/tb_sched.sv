@@ -57,6 +57,7 @@ module tb_sched;
     logic is_soft;
     logic success;
     logic [IterWidth-1:0] iterations;
+    peer_mark_t peer;
   } result_t;
 
   typedef enum {
@@ -246,6 +247,8 @@ module tb_sched;
   int count_hard_during_soft_decode;
   int count_hard_after_soft_load;
   int count_bf_events;
+  int count_peer_results;
+  int count_peer_headers;
   int count_ms_events;
   int count_killed_loads;
   int count_killed_soft_loads;
@@ -328,6 +331,20 @@ module tb_sched;
       for (int i = 0; i < Z; i++) expected_decision[b][c][i] = decision[c*Z+i][0];
     end
   endtask
+
+  // Peer marks come from a generator of their own, so the traffic stays that of the seed.
+  logic [31:0] peer_state = 32'h2545_F491;
+
+  function automatic peer_mark_t next_peer();
+    peer_mark_t peer;
+    peer_state ^= peer_state << 13;
+    peer_state ^= peer_state >> 17;
+    peer_state ^= peer_state << 5;
+    peer.valid  = peer_state[31:30] == 2'b00;
+    peer.slot   = rebuild_slot_t'(peer_state[8]);
+    peer.member = member_t'(peer_state[4:0]);
+    return peer.valid ? peer : '0;
+  endfunction
 
   function automatic bit chance(input int percent);
     return $urandom_range(0, 99) < percent;
@@ -471,6 +488,7 @@ module tb_sched;
         job.job.wl_group = 3'($urandom);
         job.job.seed = $urandom;
         job.job.iter_limit = 6'($urandom_range(1, IterCap));
+        if (job.job.op != JobRelease) job.job.peer = next_peer();
       end else if (free_soft >= 0 && !draining && submitted < Jobs && chance(soft_percent)) begin
         // the merged buffer of a soft tier, owned from its reserve on
         int tag;
@@ -530,6 +548,7 @@ module tb_sched;
         ms_ctrl.result_gen = jobs[id].job.gen;
         ms_ctrl.result_success = 1'($urandom);
         ms_ctrl.result_iterations = 6'($urandom_range(1, IterCap));
+        ms_ctrl.result_peer = jobs[id].job.peer;
       end
     end
     ms_ctrl.result_valid = core_offer;
@@ -689,7 +708,7 @@ module tb_sched;
         if (load_started) fail("second start for one load");
         if (ms_ctrl.start_slot != jobs[load_id].is_soft || ms_ctrl.start_tag != expected.tag ||
             ms_ctrl.start_gen != expected.gen || ms_ctrl.start_seed != expected.seed ||
-            ms_ctrl.start_limit != expected.iter_limit) begin
+            ms_ctrl.start_limit != expected.iter_limit || ms_ctrl.start_peer != expected.peer) begin
           fail("start fields");
         end
         if (!ms_ctrl.slot_free[ms_ctrl.start_slot]) fail("start toward a busy slot");
@@ -812,7 +831,8 @@ module tb_sched;
     if (result_fire) begin
       int s = core_offer_slot;
       expected_results.push_back('{ms_ctrl.result_tag, ms_ctrl.result_gen, ms_ctrl.result_slot,
-                                 ms_ctrl.result_success, ms_ctrl.result_iterations});
+                                 ms_ctrl.result_success, ms_ctrl.result_iterations,
+                                 jobs[core_job[s]].job.peer});
       jobs[core_job[s]].phase = PhaseDone;
       core_offer = 0;
       free_slot(s);
@@ -827,9 +847,10 @@ module tb_sched;
         if (decode_result.tag != expected.tag || decode_result.gen != expected.gen ||
             decode_result.success != expected.success ||
             decode_result.iterations != expected.iterations ||
-            decode_result.soft_job != expected.is_soft) begin
+            decode_result.soft_job != expected.is_soft || decode_result.peer != expected.peer) begin
           fail("decode result fields");
         end
+        if (decode_result.peer.valid) count_peer_results++;
       end
     end
 
@@ -889,7 +910,7 @@ module tb_sched;
           jobs[flip_id].flip_passes = expected_passes[b];
           jobs[flip_id].flip_corrected = expected_corrected[b];
           expected_results.push_back('{jobs[flip_id].job.tag, jobs[flip_id].job.gen, 1'b0, 1'b1,
-                                     IterWidth'(expected_passes[b])});
+                                     IterWidth'(expected_passes[b]), jobs[flip_id].job.peer});
           while (position < bypass_order.size() && bypass_order[position] < flip_id) position++;
           bypass_order.insert(position, flip_id);
         end else begin
@@ -923,9 +944,11 @@ module tb_sched;
         jobs[bypass_order[header_index]].phase = PhaseHeader;
         if (bypass.header.tag != expected.job.tag || bypass.header.gen != expected.job.gen ||
             bypass.header.seed != expected.job.seed || bypass.header.soft_job != 0 ||
-            bypass.header.iterations != IterWidth'(expected.flip_passes)) begin
+            bypass.header.iterations != IterWidth'(expected.flip_passes) ||
+            bypass.header.plain || bypass.header.peer != expected.job.peer) begin
           fail("bypass header fields");
         end
+        if (bypass.header.peer.valid) count_peer_headers++;
       end
     end
     if (header_fire && bypass_id < 0 && bypass_order.size() != 0) begin
@@ -1238,6 +1261,8 @@ module tb_sched;
         count_submit_kills, count_pick_kills);
     $display("sched_unit: %0d bit-flipping and %0d min-sum statistics events", count_bf_events,
              count_ms_events);
+    $display("sched_unit: peer marks checked on %0d decode results and %0d bypass headers",
+             count_peer_results, count_peer_headers);
     if (EnableBitFlip) begin
       $display(
           "sched_unit: bit flipping %0d successes (%0d with a clean read), %0d failures (%0d at the cap), %0d killed",
@@ -1277,6 +1302,10 @@ module tb_sched;
         count_killed_loads < 2 ||
         count_killed_soft_loads < 2) begin
       $display("sched_unit: kill coverage short");
+      failures++;
+    end
+    if (count_peer_results < 5 || count_peer_headers < 5) begin
+      $display("sched_unit: peer coverage short");
       failures++;
     end
     if (failures == 0) $display("sched_unit: PASS");

@@ -14,6 +14,7 @@ module tvn_ms_checker
     input logic start_slot,
     input tag_t start_tag,
     input gen_t start_gen,
+    input peer_mark_t start_peer,
 
     // result
     input logic result_valid,
@@ -23,6 +24,7 @@ module tvn_ms_checker
     input gen_t result_gen,
     input logic result_success,
     input logic [IterWidth-1:0] result_iterations,
+    input peer_mark_t result_peer,
 
     // kill
     input logic kill_valid,
@@ -104,6 +106,25 @@ module tvn_ms_checker
     end
   end
 
+  // peer mark kept from the start
+  peer_mark_t started_peer[2];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (start_valid && start_ready && start_slot == s[0]) begin
+        started_peer[s] <= start_peer;
+      end
+    end
+  end
+
+  soft_start_without_peer :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid && start_slot |->
+      !start_peer.valid);
+
+  result_peer_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |->
+      result_peer == started_peer[result_slot]);
+
   no_result_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n) result_load |->
       !dropped[result_slot_pick] && state[result_slot_pick] == SlotFinishing);
@@ -127,7 +148,7 @@ module tvn_ms_checker
   result_held :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid && !result_ready |=>
       result_valid && $stable(
-      {result_slot, result_tag, result_gen, result_success, result_iterations}
+      {result_slot, result_tag, result_gen, result_success, result_iterations, result_peer}
   ));
 
   result_iterations_bounded :
@@ -165,6 +186,10 @@ module tvn_ms_checker
     )) || $past(
         kill_names_header[s]
     ));
+
+    header_peer_from_start :
+    assert property (@(posedge clk) disable iff (!rst_n) header_valid[s] |->
+        !header[s].plain && header[s].peer == started_peer[s]);
 
     header_before_data :
     assert property (@(posedge clk) disable iff (!rst_n) !(header_valid[s] && data_valid[s]));

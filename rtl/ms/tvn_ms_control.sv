@@ -44,6 +44,7 @@ module tvn_ms_control
   tag_t tag_q[2];
   gen_t gen_q[2];
   logic [31:0] seed_q[2];
+  peer_mark_t peer_q[2];
   logic [IterWidth-1:0] limit_q[2];
   logic [IterWidth-1:0] iter_issued[2];
   logic [IterWidth-1:0] iter_done[2];
@@ -246,6 +247,7 @@ module tvn_ms_control
           tag_q[s]  <= ctrl.start_tag;
           gen_q[s]  <= ctrl.start_gen;
           seed_q[s] <= ctrl.start_seed;
+          peer_q[s] <= ctrl.start_peer;
           if (ctrl.start_limit == '0) begin
             limit_q[s] <= IterWidth'(1);
           end else if (ctrl.start_limit > IterCapValue) begin
@@ -347,8 +349,10 @@ module tvn_ms_control
       readout_header[s].tag = tag_q[s];
       readout_header[s].gen = gen_q[s];
       readout_header[s].soft_job = s[0];
+      readout_header[s].plain = 1'b0;
       readout_header[s].seed = seed_q[s];
       readout_header[s].iterations = result_iterations[s];
+      readout_header[s].peer = peer_q[s];
     end
   end
 
@@ -367,6 +371,7 @@ module tvn_ms_control
       ctrl.result_gen <= gen_q[result_slot_pick];
       ctrl.result_success <= result_success[result_slot_pick];
       ctrl.result_iterations <= result_iterations[result_slot_pick];
+      ctrl.result_peer <= peer_q[result_slot_pick];
     end else if (ctrl.result_ready) begin
       ctrl.result_valid <= 1'b0;
     end

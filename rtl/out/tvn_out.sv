@@ -9,9 +9,11 @@ module tvn_out
     tvn_source_if.sink bypass,
     tvn_source_if.sink ms_hard,
     tvn_source_if.sink ms_soft,
+    tvn_source_if.sink rebuilt,
 
     tvn_commit_if.out commit,
     tvn_crc_result_if.out crc_result,
+    tvn_accumulate_if.out accumulate,
     tvn_kill_if.unit kill,
     tvn_event_if.source events,
 
@@ -32,23 +34,35 @@ module tvn_out
   localparam int unsigned RowAddrWidth = $clog2(Rows);
 
   // sources
-  localparam int unsigned SourceCount = 3;
+  localparam int unsigned SourceCount = 4;
+  localparam int unsigned SourceWidth = $clog2(SourceCount);
   localparam int unsigned SourceBypass = 0;
   localparam int unsigned SourceHard = 1;
   localparam int unsigned SourceSoft = 2;
+  localparam int unsigned SourceRebuilt = 3;
+
+  // hard sources in turn order
+  localparam int unsigned HardCount = 3;
+  localparam int unsigned HardWidth = $clog2(HardCount);
+  localparam logic [HardCount-1:0][SourceWidth-1:0] HardSources = {
+    SourceWidth'(SourceRebuilt), SourceWidth'(SourceHard), SourceWidth'(SourceBypass)
+  };
 
   typedef enum logic [2:0] {
     BufFree,
     BufFill,
     BufReady,
     BufRequest,
-    BufStream
+    BufStream,
+    BufPeerReady,
+    BufTransfer
   } buffer_state_e;
 
   typedef struct packed {
     tag_t tag;
     gen_t gen;
     logic pass;
+    peer_mark_t peer;
   } verdict_t;
 
   // source views
@@ -63,25 +77,32 @@ module tvn_out
   assign header_valid[SourceBypass] = bypass.header_valid;
   assign header_valid[SourceHard] = ms_hard.header_valid;
   assign header_valid[SourceSoft] = ms_soft.header_valid;
+  assign header_valid[SourceRebuilt] = rebuilt.header_valid;
   assign source_header[SourceBypass] = bypass.header;
   assign source_header[SourceHard] = ms_hard.header;
   assign source_header[SourceSoft] = ms_soft.header;
+  assign source_header[SourceRebuilt] = rebuilt.header;
   assign data_valid[SourceBypass] = bypass.data_valid;
   assign data_valid[SourceHard] = ms_hard.data_valid;
   assign data_valid[SourceSoft] = ms_soft.data_valid;
+  assign data_valid[SourceRebuilt] = rebuilt.data_valid;
   assign source_data[SourceBypass] = bypass.data;
   assign source_data[SourceHard] = ms_hard.data;
   assign source_data[SourceSoft] = ms_soft.data;
+  assign source_data[SourceRebuilt] = rebuilt.data;
   assign source_corrected[SourceBypass] = bypass.corrected;
   assign source_corrected[SourceHard] = ms_hard.corrected;
   assign source_corrected[SourceSoft] = ms_soft.corrected;
+  assign source_corrected[SourceRebuilt] = rebuilt.corrected;
 
   assign bypass.header_ready = header_ready[SourceBypass];
   assign ms_hard.header_ready = header_ready[SourceHard];
   assign ms_soft.header_ready = header_ready[SourceSoft];
+  assign rebuilt.header_ready = header_ready[SourceRebuilt];
   assign bypass.data_ready = data_ready[SourceBypass];
   assign ms_hard.data_ready = data_ready[SourceHard];
   assign ms_soft.data_ready = data_ready[SourceSoft];
+  assign rebuilt.data_ready = data_ready[SourceRebuilt];
 
   // buffer table
   buffer_state_e buffer_state[OutBufCount];
@@ -89,48 +110,73 @@ module tvn_out
   gen_t buffer_gen[OutBufCount];
   logic [IterWidth-1:0] buffer_iterations[OutBufCount];
   logic [CorrCountWidth-1:0] buffer_corrected[OutBufCount];
+  logic [OutBufCount-1:0] buffer_plain;
+  peer_mark_t buffer_peer[OutBufCount];
   logic [OutBufCount-1:0] buffer_killed;
   logic older_buffer;
 
   logic [OutBufCount-1:0] buffer_free;
   logic [OutBufCount-1:0] buffer_ready;
+  logic [OutBufCount-1:0] buffer_peer_ready;
   logic [OutBufCount-1:0] kill_hit;
 
   for (genvar b = 0; b < OutBufCount; b++) begin : g_buffer_flags
     assign buffer_free[b] = buffer_state[b] == BufFree;
     assign buffer_ready[b] = buffer_state[b] == BufReady;
+    assign buffer_peer_ready[b] = buffer_state[b] == BufPeerReady;
     assign kill_hit[b] = kill.valid && kill.tag == buffer_tag[b] && kill.gen == buffer_gen[b];
   end
 
   // write engine
   logic writing;
-  logic [1:0] write_source;
+  logic [SourceWidth-1:0] write_source;
   logic write_buffer;
   logic [ColumnWidth-1:0] write_column;
   logic column_take;
   logic column_last;
 
   // admission
+  logic [HardCount-1:0] hard_request;
+  logic [HardCount-1:0] hard_after;
+  logic [HardCount-1:0] hard_masked;
+  logic [HardCount-1:0] hard_candidates;
+  logic [HardWidth-1:0] hard_pick;
   logic hard_waiting;
   logic soft_waiting;
   logic soft_priority;
-  logic hard_turn;
   logic verdict_room;
   logic admit;
   logic admit_soft;
-  logic [1:0] admit_source;
+  logic [SourceWidth-1:0] admit_source;
   logic admit_buffer;
+  logic admit_plain;
 
-  assign hard_waiting = header_valid[SourceBypass] || header_valid[SourceHard];
+  for (genvar h = 0; h < HardCount; h++) begin : g_hard_request
+    assign hard_request[h] = header_valid[HardSources[h]];
+  end
+
+  assign hard_waiting = |hard_request;
   assign soft_waiting = header_valid[SourceSoft];
   assign admit_buffer = !buffer_free[0];
+
+  // The hard source after the last one admitted goes first, so none of the three waits
+  // behind steady traffic from the others.
+  assign hard_masked = hard_request & hard_after;
+  assign hard_candidates = |hard_masked ? hard_masked : hard_request;
+
+  always_comb begin
+    hard_pick = '0;
+    for (int h = HardCount - 1; h >= 0; h--) begin
+      if (hard_candidates[h]) hard_pick = HardWidth'(h);
+    end
+  end
 
   // Admission pauses in a kill cycle, so a header that is being withdrawn
   // is never taken.
   always_comb begin
     admit = 1'b0;
     admit_soft = 1'b0;
-    admit_source = 2'(SourceBypass);
+    admit_source = HardSources[hard_pick];
     if (!writing && |buffer_free && verdict_room && !kill.valid) begin
       if (soft_waiting && soft_priority) begin
         admit = 1'b1;
@@ -144,11 +190,11 @@ module tvn_out
     end
 
     if (admit_soft) begin
-      admit_source = 2'(SourceSoft);
-    end else if (header_valid[SourceHard] && (hard_turn || !header_valid[SourceBypass])) begin
-      admit_source = 2'(SourceHard);
+      admit_source = SourceWidth'(SourceSoft);
     end
   end
+
+  assign admit_plain = source_header[admit_source].plain;
 
   always_comb begin
     header_ready = '0;
@@ -168,7 +214,7 @@ module tvn_out
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       soft_priority <= 1'b0;
-      hard_turn <= 1'b0;
+      hard_after <= '1;
     end else begin
       if (admit && admit_soft) begin
         soft_priority <= 1'b0;
@@ -179,7 +225,9 @@ module tvn_out
       end
 
       if (admit && !admit_soft) begin
-        hard_turn <= admit_source == 2'(SourceBypass);
+        for (int h = 0; h < HardCount; h++) begin
+          hard_after[h] <= HardWidth'(h) > hard_pick;
+        end
       end
     end
   end
@@ -205,13 +253,18 @@ module tvn_out
 
   // descrambler
   logic [Z-1:0] keystream;
+  logic [LfsrWidth-1:0] admit_seed;
+
+  // A plain word loads the all-zero state, which the feedback never leaves, so its
+  // columns are written as they arrive.
+  assign admit_seed = admit_plain ? '0 : source_header[admit_source].seed;
 
   tvn_scrambler #(
       .Width(Z)
   ) u_scrambler (
       .clk(clk),
       .load(admit),
-      .seed(source_header[admit_source].seed),
+      .seed(admit_seed),
       .advance(column_take),
       .keystream(keystream)
   );
@@ -362,6 +415,7 @@ module tvn_out
   assign crc_result.tag = verdict_queue[verdict_head].tag;
   assign crc_result.gen = verdict_queue[verdict_head].gen;
   assign crc_result.pass = verdict_queue[verdict_head].pass;
+  assign crc_result.peer = verdict_queue[verdict_head].peer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -382,30 +436,38 @@ module tvn_out
       verdict_queue[verdict_tail] <= '{
           tag: buffer_tag[crc_buffer],
           gen: buffer_gen[crc_buffer],
-          pass: verdict_pass
+          pass: verdict_pass,
+          peer: buffer_peer[crc_buffer]
       };
     end
   end
 
-  // miscorrection event
+  // crc failure events
   logic miscorrection;
+  logic rebuild_crc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       miscorrection <= 1'b0;
+      rebuild_crc   <= 1'b0;
     end else begin
-      miscorrection <= verdict_fail;
+      miscorrection <= verdict_fail && !buffer_plain[crc_buffer];
+      rebuild_crc   <= verdict_fail && buffer_plain[crc_buffer];
     end
   end
 
   always_comb begin
     events.events = '0;
     events.events.miscorrection = miscorrection;
+    events.events.rebuild_crc = rebuild_crc;
   end
 
-  // commit and stream
+  // commit, stream and accumulate transfer
   logic request_start;
-  logic request_candidate;
+  logic transfer_start;
+  logic transfer_done;
+  logic transfer_done_buffer;
+  logic candidate;
   logic response_seen;
   logic response_grant;
   logic stream_end;
@@ -420,14 +482,19 @@ module tvn_out
       .clk(clk),
       .rst_n(rst_n),
       .buffer_ready(buffer_ready),
+      .buffer_peer_ready(buffer_peer_ready),
       .older_buffer(older_buffer),
       .kill_hit(kill_hit),
       .buffer_tag(buffer_tag),
       .buffer_gen(buffer_gen),
       .buffer_corrected(buffer_corrected),
       .buffer_iterations(buffer_iterations),
+      .buffer_peer(buffer_peer),
+      .candidate(candidate),
       .request_start(request_start),
-      .request_candidate(request_candidate),
+      .transfer_start(transfer_start),
+      .transfer_done(transfer_done),
+      .transfer_done_buffer(transfer_done_buffer),
       .response_seen(response_seen),
       .response_grant(response_grant),
       .stream_end(stream_end),
@@ -436,6 +503,7 @@ module tvn_out
       .read_row(read_row),
       .read_data(buffer_rdata),
       .commit(commit),
+      .accumulate(accumulate),
       .out_tvalid(out_tvalid),
       .out_tready(out_tready),
       .out_tdata(out_tdata),
@@ -473,7 +541,13 @@ module tvn_out
           end
           BufFill: begin
             if (crc_done && crc_buffer == 1'(b)) begin
-              buffer_state[b] <= verdict_report && verdict_pass ? BufReady : BufFree;
+              if (!verdict_report || !verdict_pass) begin
+                buffer_state[b] <= BufFree;
+              end else if (buffer_peer[b].valid) begin
+                buffer_state[b] <= BufPeerReady;
+              end else begin
+                buffer_state[b] <= BufReady;
+              end
             end else if (kill_hit[b]) begin
               buffer_killed[b] <= 1'b1;
             end
@@ -481,8 +555,21 @@ module tvn_out
           BufReady: begin
             if (kill_hit[b]) begin
               buffer_state[b] <= BufFree;
-            end else if (request_start && request_candidate == 1'(b)) begin
+            end else if (request_start && candidate == 1'(b)) begin
               buffer_state[b] <= BufRequest;
+            end
+          end
+          BufPeerReady: begin
+            if (kill_hit[b]) begin
+              buffer_state[b] <= BufFree;
+            end else if (transfer_start && candidate == 1'(b)) begin
+              buffer_state[b] <= BufTransfer;
+            end
+          end
+          // a transfer that has begun runs to its last beat, kill or not
+          BufTransfer: begin
+            if (transfer_done && transfer_done_buffer == 1'(b)) begin
+              buffer_state[b] <= BufFree;
             end
           end
           BufRequest: begin
@@ -505,6 +592,8 @@ module tvn_out
         buffer_tag[b] <= source_header[admit_source].tag;
         buffer_gen[b] <= source_header[admit_source].gen;
         buffer_iterations[b] <= source_header[admit_source].iterations;
+        buffer_plain[b] <= admit_plain;
+        buffer_peer[b] <= source_header[admit_source].peer;
       end
       if (column_last && write_buffer == 1'(b)) begin
         buffer_corrected[b] <= source_corrected[write_source];
@@ -512,13 +601,14 @@ module tvn_out
     end
   end
 
-  // The older of two ready buffers streams first, which keeps output in
-  // verdict order.
+  // The older of two passed buffers goes to the port first, host word or peer word, which
+  // keeps the port in verdict order.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       older_buffer <= 1'b0;
     end else if (crc_done && verdict_report && verdict_pass) begin
-      older_buffer <= buffer_ready[!crc_buffer] ? !crc_buffer : crc_buffer;
+      older_buffer <= buffer_ready[!crc_buffer] || buffer_peer_ready[!crc_buffer] ?
+          !crc_buffer : crc_buffer;
     end
   end
 

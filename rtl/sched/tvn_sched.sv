@@ -46,6 +46,7 @@ module tvn_sched #(
     logic [WlGroupWidth-1:0] wl_group;
     logic [31:0] seed;
     logic [IterWidth-1:0] iter_limit;
+    peer_mark_t peer;
   } record_t;
 
   buf_state_e state[Buffers];
@@ -145,6 +146,7 @@ module tvn_sched #(
   logic result_soft;
   logic result_success;
   logic [IterWidth-1:0] result_iterations;
+  peer_mark_t result_peer;
 
   // buffer classes
   always_comb begin
@@ -298,7 +300,8 @@ module tvn_sched #(
           page_type: job.job.page_type,
           wl_group: job.job.wl_group,
           seed: job.job.seed,
-          iter_limit: job.job.iter_limit
+          iter_limit: job.job.iter_limit,
+          peer: job.job.peer
       };
     end
   end
@@ -424,6 +427,7 @@ module tvn_sched #(
       .hard_wl_group(record[hard_pick_buf].wl_group),
       .hard_seed(record[hard_pick_buf].seed),
       .hard_limit(record[hard_pick_buf].iter_limit),
+      .hard_peer(record[hard_pick_buf].peer),
       .hard_take(hard_take),
       .hard_done(hard_done),
       .load_read_en(load_read_en),
@@ -450,6 +454,7 @@ module tvn_sched #(
       .start_gen(ms_ctrl.start_gen),
       .start_seed(ms_ctrl.start_seed),
       .start_limit(ms_ctrl.start_limit),
+      .start_peer(ms_ctrl.start_peer),
       .map(map),
       .soft_read(soft_read),
       .load_active(load_active),
@@ -471,6 +476,7 @@ module tvn_sched #(
       .pick_tag(record[bypass_pick_buf].tag),
       .pick_gen(record[bypass_pick_buf].gen),
       .pick_seed(record[bypass_pick_buf].seed),
+      .pick_peer(record[bypass_pick_buf].peer),
       .pick_flip(flip_ok[bypass_pick_buf]),
       .pick_set(flip_set[bypass_pick_buf]),
       .pick_passes(flip_passes[bypass_pick_buf]),
@@ -513,12 +519,14 @@ module tvn_sched #(
       result_soft <= 1'b0;
       result_success <= 1'b1;
       result_iterations <= IterWidth'(flip_result_passes);
+      result_peer <= record[flip_buf].peer;
     end else if (ms_result_fire) begin
       result_tag <= ms_ctrl.result_tag;
       result_gen <= ms_ctrl.result_gen;
       result_soft <= ms_ctrl.result_slot;
       result_success <= ms_ctrl.result_success;
       result_iterations <= ms_ctrl.result_iterations;
+      result_peer <= ms_ctrl.result_peer;
     end
   end
 
@@ -528,6 +536,7 @@ module tvn_sched #(
   assign decode_result.soft_job = result_soft;
   assign decode_result.success = result_success;
   assign decode_result.iterations = result_iterations;
+  assign decode_result.peer = result_peer;
 
   // statistics events
   always_ff @(posedge clk) begin

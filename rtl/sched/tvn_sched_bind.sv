@@ -44,6 +44,7 @@ bind tvn_sched tvn_sched_checker #(
     .start_slot(ms_ctrl.start_slot),
     .start_tag(ms_ctrl.start_tag),
     .start_gen(ms_ctrl.start_gen),
+    .start_peer(ms_ctrl.start_peer),
     .soft_req_valid(soft_read.req_valid),
     .soft_req_ready(soft_read.req_ready),
     .soft_req_buf(soft_read.req_buf),

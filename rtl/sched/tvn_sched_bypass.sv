@@ -9,6 +9,7 @@ module tvn_sched_bypass #(
     input tvn_pkg::tag_t pick_tag,
     input tvn_pkg::gen_t pick_gen,
     input logic [31:0] pick_seed,
+    input tvn_pkg::peer_mark_t pick_peer,
     input logic pick_flip,
     input logic pick_set,
     input logic [tvn_pkg::BfPassWidth-1:0] pick_passes,
@@ -46,6 +47,7 @@ module tvn_sched_bypass #(
   bypass_state_e bypass_state;
   gen_t bypass_gen;
   logic [31:0] bypass_seed;
+  peer_mark_t bypass_peer;
   logic [BfPassWidth-1:0] bypass_passes;
   logic [CorrCountWidth-1:0] bypass_corrected;
   logic bypass_header_fire;
@@ -66,8 +68,10 @@ module tvn_sched_bypass #(
           tag: bypass_tag,
           gen: bypass_gen,
           soft_job: 1'b0,
+          plain: 1'b0,
           seed: bypass_seed,
-          iterations: bypass_flip ? IterWidth'(bypass_passes) : '0
+          iterations: bypass_flip ? IterWidth'(bypass_passes) : '0,
+          peer: bypass_peer
       };
   assign bypass_header_fire = bypass.header_valid && bypass.header_ready;
 
@@ -97,6 +101,7 @@ module tvn_sched_bypass #(
       bypass_tag <= pick_tag;
       bypass_gen <= pick_gen;
       bypass_seed <= pick_seed;
+      bypass_peer <= pick_peer;
       bypass_flip <= pick_flip;
       bypass_set <= pick_set;
       bypass_passes <= pick_passes;

@@ -43,6 +43,7 @@ module tvn_sched_checker #(
     input logic start_slot,
     input tvn_pkg::tag_t start_tag,
     input tvn_pkg::gen_t start_gen,
+    input tvn_pkg::peer_mark_t start_peer,
 
     input logic soft_req_valid,
     input logic soft_req_ready,
@@ -165,6 +166,13 @@ module tvn_sched_checker #(
     end
   end
 
+  // peer mark of each hard buffer's job
+  peer_mark_t job_peer[HardBufCount];
+
+  always_ff @(posedge clk) begin
+    if (hard_job_fire) job_peer[job.hard_buf] <= job.peer;
+  end
+
   // buffer ownership
   all_free_when_idle :
   assert property (idle |-> &is_free && !load_active && soft_queued == '0 && !release_owed);
@@ -201,6 +209,9 @@ module tvn_sched_checker #(
   assert property (start_valid && !start_ready |=> start_valid && $stable(
       {start_slot, start_tag, start_gen}
   ) || start_killed);
+
+  start_peer_of_job :
+  assert property (start_valid |-> start_slot ? !start_peer.valid : start_peer == job_peer[load_buf]);
 
   columns_after_start :
   assert property (map_valid |-> load_streaming && map_slot == load_soft);
@@ -301,6 +312,9 @@ module tvn_sched_checker #(
   assert property (header_valid && !header_ready |=> header_valid && $stable(
       header
   ) || header_killed);
+
+  header_peer_of_job :
+  assert property (header_valid |-> !header.plain && header.peer == job_peer[bypass_buf]);
 
   last_on_final_column :
   assert property (data_valid |-> data_last == (&bypass_col));

@@ -13,6 +13,7 @@ module tvn_sched_load #(
     input logic [tvn_pkg::WlGroupWidth-1:0] hard_wl_group,
     input logic [31:0] hard_seed,
     input logic [tvn_pkg::IterWidth-1:0] hard_limit,
+    input tvn_pkg::peer_mark_t hard_peer,
     output logic hard_take,
     output logic hard_done,
 
@@ -43,6 +44,7 @@ module tvn_sched_load #(
     output tvn_pkg::gen_t start_gen,
     output logic [31:0] start_seed,
     output logic [tvn_pkg::IterWidth-1:0] start_limit,
+    output tvn_pkg::peer_mark_t start_peer,
 
     tvn_map_if.source map,
     tvn_soft_read_if.sched soft_read,
@@ -75,6 +77,7 @@ module tvn_sched_load #(
     logic [WlGroupWidth-1:0] wl_group;
     logic [31:0] seed;
     logic [IterWidth-1:0] iter_limit;
+    peer_mark_t peer;
   } record_t;
 
   load_state_e load_state;
@@ -148,6 +151,7 @@ module tvn_sched_load #(
          load_record.iter_limit} <= soft_pick_record;
         load_record.tag <= soft_pick_tag;
         load_record.gen <= soft_pick_gen;
+        load_record.peer <= '0;
       end else begin
         load_buf <= hard_pick_buf;
         load_depth <= DepthHard;
@@ -157,7 +161,8 @@ module tvn_sched_load #(
             page_type: hard_page_type,
             wl_group: hard_wl_group,
             seed: hard_seed,
-            iter_limit: hard_limit
+            iter_limit: hard_limit,
+            peer: hard_peer
         };
       end
     end
@@ -170,6 +175,7 @@ module tvn_sched_load #(
   assign start_gen   = load_record.gen;
   assign start_seed  = load_record.seed;
   assign start_limit = load_record.iter_limit;
+  assign start_peer  = load_record.peer;
   assign start_fire  = start_valid && start_ready;
 
   // hard columns from the codeword store
