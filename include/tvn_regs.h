@@ -37,7 +37,9 @@
 #define TVN_IRQ_MISCORRECTION          (1u << 5)
 #define TVN_IRQ_TIMEOUT                (1u << 6)
 #define TVN_IRQ_WRITE_LENGTH           (1u << 7)
-#define TVN_IRQ_ALL                    0x000000FFu
+#define TVN_IRQ_STRIPE_MISMATCH        (1u << 8)
+#define TVN_IRQ_REBUILD_CRC            (1u << 9)
+#define TVN_IRQ_ALL                    0x000003FFu
 
 /*
  * Configuration registers and tables accept writes only while
@@ -90,6 +92,13 @@
 #define TVN_BF_PASS_CAP_MIN            1u
 #define TVN_BF_PASS_CAP_MAX            8u
 
+#define TVN_REBUILD_CONFIG_OFFSET      0x068u
+#define TVN_REBUILD_CONFIG_RESET       0x00000400u
+#define TVN_REBUILD_CONFIG_ENABLE      (1u << 0)
+#define TVN_REBUILD_CONFIG_RETRIES_SHIFT 8
+#define TVN_REBUILD_CONFIG_RETRIES_MASK 0x00000F00u
+#define TVN_PEER_RETRIES_MAX           8u
+
 /* counters, 32 bits, wrapping, cleared by any write */
 #define TVN_BUSY_TAG_COUNT_OFFSET      0x040u
 #define TVN_BAD_OPCODE_COUNT_OFFSET    0x044u
@@ -101,9 +110,40 @@
 #define TVN_TIMEOUT_COUNT_OFFSET       0x05Cu
 #define TVN_WRITE_SENT_COUNT_OFFSET    0x060u
 #define TVN_WRITE_LENGTH_COUNT_OFFSET  0x064u
+#define TVN_REBUILD_START_COUNT_OFFSET 0x074u
+#define TVN_REBUILD_DONE_COUNT_OFFSET  0x078u
+#define TVN_REBUILD_FAIL_COUNT_OFFSET  0x07Cu
+#define TVN_STRIPE_MISMATCH_COUNT_OFFSET 0x080u
+#define TVN_REBUILD_CRC_COUNT_OFFSET   0x084u
+
+/*
+ * Stripe descriptors and page bits. They may be written while requests are
+ * busy, but a write to a descriptor held by a rebuild slot, or to the page
+ * bits while any slot is in use, ends in PSLVERR and changes nothing.
+ */
+#define TVN_REBUILD_PAGE_BITS_OFFSET   0x06Cu
+#define TVN_REBUILD_PAGE_BITS_MASK     0x0000001Fu
+#define TVN_REBUILD_PAGE_BITS_MAX      24u
+
+#define TVN_REBUILD_STATUS_OFFSET      0x070u
+#define TVN_REBUILD_STATUS_SLOTS_MASK  0x00000003u
+
+#define TVN_STRIPES                    16u
+#define TVN_STRIPE_MEMBERS_MAX         32u
+#define TVN_STRIPE_MEMBERS_MIN         2u
+#define TVN_STRIPE_MEMBERS_OFFSET(d)   (0x0C0u + 4u * (d))
+#define TVN_STRIPE_MEMBERS_COUNT_MASK  0x0000003Fu
+#define TVN_STRIPE_MEMBERS_WRITES_SHIFT 8
+#define TVN_STRIPE_MEMBERS_WRITES_MASK 0xFFFFFF00u
+
+#define TVN_STRIPE_MEMBER_OFFSET(d, m) (0x1000u + 0x80u * (d) + 4u * (m))
+#define TVN_STRIPE_MEMBER_BLOCK_MASK   0x00FFFFFFu
+#define TVN_STRIPE_MEMBER_DIE_SHIFT    24
+#define TVN_STRIPE_MEMBER_DIE_MASK     0x1F000000u
 
 /* statistics counters, 32 bits, saturating, cleared by any write */
 #define TVN_STATS_TIER_OFFSET(t)       (0x800u + 4u * (t))
+#define TVN_STATS_TIERS                7u
 #define TVN_STATS_STATUS_OFFSET(s)     (0x820u + 4u * (s))
 #define TVN_STATS_BF_PASSES_OFFSET(p)  (0x840u + 4u * (p))
 #define TVN_STATS_MS_ITERS_OFFSET(i)   (0x880u + 4u * (i))

@@ -17,6 +17,7 @@ CTX_SIM_FILES := \
 	rtl/common/tvn_read_lookup_if.sv \
 	rtl/common/tvn_commit_if.sv \
 	rtl/common/tvn_kill_if.sv \
+	rtl/common/tvn_accept_if.sv \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_event_if.sv \
 	rtl/common/tvn_stats_if.sv \

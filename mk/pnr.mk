@@ -1,6 +1,6 @@
 # unit-by-unit layout at Z = 64, outside CI
 PNR_Z := 64
-PNR_ALL_UNITS := tvn_llr tvn_regs tvn_stats tvn_asm tvn_trk tvn_ctx tvn_syn tvn_out tvn_seq tvn_sched tvn_ms tvn_enc
+PNR_ALL_UNITS := tvn_llr tvn_regs tvn_stats tvn_asm tvn_trk tvn_ctx tvn_syn tvn_out tvn_seq tvn_sched tvn_ms tvn_enc tvn_rbd
 UNITS ?= $(PNR_ALL_UNITS)
 
 # The min-sum core has 72,388 cells at Z = 64, past the 40,000 that one layout takes.

@@ -7,6 +7,7 @@ rtl/enc/tvn_enc_checker.sv
 rtl/llr/tvn_llr_checker.sv
 rtl/ms/tvn_ms_checker.sv
 rtl/out/tvn_out_checker.sv
+rtl/rbd/tvn_rbd_checker.sv
 rtl/regs/tvn_regs_checker.sv
 rtl/sched/tvn_sched_checker.sv
 rtl/seq/tvn_seq_checker.sv
@@ -21,6 +22,7 @@ rtl/enc/tvn_enc_bind.sv
 rtl/llr/tvn_llr_bind.sv
 rtl/ms/tvn_ms_bind.sv
 rtl/out/tvn_out_bind.sv
+rtl/rbd/tvn_rbd_bind.sv
 rtl/regs/tvn_regs_bind.sv
 rtl/sched/tvn_sched_bind.sv
 rtl/seq/tvn_seq_bind.sv

@@ -86,4 +86,8 @@ rtl/trk/tvn_trk_search.sv
 rtl/trk/tvn_trk.sv
 rtl/stats/tvn_stats_group.sv
 rtl/stats/tvn_stats.sv
+rtl/rbd/tvn_rbd_table.sv
+rtl/rbd/tvn_rbd_slot.sv
+rtl/rbd/tvn_rbd_accum.sv
+rtl/rbd/tvn_rbd.sv
 rtl/top/tvn_top.sv

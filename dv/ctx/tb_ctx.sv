@@ -8,13 +8,16 @@ module tb_ctx;
   // figures from the interface specification
   localparam int Tags = 32;
   localparam int ReadIds = 32;
-  localparam int Units = 7;
+  localparam int Units = 8;
   localparam int OutputBeats = Z / 2;
   localparam int Guard = OutputBeats + 64;
   localparam int AtOnceCodes = Guard / 64;
   localparam int StreamDelay = OutputBeats + 2;
   localparam int StartWaitMax = 40;
   localparam int BudgetCodeMax = 65535;
+  localparam int ReadsUsedMax = 127;
+  localparam int TierRebuildValue = 5;
+  localparam int TierFailValue = 6;
 
   localparam int StOk = 0;
   localparam int StUncorrectable = 1;
@@ -40,6 +43,8 @@ module tb_ctx;
     int page_type;
     int wl_group;
     int retry_budget;
+    int stripe_enable;
+    int stripe_index;
     longint accepted;
     longint budget;
     longint fire;
@@ -109,6 +114,12 @@ module tb_ctx;
     int tier;
   } stats_event_t;
 
+  typedef struct {
+    longint taken;
+    int tag;
+    int stripe_index;
+  } accept_event_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic cmd_tvalid;
@@ -130,6 +141,8 @@ module tb_ctx;
   tvn_kill_if kill_out ();
   tvn_kill_if kill_asm ();
   tvn_kill_if kill_trk ();
+  tvn_kill_if kill_rbd ();
+  tvn_accept_if accept_if ();
   tvn_config_if config_if ();
   tvn_event_if event_if ();
   tvn_stats_if stats_if ();
@@ -159,6 +172,8 @@ module tb_ctx;
       .kill_out(kill_out),
       .kill_asm(kill_asm),
       .kill_trk(kill_trk),
+      .kill_rbd(kill_rbd),
+      .accept(accept_if),
       .config_bus(config_if),
       .events(event_if),
       .stats(stats_if)
@@ -182,6 +197,8 @@ module tb_ctx;
   longint expect_bad_opcode[$];
   longint expect_idle_cancel[$];
   stats_event_t expect_stats[$];
+  accept_event_t expect_accept[$];
+  longint expect_rebuild_done[$];
   int timeout_events;
   int timeout_completions;
   longint stall_cycles;
@@ -253,6 +270,9 @@ module tb_ctx;
   int n_discard_request_multi;
   int n_stats;
   int n_idle_new_units;
+  int n_accept_seen;
+  int n_rebuild_done;
+  int n_saturated;
 
   function automatic void fail(string text);
     errors++;
@@ -282,6 +302,13 @@ module tb_ctx;
     return beat;
   endfunction
 
+  function automatic logic [127:0] with_stripe(logic [127:0] beat, int stripe_enable,
+                                               int stripe_index);
+    beat[96] = 1'(stripe_enable);
+    beat[103:100] = 4'(stripe_index);
+    return beat;
+  endfunction
+
   function automatic logic [127:0] random_read(int tag, int budget_code);
     logic [127:0] beat;
     beat = make_command(
@@ -306,9 +333,10 @@ module tb_ctx;
         budget_code
     );
     // reserved bits carry noise, which the block must ignore
-    beat[127:96] = 32'(rng.next());
+    beat[127:104] = 24'(rng.next());
+    beat[99:97] = 3'(rng.next());
     beat[15:13] = 3'(rng.next());
-    return beat;
+    return with_stripe(beat, rng.range(0, 1), rng.range(0, 15));
   endfunction
 
   function automatic int random_budget_code();
@@ -382,6 +410,8 @@ module tb_ctx;
     expect_bad_opcode.delete();
     expect_idle_cancel.delete();
     expect_stats.delete();
+    expect_accept.delete();
+    expect_rebuild_done.delete();
     timeout_events = 0;
     timeout_completions = 0;
     commit_waiting = 1'b0;
@@ -415,6 +445,10 @@ module tb_ctx;
     end
   endfunction
 
+  function automatic int saturated(int reads);
+    return reads > ReadsUsedMax ? ReadsUsedMax : reads;
+  endfunction
+
   function automatic void check_completion(logic [63:0] beat);
     int tag;
     int status;
@@ -441,13 +475,21 @@ module tb_ctx;
     if (cycle > limit) begin
       fail($sformatf("tag %0d completion at %0d, budget ends at %0d", tag, cycle, limit));
     end
-    if (reads_used < ctx[tag].reads_low || reads_used > ctx[tag].reads_high) begin
+    if (reads_used < saturated(
+            ctx[tag].reads_low
+        ) || reads_used > saturated(
+            ctx[tag].reads_high
+        )) begin
       fail($sformatf(
            "tag %0d reads_used %0d, expected %0d to %0d",
            tag,
            reads_used,
-           ctx[tag].reads_low,
-           ctx[tag].reads_high
+           saturated(
+               ctx[tag].reads_low
+           ),
+           saturated(
+               ctx[tag].reads_high
+           )
            ));
     end
     if (ctx[tag].state == MDone) begin
@@ -507,6 +549,10 @@ module tb_ctx;
       if (timeout_events < timeout_completions) fail("timeout completion before its event");
     end
     if (status < 5) n_status[status]++;
+    if (status == StUncorrectable && tier != TierFailValue) begin
+      fail($sformatf("tag %0d uncorrectable at tier %0d", tag, tier));
+    end
+    if (reads_used == ReadsUsedMax && ctx[tag].reads_low > ReadsUsedMax) n_saturated++;
     ctx[tag].presented = 1'b1;
   endfunction
 
@@ -544,7 +590,7 @@ module tb_ctx;
       pre_tier[t]  = ctx[t].tier;
       if (pre_state[t] == MActive) ctx[t].last_active = cycle;
       busy_now[t] = kill_seq.busy[t] | kill_syn.busy[t] | kill_sched.busy[t] | kill_ms.busy[t]
-          | kill_out.busy[t] | kill_asm.busy[t] | kill_trk.busy[t];
+          | kill_out.busy[t] | kill_asm.busy[t] | kill_trk.busy[t] | kill_rbd.busy[t];
     end
 
     // combinational outputs
@@ -561,7 +607,8 @@ module tb_ctx;
       if (config_if.idle !== (busy_tag_count() == 0 && !any_valid && busy_now == '0)) begin
         fail($sformatf("idle %0d with %0d busy tags", config_if.idle, busy_tag_count()));
       end
-      if (busy_tag_count() == 0 && !any_valid && (kill_asm.busy | kill_trk.busy) != '0
+      if (busy_tag_count() == 0 && !any_valid
+          && (kill_asm.busy | kill_trk.busy | kill_rbd.busy) != '0
           && (kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy) == '0) begin
         n_idle_new_units++;
       end
@@ -604,7 +651,48 @@ module tb_ctx;
         || event_if.events.miscorrection) begin
       fail("context manager raised another unit's event");
     end
+    if (event_if.events.rebuild_start || event_if.events.rebuild_fail
+        || event_if.events.stripe_mismatch || event_if.events.rebuild_crc) begin
+      fail("context manager raised a rebuild event of another unit");
+    end
     if (event_if.events.timeout) timeout_events++;
+
+    // rebuilt completions, the cycle after the beat is taken
+    if (event_if.events.rebuild_done) begin
+      if (expect_rebuild_done.size() == 0 || expect_rebuild_done[0] != cycle - 1) begin
+        fail("rebuild_done with no rebuilt completion taken in the cycle before");
+      end else begin
+        void'(expect_rebuild_done.pop_front());
+        n_rebuild_done++;
+      end
+    end
+    if (expect_rebuild_done.size() != 0 && expect_rebuild_done[0] < cycle - 1) begin
+      fail("rebuilt completion taken with no rebuild_done");
+      void'(expect_rebuild_done.pop_front());
+    end
+
+    // accepted reads toward the rebuild unit, the cycle after acceptance
+    if (accept_if.valid) begin
+      if (expect_accept.size() == 0 || expect_accept[0].taken != cycle - 1) begin
+        fail("accept pulse with no read accepted in the cycle before");
+      end else begin
+        accept_event_t a = expect_accept.pop_front();
+        if (int'(accept_if.tag) != a.tag || int'(accept_if.stripe_index) != a.stripe_index) begin
+          fail($sformatf(
+               "accept tag %0d stripe %0d, expected %0d %0d",
+               accept_if.tag,
+               accept_if.stripe_index,
+               a.tag,
+               a.stripe_index
+               ));
+        end
+        n_accept_seen++;
+      end
+    end
+    if (expect_accept.size() != 0 && expect_accept[0].taken < cycle - 1) begin
+      fail("read accepted with no accept pulse");
+      void'(expect_accept.pop_front());
+    end
 
     // completion statistics, one cycle after the beat is taken
     if (stats_if.done_valid) begin
@@ -674,13 +762,15 @@ module tb_ctx;
       int g = int'(kill_seq.gen);
       n_kill++;
       if (!kill_syn.valid || !kill_sched.valid || !kill_ms.valid || !kill_out.valid
-          || !kill_asm.valid || !kill_trk.valid
+          || !kill_asm.valid || !kill_trk.valid || !kill_rbd.valid
           || kill_syn.tag != kill_seq.tag || kill_sched.tag != kill_seq.tag
           || kill_ms.tag != kill_seq.tag || kill_out.tag != kill_seq.tag
           || kill_asm.tag != kill_seq.tag || kill_trk.tag != kill_seq.tag
+          || kill_rbd.tag != kill_seq.tag
           || kill_syn.gen != kill_seq.gen || kill_out.gen != kill_seq.gen
           || kill_sched.gen != kill_seq.gen || kill_ms.gen != kill_seq.gen
-          || kill_asm.gen != kill_seq.gen || kill_trk.gen != kill_seq.gen) begin
+          || kill_asm.gen != kill_seq.gen || kill_trk.gen != kill_seq.gen
+          || kill_rbd.gen != kill_seq.gen) begin
         fail("kill differs between units");
       end
       if (!(ctx[t].state inside {MFinished, MPending}) || ctx[t].gen != g || ctx[t].killed
@@ -695,7 +785,7 @@ module tb_ctx;
       seq_live[t] = 1'b0;
       release_units(t, busy_release_max);
     end else if (kill_syn.valid || kill_sched.valid || kill_ms.valid || kill_out.valid
-                 || kill_asm.valid || kill_trk.valid) begin
+                 || kill_asm.valid || kill_trk.valid || kill_rbd.valid) begin
       fail("kill differs between units");
     end
 
@@ -710,7 +800,9 @@ module tb_ctx;
       if (busy_prev[t]) fail($sformatf("start of tag %0d while a unit is busy with it", t));
       if (int'(q.die) != ctx[t].die || int'(q.page_addr) != ctx[t].page_addr
           || int'(q.cw_index) != ctx[t].cw_index || int'(q.page_type) != ctx[t].page_type
-          || int'(q.wl_group) != ctx[t].wl_group || int'(q.retry_budget) != ctx[t].retry_budget) begin
+          || int'(q.wl_group) != ctx[t].wl_group || int'(q.retry_budget) != ctx[t].retry_budget
+          || int'(q.stripe_enable) != ctx[t].stripe_enable
+          || int'(q.stripe_index) != ctx[t].stripe_index) begin
         fail($sformatf("start of tag %0d carries the wrong request", t));
       end
       ctx[t].started = 1'b1;
@@ -857,6 +949,9 @@ module tb_ctx;
       if (cmd_take && c_tag == cpl_tag) n_read_on_take++;
       expect_stats.push_back('{taken: cycle, die: ctx[cpl_tag].die, status: status,
                              tier: int'(cpl_tdata[14:12])});
+      if (status == StOk && int'(cpl_tdata[14:12]) == TierRebuildValue) begin
+        expect_rebuild_done.push_back(cycle);
+      end
       ctx[cpl_tag].state = MIdle;
       ctx[cpl_tag].presented = 1'b0;
       seq_live[cpl_tag] = 1'b0;
@@ -876,6 +971,9 @@ module tb_ctx;
       ctx[c_tag].page_type = int'(c[26:24]);
       ctx[c_tag].wl_group = int'(c[30:28]);
       ctx[c_tag].retry_budget = int'(c[77:72]);
+      ctx[c_tag].stripe_enable = int'(c[96]);
+      ctx[c_tag].stripe_index = int'(c[103:100]);
+      expect_accept.push_back('{taken: cycle, tag: c_tag, stripe_index: int'(c[103:100])});
       ctx[c_tag].accepted = cycle;
       ctx[c_tag].budget = budget;
       ctx[c_tag].stall_base = stall_cycles;
@@ -987,8 +1085,8 @@ module tb_ctx;
         alloc_if.tag   <= 5'(t);
         alloc_if.gen   <= stale ? 4'(rng.next()) : 4'(seq_gen[t]);
         alloc_if.kind  <= read_kind_e'(rng.range(0, 2));
-        if (!stale && seq_tier[t] < 4 && rng.chance(0.3)) seq_tier[t]++;
-        alloc_if.tier <= tier_e'(stale ? rng.range(0, 4) : seq_tier[t]);
+        if (!stale && seq_tier[t] < TierRebuildValue && rng.chance(0.3)) seq_tier[t]++;
+        alloc_if.tier <= tier_e'(stale ? rng.range(0, TierRebuildValue) : seq_tier[t]);
         alloc_if.aux  <= read_aux_t'(rng.next());
       end
     end
@@ -1009,7 +1107,8 @@ module tb_ctx;
       outcome_if.valid <= 1'b1;
       outcome_if.tag   <= 5'(t);
       outcome_if.gen   <= stale ? 4'(rng.next()) : 4'(seq_gen[t]);
-      if (rng.chance(0.5)) begin
+      // a request in the rebuild tier ends uncorrectable, never erased
+      if (rng.chance(0.5) || (!stale && seq_tier[t] == TierRebuildValue)) begin
         outcome_if.status <= StatusUncorrectable;
         outcome_if.tier   <= TierFail;
       end else begin
@@ -1106,6 +1205,7 @@ module tb_ctx;
       kill_out.busy <= busy[4];
       kill_asm.busy <= busy[5];
       kill_trk.busy <= busy[6];
+      kill_rbd.busy <= busy[7];
     end
   endtask
 
@@ -1228,7 +1328,7 @@ module tb_ctx;
     t0 = cycle + 2;
     for (int t = 0; t < 6; t++) accept_at(t0 + t, t, code);
     plan_command[t0+d] = make_command(2, 0, 0, 0, 0, 0, 0, 0, 0);
-    plan_outcome[t0+1+d] = '{tag: 1, gen: next_gen(1), status: 1, tier: 5};
+    plan_outcome[t0+1+d] = '{tag: 1, gen: next_gen(1), status: 1, tier: TierFailValue};
     plan_commit[t0+2+d] = '{tag: 2, gen: next_gen(2)};
     plan_command[t0+3+d-1] = make_command(2, 3, 0, 0, 0, 0, 0, 0, 0);
     plan_command[t0+4+d+1] = make_command(2, 4, 0, 0, 0, 0, 0, 0, 0);
@@ -1344,6 +1444,7 @@ module tb_ctx;
     directed_reuse_unit(2, tag);
     directed_reuse_unit(5, tag + 1);
     directed_reuse_unit(6, tag + 2);
+    directed_reuse_unit(7, tag + 3);
 
     // the budget keeps running while the start waits
     @(negedge clk);
@@ -1353,6 +1454,69 @@ module tb_ctx;
     if (ctx[tag].started) fail("start sent while a unit was busy with the tag");
     busy_force[3][tag] = 1'b0;
     drain("reuse timeout");
+  endtask
+
+  // Two requests go past 127 reads, one of them climbing into the rebuild tier. One is
+  // granted and completes OK, the other ends uncorrectable.
+  task automatic directed_saturation();
+    int tag = 24;
+    int waited = 0;
+    int saturated_before = n_saturated;
+    int done_before = n_rebuild_done;
+    @(negedge clk);
+    accept_at(cycle + 2, tag, 3000);
+    accept_at(cycle + 3, tag + 1, 3000);
+    wait_started(tag);
+    wait_started(tag + 1);
+    p_alloc = 0.9;
+    p_free  = 0.6;
+    for (int k = 0; k < 2; k++) begin
+      alloc_focus = tag + k;
+      while (ctx[tag+k].reads < ReadsUsedMax + 8 && waited < 5000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    alloc_focus = -1;
+    p_alloc = 0.0;
+    wait_cycles(4);
+    if (ctx[tag].reads <= ReadsUsedMax || ctx[tag+1].reads <= ReadsUsedMax) begin
+      fail("saturation requests did not get past 127 reads");
+    end
+    if (ctx[tag].tier != TierRebuildValue) fail("saturation request never reached tier 5");
+    plan_commit[cycle+2]  = '{tag: tag, gen: ctx[tag].gen};
+    plan_outcome[cycle+4] = '{tag: tag + 1, gen: ctx[tag+1].gen, status: 1, tier: TierFailValue};
+    wait_cycles(StreamDelay + 20);
+    drain("saturation");
+    if (n_saturated != saturated_before + 2) fail("saturated reads_used not seen on both tags");
+    if (n_rebuild_done != done_before + 1) fail("rebuilt completion gave no rebuild_done");
+  endtask
+
+  // requests that climb into the rebuild tier and are granted, one after another
+  task automatic directed_rebuilt();
+    int done_before = n_rebuild_done;
+    for (int k = 0; k < 3; k++) begin
+      int tag = 26 + k;
+      int waited = 0;
+      @(negedge clk);
+      accept_at(cycle + 2, tag, 3000);
+      wait_started(tag);
+      alloc_focus = tag;
+      p_alloc = 0.9;
+      p_free = 0.6;
+      while (ctx[tag].tier != TierRebuildValue && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      alloc_focus = -1;
+      p_alloc = 0.0;
+      wait_cycles(4);
+      if (ctx[tag].tier != TierRebuildValue) fail("rebuilt request never reached tier 5");
+      plan_commit[cycle+2] = '{tag: tag, gen: ctx[tag].gen};
+      wait_cycles(StreamDelay + 20);
+    end
+    drain("rebuilt");
+    if (n_rebuild_done != done_before + 3) fail("rebuilt completions without rebuild_done");
   endtask
 
   task automatic directed_basic();
@@ -1366,7 +1530,7 @@ module tb_ctx;
     for (int t = 0; t < Tags; t++) begin
       if (t % 3 == 0) plan_commit[cycle+2+3*t] = '{tag: t, gen: ctx[t].gen};
       else if (t % 3 == 1)
-        plan_outcome[cycle+2+3*t] = '{tag: t, gen: ctx[t].gen, status: 1, tier: 5};
+        plan_outcome[cycle+2+3*t] = '{tag: t, gen: ctx[t].gen, status: 1, tier: TierFailValue};
       else plan_command[cycle+2+3*t] = make_command(2, t, 0, 0, 0, 0, 0, 0, 0);
     end
     wait_cycles(3 * Tags + StreamDelay + 20);
@@ -1427,6 +1591,7 @@ module tb_ctx;
     kill_out.busy = '0;
     kill_asm.busy = '0;
     kill_trk.busy = '0;
+    kill_rbd.busy = '0;
     for (int u = 0; u < Units; u++) busy_force[u] = '0;
     busy_until_last = 0;
 
@@ -1444,6 +1609,8 @@ module tb_ctx;
     directed_full_queue();
     directed_reuse();
     directed_discard_request();
+    directed_saturation();
+    directed_rebuilt();
     random_phase("random", cycles, 0);
     random_phase("resets", cycles / 2, 1500);
 
@@ -1461,7 +1628,10 @@ module tb_ctx;
              n_probe_grant, n_probe_refuse, n_max_budget, n_waiting_max);
     $display("discard requests %0d (%0d over several reads), statistics events %0d",
              n_discard_request, n_discard_request_multi, n_stats);
-    $display("idle cycles held only by the assembler or tracker busy bits %0d", n_idle_new_units);
+    $display("idle cycles held only by the assembler, tracker or rebuild busy bits %0d",
+             n_idle_new_units);
+    $display("accept pulses %0d, rebuilt completions %0d, saturated reads_used %0d", n_accept_seen,
+             n_rebuild_done, n_saturated);
 
     // the run must have reached every case it claims to check
     need("OK completions", n_status[StOk], 20);
@@ -1483,7 +1653,10 @@ module tb_ctx;
     need("discard requests", n_discard_request, 20);
     need("discard requests over several reads", n_discard_request_multi, 2);
     need("statistics events", n_stats, 100);
-    need("cycles held from idle by the assembler or tracker", n_idle_new_units, 8);
+    need("cycles held from idle by the assembler, tracker or rebuild unit", n_idle_new_units, 8);
+    need("accept pulses", n_accept_seen, 200);
+    need("rebuilt completions", n_rebuild_done, 4);
+    need("saturated reads_used", n_saturated, 2);
     need("allocations with no free read ID", n_alloc_stall, 1);
     need("lookups of discarded reads", n_discarded_lookup, 20);
     need("completions waiting at once", n_waiting_max, 30);

@@ -48,6 +48,7 @@ module tvn_ctx_formal
     input logic [TagCount-1:0] busy_out,
     input logic [TagCount-1:0] busy_asm,
     input logic [TagCount-1:0] busy_trk,
+    input logic [TagCount-1:0] busy_rbd,
     input config_t cfg
 );
 
@@ -77,6 +78,8 @@ module tvn_ctx_formal
   tvn_kill_if kill_out ();
   tvn_kill_if kill_asm ();
   tvn_kill_if kill_trk ();
+  tvn_kill_if kill_rbd ();
+  tvn_accept_if accepted ();
   tvn_config_if config_bus ();
   tvn_event_if events ();
   tvn_stats_if stats ();
@@ -104,6 +107,8 @@ module tvn_ctx_formal
       .kill_out(kill_out),
       .kill_asm(kill_asm),
       .kill_trk(kill_trk),
+      .kill_rbd(kill_rbd),
+      .accept(accepted),
       .config_bus(config_bus),
       .events(events),
       .stats(stats)
@@ -148,6 +153,7 @@ module tvn_ctx_formal
   assign kill_out.busy = busy_out;
   assign kill_asm.busy = busy_asm;
   assign kill_trk.busy = busy_trk;
+  assign kill_rbd.busy = busy_rbd;
   assign config_bus.cfg = cfg;
 
   command_t command;
@@ -190,6 +196,8 @@ module tvn_ctx_formal
   logic in_completion;
   logic grant_answer;
   logic [TimeWidth-1:0] time_left;
+  logic accepted_last;
+  stripe_t accepted_stripe;
 
   assign command = command_t'(cmd_tdata);
   assign beat = completion_t'(cpl_tdata);
@@ -274,6 +282,29 @@ module tvn_ctx_formal
       if (commit.rsp_valid && commit.rsp_grant && pending_tag == watched) granted <= 1'b1;
       if (commit.done_valid && commit.done_tag == watched && outstanding && closed && may_ok)
         done_seen <= 1'b1;
+    end
+  end
+
+  // the rebuild unit hears of every acceptance a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_last <= 1'b0;
+    end else begin
+      accepted_last <= accept;
+    end
+    accepted_stripe <= command.stripe_index;
+  end
+
+  always_comb begin
+    if (rst_n && !started) begin
+      if (accepted_last) begin
+        accept_reported :
+        assert (accepted.valid && accepted.tag == watched &&
+            accepted.stripe_index == accepted_stripe);
+      end
+      if (accepted.valid && accepted.tag == watched) begin
+        accept_only_after_acceptance : assert (accepted_last);
+      end
     end
   end
 

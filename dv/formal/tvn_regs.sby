@@ -12,7 +12,7 @@ cover: depth 4
 smtbmc yices
 
 [script]
-read_slang --top tvn_regs_formal tvn_pkg.sv tvn_config_if.sv tvn_table_if.sv tvn_event_if.sv tvn_write_report_if.sv tvn_regs.sv tvn_regs_formal.sv
+read_slang --top tvn_regs_formal tvn_pkg.sv tvn_config_if.sv tvn_table_if.sv tvn_event_if.sv tvn_write_report_if.sv tvn_rbd_regs_if.sv tvn_regs.sv tvn_regs_formal.sv
 prep -top tvn_regs_formal
 
 [files]
@@ -21,5 +21,6 @@ prep -top tvn_regs_formal
 ../../rtl/common/tvn_table_if.sv
 ../../rtl/common/tvn_event_if.sv
 ../../rtl/common/tvn_write_report_if.sv
+../../rtl/common/tvn_rbd_regs_if.sv
 ../../rtl/regs/tvn_regs.sv
 tvn_regs_formal.sv

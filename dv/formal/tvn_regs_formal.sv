@@ -20,11 +20,19 @@ module tvn_regs_formal
     input logic [TagWidth:0] busy_count,
     input logic [ApbDataWidth-1:0] retry_rdata,
     input logic [ApbDataWidth-1:0] llr_rdata,
-    input logic [ApbDataWidth-1:0] stats_rdata
+    input logic [ApbDataWidth-1:0] stats_rdata,
+    input logic [ApbDataWidth-1:0] member_rdata,
+    input logic [StripeCount-1:0][MemberCountWidth-1:0] member_count,
+    input logic [StripeCount-1:0][WriteCountWidth-1:0] write_count,
+    input logic [PageBitsWidth-1:0] page_bits,
+    input logic [StripeCount-1:0] stripe_busy,
+    input logic [RebuildSlotCount-1:0] slot_busy
 );
 
-  localparam logic [ApbAddrWidth-1:0] CounterBase = 12'h040;
-  localparam int unsigned CounterCount = 10;
+  localparam logic [ApbAddrWidth-1:0] CounterBase = 13'h040;
+  localparam logic [ApbAddrWidth-1:0] RebuildCounterBase = 13'h074;
+  localparam int unsigned FirstCounterCount = 10;
+  localparam int unsigned CounterCount = 15;
 
   logic pready;
   logic [ApbDataWidth-1:0] prdata;
@@ -37,6 +45,7 @@ module tvn_regs_formal
   tvn_table_if #(.AddrWidth(7)) stats_table ();
   tvn_event_if events ();
   tvn_write_report_if write_report ();
+  tvn_rbd_regs_if rbd ();
 
   tvn_regs #(
       .Z(64),
@@ -60,7 +69,8 @@ module tvn_regs_formal
       .llr_table(llr_table),
       .stats_table(stats_table),
       .events(events),
-      .write_report(write_report)
+      .write_report(write_report),
+      .rbd(rbd)
   );
 
   assign config_bus.idle = idle;
@@ -73,6 +83,12 @@ module tvn_regs_formal
   assign write_report.length_error = write_length_error;
   assign write_report.idle = write_idle;
   assign write_report.waiting = write_waiting;
+  assign rbd.member_rdata = member_rdata;
+  assign rbd.member_count = member_count;
+  assign rbd.write_count = write_count;
+  assign rbd.page_bits = page_bits;
+  assign rbd.stripe_busy = stripe_busy;
+  assign rbd.slot_busy = slot_busy;
 
   // watched counter, in the order of the register table
   logic counted;
@@ -92,11 +108,18 @@ module tvn_regs_formal
       4'd6: counted = error_events.miscorrection;
       4'd7: counted = error_events.timeout;
       4'd8: counted = write_sent;
-      default: counted = write_length_error;
+      4'd9: counted = write_length_error;
+      4'd10: counted = error_events.rebuild_start;
+      4'd11: counted = error_events.rebuild_done;
+      4'd12: counted = error_events.rebuild_fail;
+      4'd13: counted = error_events.stripe_mismatch;
+      default: counted = error_events.rebuild_crc;
     endcase
   end
 
-  assign addressed = paddr[ApbAddrWidth-1:2] == 10'((CounterBase >> 2) + 12'(watched));
+  assign addressed = paddr[ApbAddrWidth-1:2] == (watched < 4'(FirstCounterCount) ?
+      11'((CounterBase >> 2) + 13'(watched)) :
+      11'((RebuildCounterBase >> 2) + 13'(watched) - 13'(FirstCounterCount)));
   assign clear = psel && penable && pwrite && addressed;
   assign read = psel && penable && !pwrite && addressed;
   assign value = u_regs.counter[watched];
@@ -165,7 +188,7 @@ module tvn_regs_formal
   end
 
   // write status
-  localparam logic [ApbAddrWidth-1:0] WriteStatus = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] WriteStatus = 13'h00C;
 
   logic write_status_read;
 
@@ -176,6 +199,83 @@ module tvn_regs_formal
     if (rst_n && write_status_read) begin
       write_status_value :
       assert (prdata == {21'd0, write_waiting, 7'd0, write_idle} && pready && !pslverr);
+    end
+  end
+
+  // an access held in wait states keeps its address and direction, as APB requires
+  logic last_waiting;
+  logic last_pwrite;
+  logic [ApbAddrWidth-1:0] last_paddr;
+  logic [ApbDataWidth-1:0] last_pwdata;
+
+  always_ff @(posedge clk) begin
+    last_waiting <= rst_n && psel && penable && !pready;
+    last_pwrite  <= pwrite;
+    last_paddr   <= paddr;
+    last_pwdata  <= pwdata;
+  end
+
+  always_comb begin
+    if (!started && last_waiting) begin
+      assume (psel && penable && pwrite == last_pwrite && paddr == last_paddr);
+    end
+  end
+
+  // Descriptor words and counts held by a rebuild slot, and the page bits while any slot is in
+  // use, refuse writes. Every accepted one strobes the rebuild unit once, in the next cycle.
+  logic write_access;
+  logic members_hit;
+  logic member_hit;
+  logic page_bits_hit;
+  stripe_t held_stripe;
+  logic [3:0] rebuild_strobes;
+  logic count_due;
+  logic member_due;
+  logic page_bits_due;
+
+  assign write_access = psel && penable && pwrite;
+  assign members_hit = paddr >= 13'h0C0 && paddr < 13'h100;
+  assign member_hit = paddr >= 13'h1000 && paddr < 13'h1800;
+  assign page_bits_hit = paddr[ApbAddrWidth-1:2] == 11'(13'h06C >> 2);
+  assign held_stripe = members_hit ? paddr[5:2] : paddr[10:7];
+  assign rebuild_strobes = {
+    rbd.count_write, rbd.member_write, rbd.page_bits_write, rbd.member_read
+  };
+
+  always_ff @(posedge clk) begin
+    count_due <= rst_n && write_access && members_hit && !stripe_busy[held_stripe];
+    member_due <= rst_n && write_access && member_hit && !stripe_busy[held_stripe];
+    page_bits_due <= rst_n && write_access && page_bits_hit && slot_busy == '0;
+  end
+
+  always_comb begin
+    if (!started) begin
+      strobe_only_in_read : assert (!u_regs.table_strobe || (last_waiting && !pwrite));
+      one_rebuild_strobe : assert ((rebuild_strobes & (rebuild_strobes - 4'd1)) == '0);
+      count_written : assert (rbd.count_write == count_due);
+      member_written : assert (rbd.member_write == member_due);
+      page_bits_written : assert (rbd.page_bits_write == page_bits_due);
+      if (rbd.count_write) begin
+        count_index : assert (rbd.count_index == last_paddr[5:2] && rbd.wdata == last_pwdata);
+      end
+      if (rbd.member_write) begin
+        member_address : assert (rbd.member_addr == last_paddr[10:2] && rbd.wdata == last_pwdata);
+      end
+      if (rbd.page_bits_write) begin
+        page_bits_data : assert (rbd.wdata == last_pwdata);
+      end
+    end
+    if (!started && rst_n && write_access) begin
+      if ((members_hit || member_hit) && stripe_busy[held_stripe]) begin
+        held_descriptor_refused : assert (pready && pslverr);
+      end
+      if (page_bits_hit && slot_busy != '0) begin
+        held_page_bits_refused : assert (pready && pslverr);
+      end
+      if (((members_hit || member_hit) && !stripe_busy[held_stripe]) ||
+          (page_bits_hit && slot_busy == '0)) begin
+        free_descriptor_written : assert (pready && !pslverr);
+      end
     end
   end
 
@@ -199,6 +299,8 @@ module tvn_regs_formal
       event_at_top : cover (last_value == '1 && last_counted && !last_clear);
       clear_with_event : cover (last_clear && last_counted && last_value == '1);
       read_at_top : cover (rst_n && read && prdata == '1);
+      member_write_reached : cover (rbd.member_write && rbd.member_addr == '1);
+      held_write_refused : cover (rst_n && write_access && member_hit && pslverr);
     end
   end
 

@@ -14,9 +14,9 @@ module tvn_stats_carry_formal
   localparam int unsigned Counters = GroupSize[0] + GroupSize[1] + GroupSize[2] + GroupSize[3] +
       GroupSize[4];
 
-  // While a carry waits, each of the other 72 counters leaves the queue at
+  // While a carry waits, each of the other 73 counters leaves the queue at
   // most once and the engine has at least every second cycle, so the carry is
-  // written within 146 cycles and its low part never passes 146.
+  // written within 148 cycles and its low part never passes 148.
   localparam int unsigned WaitMax = 2 * (Counters - 1) + 2;
 
   // counters by engine slot

@@ -7,5 +7,5 @@ package tvn_stats_formal_pkg;
 
   // counter groups of the window, by word address
   localparam int unsigned GroupBase[GroupCount] = '{0, 8, 16, 32, 64};
-  localparam int unsigned GroupSize[GroupCount] = '{6, 5, BfPassCapMax + 1, IterCap + 1, DieCount};
+  localparam int unsigned GroupSize[GroupCount] = '{7, 5, BfPassCapMax + 1, IterCap + 1, DieCount};
 endpackage

@@ -64,7 +64,7 @@ module tvn_top #(
     input  logic        psel,
     input  logic        penable,
     input  logic        pwrite,
-    input  logic [11:0] paddr,
+    input  logic [12:0] paddr,
     input  logic [31:0] pwdata,
     output logic        pready,
     output logic [31:0] prdata,

@@ -11,7 +11,7 @@ module tb_stats;
 
   // counter words of the window: tier, status, passes, iterations, die
   localparam int GroupBase[5] = '{0, 8, 16, 32, 64};
-  localparam int GroupSize[5] = '{6, 5, 9, 21, 32};
+  localparam int GroupSize[5] = '{7, 5, 9, 21, 32};
 
   typedef struct {
     bit done;
@@ -154,7 +154,7 @@ module tb_stats;
     now.die = rng.chance(p_hot) ? hot_word - GroupBase[4] : rng.range(0, 31);
     if (now.die < 0 || now.die > 31) now.die = rng.range(0, 31);
     now.status = rng.range(0, 4);
-    now.tier = rng.range(0, 5);
+    now.tier = rng.range(0, 6);
     now.bf = rng.chance(p_bf);
     now.passes = rng.range(0, 8);
     now.ms = rng.chance(p_ms);

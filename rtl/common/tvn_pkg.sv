@@ -288,9 +288,12 @@ package tvn_pkg;
     return aux;
   endfunction
 
+  // the unit field and the top level bit are not part of the member
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic member_t aux_member(input read_aux_t aux);
     return MemberWidth'({aux.level, aux.step});
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // read tracker entry
   typedef struct packed {

@@ -23,6 +23,8 @@ module tvn_ctx
     tvn_kill_if.ctx kill_out,
     tvn_kill_if.ctx kill_asm,
     tvn_kill_if.ctx kill_trk,
+    tvn_kill_if.ctx kill_rbd,
+    tvn_accept_if.ctx accept,
     tvn_config_if.ctx config_bus,
     tvn_event_if.source events,
     tvn_stats_if.ctx stats
@@ -64,6 +66,8 @@ module tvn_ctx
     logic [PageTypeWidth-1:0] page_type;
     logic [WlGroupWidth-1:0] wl_group;
     logic [RetryBudgetWidth-1:0] retry_budget;
+    logic stripe_enable;
+    stripe_t stripe_index;
   } request_fields_t;
 
   context_t contexts[TagCount];
@@ -153,6 +157,10 @@ module tvn_ctx
   logic rsp_valid_q;
   logic rsp_grant_q;
   logic tracker_allocated;
+  logic accept_valid_q;
+  tag_t accept_tag_q;
+  stripe_t accept_stripe_q;
+  logic rebuild_done;
   events_t events_q;
 
   for (genvar i = 0; i < TagCount; i++) begin : g_tag
@@ -226,8 +234,11 @@ module tvn_ctx
 
       contexts_next[i] = contexts[i];
 
+      // peer reads of a rebuild can take the count past its field
       if (own_alloc) begin
-        contexts_next[i].reads_used = contexts[i].reads_used + 1'b1;
+        if (!(&contexts[i].reads_used)) begin
+          contexts_next[i].reads_used = contexts[i].reads_used + 1'b1;
+        end
         if (read_alloc.tier > contexts[i].tier) begin
           contexts_next[i].tier = read_alloc.tier;
         end
@@ -328,7 +339,9 @@ module tvn_ctx
           cw_index: command.cw_index,
           page_type: command.page_type,
           wl_group: command.wl_group,
-          retry_budget: command.retry_budget
+          retry_budget: command.retry_budget,
+          stripe_enable: command.stripe_enable,
+          stripe_index: command.stripe_index
       };
 
   // The fields are written a cycle after the acceptance, so no command input reaches a macro
@@ -396,7 +409,7 @@ module tvn_ctx
 
   // ladder start
   assign unit_busy = kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy
-      | kill_asm.busy | kill_trk.busy;
+      | kill_asm.busy | kill_trk.busy | kill_rbd.busy;
 
   for (genvar i = 0; i < TagCount; i++) begin : g_start_request
     assign start_request[i] = contexts[i].start_pending && !unit_busy[i];
@@ -443,7 +456,9 @@ module tvn_ctx
           cw_index: start_fields.cw_index,
           page_type: start_fields.page_type,
           wl_group: start_fields.wl_group,
-          retry_budget: start_fields.retry_budget
+          retry_budget: start_fields.retry_budget,
+          stripe_enable: start_fields.stripe_enable,
+          stripe_index: start_fields.stripe_index
       };
 
   assign start.valid = start_valid_q;
@@ -509,6 +524,29 @@ module tvn_ctx
   assign kill_trk.valid = kill_valid_q;
   assign kill_trk.tag = kill_tag_q;
   assign kill_trk.gen = kill_gen_q;
+  assign kill_rbd.valid = kill_valid_q;
+  assign kill_rbd.tag = kill_tag_q;
+  assign kill_rbd.gen = kill_gen_q;
+
+  // write-count sample of the rebuild unit, a cycle after acceptance
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accept_valid_q <= 1'b0;
+    end else begin
+      accept_valid_q <= accept_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_read) begin
+      accept_tag_q <= command.tag;
+      accept_stripe_q <= command.stripe_index;
+    end
+  end
+
+  assign accept.valid = accept_valid_q;
+  assign accept.tag = accept_tag_q;
+  assign accept.stripe_index = accept_stripe_q;
 
   // completion queue, one entry per tag at most
   tvn_fifo #(
@@ -609,6 +647,9 @@ module tvn_ctx
   end
 
   // events
+  assign rebuild_done = cpl_take && status_e'(cpl_beat_q.status) == StatusOk
+      && tier_e'(cpl_beat_q.tier) == TierRebuild;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events_q <= '0;
@@ -618,6 +659,7 @@ module tvn_ctx
       events_q.bad_opcode <= bad_command;
       events_q.idle_cancel <= idle_cancel;
       events_q.timeout <= finish_advance && contexts[finish_index].status == StatusTimeout;
+      events_q.rebuild_done <= rebuild_done;
     end
   end
 

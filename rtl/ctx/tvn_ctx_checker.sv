@@ -34,6 +34,11 @@ module tvn_ctx_checker
     input gen_t start_gen,
     input request_t start_req,
     input logic [TagCount-1:0] unit_busy,
+    input logic [TagCount-1:0] rebuild_busy,
+    input logic accept_valid,
+    input tag_t accept_tag,
+    input stripe_t accept_stripe,
+    input events_t events,
     input logic kill_valid,
     input tag_t kill_tag,
     input gen_t kill_gen,
@@ -73,6 +78,11 @@ module tvn_ctx_checker
   logic [TagCount-1:0] done_seen;
   logic start_held;
   logic [TagCount-1:0] unit_busy_q;
+  logic [TagCount-1:0] rebuild_busy_q;
+  logic expect_accept;
+  tag_t expect_accept_tag;
+  stripe_t expect_accept_stripe;
+  logic expect_rebuild_done;
 
   // terminal events per tag, as the first one to end the request left them
   timer_t budget;
@@ -179,6 +189,19 @@ module tvn_ctx_checker
     expect_tier <= tier_e'(beat.tier);
   end
 
+  // accepted reads toward the rebuild unit, and rebuilt completions
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_accept <= 1'b0;
+      expect_rebuild_done <= 1'b0;
+    end else begin
+      expect_accept <= cmd_take && read_command && !outstanding[command.tag];
+      expect_rebuild_done <= cpl_take && beat.status == StatusOk && beat.tier == TierRebuild;
+    end
+    expect_accept_tag <= command.tag;
+    expect_accept_stripe <= command.stripe_index;
+  end
+
   // reference state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,6 +216,7 @@ module tvn_ctx_checker
       done_seen <= '0;
       start_held <= 1'b0;
       unit_busy_q <= '0;
+      rebuild_busy_q <= '0;
     end else begin
       for (int i = 0; i < TagCount; i++) begin
         if (accept_read && command.tag == tag_t'(i)) begin
@@ -217,6 +241,7 @@ module tvn_ctx_checker
       commit_pending <= commit_req_valid && commit_req_ready;
       start_held <= start_valid && !start_ready;
       unit_busy_q <= unit_busy;
+      rebuild_busy_q <= rebuild_busy;
 
       for (int i = 0; i < TagCount; i++) begin
         if (accept_read && command.tag == tag_t'(i)) begin
@@ -330,6 +355,10 @@ module tvn_ctx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid && !start_held |-> !unit_busy_q[start_tag]);
 
+  start_rebuild_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_held |-> !rebuild_busy_q[start_tag]);
+
   kill_finished_context :
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_valid |-> tag_busy[kill_tag] && !tag_active[kill_tag] && tag_gen[kill_tag] == kill_gen);
@@ -347,5 +376,29 @@ module tvn_ctx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       stats_valid |-> stats_die == expect_die && stats_status == expect_status
       && stats_tier == expect_tier);
+
+  // completion tier
+  tier_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_tvalid |-> beat.tier <= TierFail);
+
+  uncorrectable_at_last_tier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_tvalid && beat.status == StatusUncorrectable |-> beat.tier == TierFail);
+
+  // rebuild unit
+  accept_follows_command :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_valid == expect_accept);
+
+  accept_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept_valid |-> accept_tag == expect_accept_tag && accept_stripe == expect_accept_stripe);
+
+  rebuild_done_follows_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) events.rebuild_done == expect_rebuild_done);
+
+  rebuild_events_elsewhere :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !events.rebuild_start && !events.rebuild_fail && !events.stripe_mismatch
+      && !events.rebuild_crc);
 
 endmodule

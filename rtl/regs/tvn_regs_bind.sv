@@ -4,6 +4,7 @@ bind tvn_regs tvn_regs_checker u_regs_checker (
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
+    .paddr(paddr),
     .pready(pready),
     .prdata(prdata),
     .pslverr(pslverr),
@@ -12,6 +13,7 @@ bind tvn_regs tvn_regs_checker u_regs_checker (
     .cfg(config_bus.cfg),
     .retry_table_write(retry_table.write),
     .llr_table_write(llr_table.write),
+    .events(events.events),
     .irq_events(irq_events),
     .irq_status(irq_status),
     .irq_enable(irq_enable),
@@ -19,8 +21,13 @@ bind tvn_regs tvn_regs_checker u_regs_checker (
     .write_length_error(write_report.length_error),
     .write_idle(write_report.idle),
     .write_waiting(write_report.waiting),
-    .write_sent_count(counter[CounterWriteSent]),
-    .write_length_count(counter[CounterWriteLength]),
-    .write_sent_clear(g_counter[CounterWriteSent].clear),
-    .write_length_clear(g_counter[CounterWriteLength].clear)
+    .counter(counter),
+    .member_read(rbd.member_read),
+    .member_write(rbd.member_write),
+    .member_addr(rbd.member_addr),
+    .count_write(rbd.count_write),
+    .count_index(rbd.count_index),
+    .page_bits_write(rbd.page_bits_write),
+    .stripe_busy(rbd.stripe_busy),
+    .slot_busy(rbd.slot_busy)
 );

@@ -29,7 +29,7 @@ module tvn_stats
   localparam int unsigned GroupDie = 4;
 
   localparam int unsigned GroupBase[GroupCount] = '{0, 8, 16, 32, 64};
-  localparam int unsigned GroupSize[GroupCount] = '{6, 5, BfPassCapMax + 1, IterCap + 1, DieCount};
+  localparam int unsigned GroupSize[GroupCount] = '{7, 5, BfPassCapMax + 1, IterCap + 1, DieCount};
 
   typedef logic [IndexWidth-1:0] index_t;
 

@@ -104,6 +104,12 @@ module tvn_top
   tvn_history_if history ();
   tvn_stats_if stats ();
   tvn_write_report_if write_report ();
+  tvn_rbd_reserve_if rbd_reserve ();
+  tvn_peer_if peer ();
+  tvn_accumulate_if accumulate ();
+  tvn_source_if #(.Z(Z)) rebuilt ();
+  tvn_rbd_regs_if rbd_regs ();
+  tvn_accept_if accept ();
 
   tvn_kill_if kill_seq ();
   tvn_kill_if kill_syn ();
@@ -112,14 +118,18 @@ module tvn_top
   tvn_kill_if kill_out ();
   tvn_kill_if kill_asm ();
   tvn_kill_if kill_trk ();
+  tvn_kill_if kill_rbd ();
 
   tvn_event_if ctx_events ();
+  tvn_event_if seq_events ();
   tvn_event_if syn_events ();
   tvn_event_if out_events ();
+  tvn_event_if rbd_events ();
   tvn_event_if all_events ();
 
   // event merge
-  assign all_events.events = ctx_events.events | syn_events.events | out_events.events;
+  assign all_events.events = ctx_events.events | seq_events.events | syn_events.events
+      | out_events.events | rbd_events.events;
 
   tvn_ctx #(
       .Z(Z)
@@ -144,6 +154,8 @@ module tvn_top
       .kill_out(kill_out),
       .kill_asm(kill_asm),
       .kill_trk(kill_trk),
+      .kill_rbd(kill_rbd),
+      .accept(accept),
       .config_bus(config_bus),
       .stats(stats),
       .events(ctx_events)
@@ -167,7 +179,10 @@ module tvn_top
       .retry_table(retry_table),
       .soft_reserve(soft_reserve),
       .sweep(sweep),
+      .rbd_reserve(rbd_reserve),
+      .peer(peer),
       .history(history),
+      .events(seq_events),
       .fcmd_valid(fcmd_valid),
       .fcmd_ready(fcmd_ready),
       .fcmd(fcmd)
@@ -312,8 +327,10 @@ module tvn_top
       .bypass(bypass),
       .ms_hard(ms_hard),
       .ms_soft(ms_soft),
+      .rebuilt(rebuilt),
       .commit(commit),
       .crc_result(crc_result),
+      .accumulate(accumulate),
       .kill(kill_out),
       .events(out_events),
       .out_tvalid(out_tvalid),
@@ -365,7 +382,24 @@ module tvn_top
       .llr_table(llr_table),
       .stats_table(stats_table),
       .events(all_events),
-      .write_report(write_report)
+      .write_report(write_report),
+      .rbd(rbd_regs)
+  );
+
+  tvn_rbd #(
+      .Z(Z)
+  ) u_rbd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reserve(rbd_reserve),
+      .peer(peer),
+      .accumulate(accumulate),
+      .rebuilt(rebuilt),
+      .regs(rbd_regs),
+      .accept(accept),
+      .kill(kill_rbd),
+      .config_bus(config_bus),
+      .events(rbd_events)
   );
 
   // statistics counters, or a window that reads zero
