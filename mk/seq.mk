@@ -27,6 +27,9 @@ SEQ_SIM_FILES := \
 	rtl/common/tvn_kill_if.sv \
 	rtl/common/tvn_config_if.sv \
 	rtl/common/tvn_table_if.sv \
+	rtl/common/tvn_rbd_reserve_if.sv \
+	rtl/common/tvn_peer_if.sv \
+	rtl/common/tvn_event_if.sv \
 	rtl/common/tvn_fifo.sv \
 	rtl/common/tvn_regfile_macro.sv \
 	rtl/common/tvn_ram_1r1w.sv \

@@ -18,6 +18,10 @@ module tb_seq #(
   localparam int MeetResultIdleLimit = 400;
   localparam int HeldFreeLimit = 64;
   localparam int SweepsLive = 2;
+  localparam int RebuildSlots = 2;
+  localparam int PeerOutstandingCap = 8;
+  // stage 1 and 2, then the registered outcome, pulse or discard request
+  localparam int DecisionLatency = 3;
   // wait bounds of the specification, and the wait at which the record hold engages
   localparam int StartWaitBound = 9;
   localparam int SweepResultWaitBound = 13;
@@ -36,7 +40,10 @@ module tb_seq #(
     PhReserve,
     PhGather,
     PhValley,
-    PhFailing
+    PhFailing,
+    PhRbdReserve,
+    PhRebuild,
+    PhRbdFailing
   } phase_e;
 
   // where a kill landed, for coverage
@@ -58,6 +65,8 @@ module tb_seq #(
     KillGather,
     KillValley,
     KillSoftDecode,
+    KillRbdReserve,
+    KillRebuild,
     KillKinds
   } kill_kind_e;
 
@@ -68,6 +77,7 @@ module tb_seq #(
     CaseOkValley,
     CaseOkSoft2,
     CaseOkSoft3,
+    CaseOkRebuild,
     CaseSkipValley,
     CaseSkipToFail,
     CaseSoftFault,
@@ -88,6 +98,22 @@ module tb_seq #(
     CaseMeetSweepResult,
     CaseStartHeld,
     CaseSweepResultHeld,
+    CaseStripeNoRebuild,
+    CaseRbdRefused,
+    CaseMismatchAtGrant,
+    CaseLateMismatch,
+    CasePeerRetry,
+    CasePeerErased,
+    CasePeerFault,
+    CasePeerDecodeFail,
+    CasePeerCrcFail,
+    CasePeersExhausted,
+    CaseRebuiltCrcFail,
+    CaseStalePeerDropped,
+    CaseStrayPeerDropped,
+    CasePeerNoBudget,
+    CasePeerCapReached,
+    CasePeerBesideStart,
     CaseKinds
   } case_e;
 
@@ -119,7 +145,53 @@ module tb_seq #(
     tier_e expect_tier;
     longint decided_cycle;
     longint last_event_cycle;
+    int slot;
   } request_state_t;
+
+  // a peer read as the rebuild unit asked for it
+  typedef struct packed {
+    logic fail;
+    rebuild_slot_t slot;
+    member_t member;
+    logic [DieWidth-1:0] die;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [RetryEntryWidth-1:0] attempt;
+  } peer_item_t;
+
+  // one peer of a rebuild in the model of the rebuild unit
+  typedef struct {
+    member_t member;
+    logic [DieWidth-1:0] die;
+    logic [PageAddrWidth-1:0] page_addr;
+    int attempt;
+    bit done;
+  } peer_member_t;
+
+  // a rebuild slot as the rebuild unit sees it
+  typedef struct {
+    bit held;
+    tag_t tag;
+    gen_t gen;
+    int attempts_max;
+    int outstanding;
+    int peers_done;
+    bit ended;
+    longint free_due;
+    peer_member_t peers[$];
+    peer_item_t queue[$];
+    logic [DieWidth-1:0] member_die[MembersMax];
+    logic [PageAddrWidth-1:0] member_page[MembersMax];
+  } rebuild_slot_state_t;
+
+  // an outcome or rebuild failure pulse the sequencer owes in a given cycle
+  typedef struct {
+    tag_t tag;
+    gen_t gen;
+    rebuild_slot_t slot;
+    member_t member;
+    logic erased;
+    longint due;
+  } owed_t;
 
   typedef enum int {
     IdFree,
@@ -140,6 +212,7 @@ module tb_seq #(
     flash_cmd_t expected;
     bit checked;
     longint due;
+    bit peer;
   } read_id_state_t;
 
   typedef enum int {
@@ -155,6 +228,10 @@ module tb_seq #(
     gen_t gen;
     longint handover_cycle;
     longint free_due;
+    bit peer;
+    job_op_e peer_op;
+    peer_mark_t peer_mark;
+    logic [31:0] peer_seed;
   } buffer_state_t;
 
   // a soft buffer or sweep slot as its owning unit sees it
@@ -170,10 +247,11 @@ module tb_seq #(
   } unit_state_t;
 
   typedef struct {
-    tag_t   tag;
-    gen_t   gen;
-    logic   pass;
-    logic   soft_job;
+    tag_t tag;
+    gen_t gen;
+    logic pass;
+    logic soft_job;
+    peer_mark_t peer;
     longint due;
   } result_t;
 
@@ -212,6 +290,9 @@ module tb_seq #(
   tvn_kill_if kill ();
   tvn_config_if config_bus ();
   tvn_table_if #(.AddrWidth(6)) retry_table ();
+  tvn_rbd_reserve_if rbd_reserve ();
+  tvn_peer_if peer ();
+  tvn_event_if events ();
 
   tvn_seq #(
       .Z(Z),
@@ -228,16 +309,23 @@ module tb_seq #(
       .crc_result(crc_result),
       .soft_reserve(soft_reserve),
       .sweep(sweep),
+      .rbd_reserve(rbd_reserve),
+      .peer(peer),
       .history(history),
       .kill(kill),
       .config_bus(config_bus),
       .retry_table(retry_table),
+      .events(events),
       .fcmd_valid(fcmd_valid),
       .fcmd_ready(fcmd_ready),
       .fcmd(fcmd)
   );
 
   always #5 clk = ~clk;
+
+  // the rebuild unit keeps ready low for a request killed in that cycle
+  assign rbd_reserve.ready = rbd_ready_roll &&
+      !(kill.valid && kill.tag == rbd_reserve.tag && kill.gen == rbd_reserve.gen);
 
   // reference state
   request_state_t requests[Tags];
@@ -259,7 +347,7 @@ module tb_seq #(
   int kill_hits[KillKinds];
   int case_hits[CaseKinds];
   int outcome_count[8];
-  int ok_by_tier[6];
+  int ok_by_tier[7];
   int job_count[4];
   int reads_total = 0;
   int starts_total = 0;
@@ -274,6 +362,29 @@ module tb_seq #(
   bit sweep_refused_now;
   bit [Tags-1:0] soft_refused;
   bit [Tags-1:0] sweep_refused;
+
+  // model of the rebuild unit's side
+  rebuild_slot_state_t rebuild_slots[RebuildSlots];
+  peer_item_t peer_expect[Tags][$];
+  owed_t outcomes_owed[$];
+  owed_t fails_owed[$];
+  bit rbd_ready_roll = 1'b0;
+  bit peer_offer_stale = 1'b0;
+  bit peer_offer_stray = 1'b0;
+  int peer_offer_slot = 0;
+  int peer_pointer = 0;
+  logic [RetryBudgetWidth:0] budget_at_rebuild[Tags];
+  bit [Tags-1:0] rbd_refused;
+  bit [Tags-1:0] late_outcome;
+  gen_t late_outcome_gen[Tags];
+  int peer_reads_total = 0;
+  int peer_requests_total = 0;
+  int rebuilds_total = 0;
+  int rebuild_fails_seen = 0;
+  int peer_outcomes_seen = 0;
+  int most_peers_outstanding = 0;
+  int peer_beside_start = 0;
+  int peer_beside_result = 0;
 
   // stimulus controls, set by the test sequence
   bit traffic_on = 1'b0;
@@ -290,6 +401,16 @@ module tb_seq #(
   int hard_pass_pct = 40;
   int soft_pass_pct = 60;
   int flash_latency = 60;
+  int stripe_pct = 0;
+  // stripes also on page types without table retry, which sweep in the flood phases
+  bit stripe_sweeps = 1'b1;
+  int members_most = 6;
+  int mismatch_pct = 5;
+  int peer_erased_pct = 3;
+  int rebuilt_pass_pct = 80;
+  int peer_req_pct = 70;
+  int rbd_ready_pct = 60;
+  localparam int StrayPct = 2;
   int fail_bias = 0;
   int budget_mode = 0;
   int reset_request = 0;
@@ -556,8 +677,14 @@ module tb_seq #(
     end else if (from < 4 && left >= 7) begin
       requests[tag].tier  = 4;
       requests[tag].phase = PhReserve;
+    end else if (requests[tag].req.stripe_enable && cfg_model.rebuild_enable) begin
+      requests[tag].tier = 5;
+      requests[tag].phase = PhRbdReserve;
+      budget_at_rebuild[tag] = (RetryBudgetWidth + 1)'(requests[tag].budget_total -
+                                                        requests[tag].reads);
     end else begin
       if (from < 3) case_hits[CaseSkipToFail]++;
+      if (requests[tag].req.stripe_enable) case_hits[CaseStripeNoRebuild]++;
       requests[tag].phase = PhOutcomeWait;
       requests[tag].expect_status = StatusUncorrectable;
       requests[tag].expect_tier = TierFail;
@@ -587,6 +714,12 @@ module tb_seq #(
     if (read_done.valid && read_done.tag == tag_t'(tag)) return 1'b0;
     if (sweep.result_valid && sweep.result_tag == tag_t'(tag)) return 1'b0;
     if (start.valid && start.req.tag == tag_t'(tag)) return 1'b0;
+    if (peer.req_valid && peer.req_tag == tag_t'(tag)) return 1'b0;
+    for (int s = 0; s < RebuildSlots; s++) begin
+      if (rebuild_slots[s].held && rebuild_slots[s].tag == tag_t'(tag)) return 1'b0;
+    end
+    foreach (outcomes_owed[i]) if (outcomes_owed[i].tag == tag_t'(tag)) return 1'b0;
+    foreach (fails_owed[i]) if (fails_owed[i].tag == tag_t'(tag)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -594,6 +727,9 @@ module tb_seq #(
     if (kill.busy != '0 || fcmd_valid || job.valid || outcome.valid || read_alloc.valid) return 0;
     if (start.valid || read_done.valid || decode_result.valid || crc_result.valid) return 0;
     if (soft_reserve.valid || sweep.reserve_valid || sweep.result_valid) return 0;
+    if (rbd_reserve.valid || peer.req_valid) return 0;
+    if (outcomes_owed.size() != 0 || fails_owed.size() != 0) return 0;
+    for (int s = 0; s < RebuildSlots; s++) if (rebuild_slots[s].held) return 0;
     if (decode_pending.size() != 0 || crc_pending.size() != 0) return 0;
     if (history_expected.size() != 0) return 0;
     for (int tag = 0; tag < Tags; tag++) begin
@@ -628,6 +764,7 @@ module tb_seq #(
     req.cw_index = CwIndexWidth'(pick(4));
     req.page_type = PageTypeWidth'(pick(7));
     req.wl_group = WlGroupWidth'(pick(8));
+    req.stripe_index = stripe_t'(pick(StripeCount));
     mode = budget_mode == 0 ? pick(5) : budget_mode - 1;
 
     // a few sweeps at a time, and every other request climbs the table
@@ -655,6 +792,8 @@ module tb_seq #(
       end
       default: req.retry_budget = RetryBudgetWidth'(pick(64));
     endcase
+    req.stripe_enable = chance(stripe_pct) &&
+        (stripe_sweeps || entry_limit(int'(req.page_type)) > 0);
     return req;
   endfunction
 
@@ -670,9 +809,23 @@ module tb_seq #(
       ids[id].state = IdFree;
       ids[id].expect_discard = 1'b0;
     end
-    for (int b = 0; b < Buffers; b++) buffers[b].state = BufFree;
+    for (int b = 0; b < Buffers; b++) begin
+      buffers[b].state = BufFree;
+      buffers[b].peer  = 1'b0;
+    end
     for (int b = 0; b < SoftBuffers; b++) soft_units[b].held = 1'b0;
     for (int s = 0; s < Slots; s++) slots[s].held = 1'b0;
+    for (int s = 0; s < RebuildSlots; s++) begin
+      rebuild_slots[s].held = 1'b0;
+      rebuild_slots[s].peers.delete();
+      rebuild_slots[s].queue.delete();
+    end
+    for (int tag = 0; tag < Tags; tag++) peer_expect[tag].delete();
+    outcomes_owed.delete();
+    fails_owed.delete();
+    rbd_refused = '0;
+    late_outcome = '0;
+    peer_offer_stale = 1'b0;
     for (int die = 0; die < DieCount; die++) history_model[die] = '0;
     history_expected.delete();
     decode_pending.delete();
@@ -728,6 +881,8 @@ module tb_seq #(
       PhReserve: kill_hits[KillReserve]++;
       PhGather, PhFailing: kill_hits[KillGather]++;
       PhValley: kill_hits[KillValley]++;
+      PhRbdReserve: kill_hits[KillRbdReserve]++;
+      PhRebuild, PhRbdFailing: kill_hits[KillRebuild]++;
       default: ;
     endcase
   endtask
@@ -740,7 +895,8 @@ module tb_seq #(
       if (start.ready || read_done.ready || decode_result.ready || crc_result.ready ||
           outcome.valid || read_alloc.valid || read_alloc.discard_valid || job.valid || fcmd_valid ||
           read_alloc.discard_request_valid || soft_reserve.valid || soft_reserve.release_valid ||
-          sweep.reserve_valid || sweep.result_ready || sweep.release_valid || history.write_valid)
+          sweep.reserve_valid || sweep.result_ready || sweep.release_valid || history.write_valid ||
+          rbd_reserve.valid || peer.req_ready || peer.outcome_valid || events.events != '0)
         fail("handshake open during reset");
       clear_model();
 
@@ -752,6 +908,8 @@ module tb_seq #(
       decode_result.valid <= 1'b1;
       crc_result.valid <= 1'b1;
       sweep.result_valid <= 1'b1;
+      peer.req_valid <= 1'b1;
+      rbd_ready_roll <= 1'b1;
       kill.valid <= chance(50);
       read_alloc.ready <= 1'b1;
       soft_reserve.ready <= 1'b1;
@@ -772,6 +930,8 @@ module tb_seq #(
         decode_result.valid <= 1'b0;
         crc_result.valid <= 1'b0;
         sweep.result_valid <= 1'b0;
+        peer.req_valid <= 1'b0;
+        rbd_ready_roll <= 1'b0;
         kill.valid <= 1'b0;
         read_alloc.ready <= 1'b0;
         soft_reserve.ready <= 1'b0;
@@ -807,6 +967,9 @@ module tb_seq #(
         if (requests[tag].phase == PhOutcomeWait)
           requests[tag].decided_cycle = requests[tag].fault_cycle + DiscardLatency - 1;
       end
+      if (requests[tag].phase == PhRbdFailing &&
+          cycle >= requests[tag].fault_cycle + DiscardLatency)
+        rebuild_failed(tag);
       record_kill_coverage(tag);
       requests[tag].killed = 1'b1;
       requests[tag].kill_cycle = cycle;
@@ -837,6 +1000,25 @@ module tb_seq #(
     for (int s = 0; s < Slots; s++) begin
       if (slots[s].held && slots[s].tag == kill_tag_now && slots[s].gen == kill_gen_now)
         slots[s].held = 1'b0;
+    end
+
+    // The rebuild unit frees the slot on its own kill port. Events of the generation that
+    // stage 1 or 2 had not decided on owe nothing.
+    if (requests[tag].gen == kill_gen_now) peer_expect[tag].delete();
+    for (int s = 0; s < RebuildSlots; s++) begin
+      if (rebuild_slots[s].held && rebuild_slots[s].tag == kill_tag_now &&
+          rebuild_slots[s].gen == kill_gen_now && !rebuild_slots[s].ended)
+        end_rebuild(s, 1 + pick(4));
+    end
+    for (int i = outcomes_owed.size() - 1; i >= 0; i--) begin
+      if (outcomes_owed[i].tag == kill_tag_now && outcomes_owed[i].gen == kill_gen_now &&
+          outcomes_owed[i].due > cycle)
+        outcomes_owed.delete(i);
+    end
+    for (int i = fails_owed.size() - 1; i >= 0; i--) begin
+      if (fails_owed[i].tag == kill_tag_now && fails_owed[i].gen == kill_gen_now &&
+          fails_owed[i].due > cycle)
+        fails_owed.delete(i);
     end
   endtask
 
@@ -903,6 +1085,9 @@ module tb_seq #(
       ids[id].expect_discard = 1'b1;
       kill_hits[KillAllocCycle]++;
       checked = 1'b0;
+    end else if (read_alloc.tier == TierRebuild) begin
+      peer_alloc(tag, command);
+      command.read_id = read_id_t'(id);
     end else if (!live(
             tag, read_alloc.gen
         ) || !(requests[tag].phase == PhWaitRead ||
@@ -964,7 +1149,72 @@ module tb_seq #(
     ids[id].alloc_cycle = cycle;
     ids[id].expected = command;
     ids[id].checked = checked;
+    ids[id].peer = read_alloc.tier == TierRebuild;
     reads_total++;
+  endtask
+
+  // A peer read takes the next request the rebuild unit made for the tag, at the die and page
+  // address of the peer, and is not paid from the budget. A failed rebuild still sends a read
+  // granted up to its decision in stage 2.
+  task automatic peer_alloc(input int tag, output flash_cmd_t command);
+    peer_item_t item;
+    read_aux_t aux;
+    page_offsets_t page;
+    int page_type;
+    int flight;
+    command = '0;
+    if (!live(
+            tag, read_alloc.gen
+        ) || !(requests[tag].phase == PhRebuild || (requests[tag].phase == PhRbdFailing && cycle <
+                                                    requests[tag].fault_cycle + DiscardLatency)) ||
+            peer_expect[tag].size() == 0) begin
+      fail($sformatf(
+           "peer read allocated for tag %0d out of turn (phase %0d, %0d asked for)",
+           tag,
+           requests[tag].phase,
+           peer_expect[tag].size()
+           ));
+      return;
+    end
+    item = peer_expect[tag].pop_front();
+    page_type = int'(requests[tag].req.page_type);
+    aux = peer_aux(rebuild_slot_t'(requests[tag].slot), item.member);
+    if (read_alloc.kind != ReadKindHard || read_alloc.aux != aux)
+      fail($sformatf(
+           "tag %0d peer read kind %0d aux %h, expected member %0d aux %h",
+           tag,
+           read_alloc.kind,
+           read_alloc.aux,
+           item.member,
+           aux
+           ));
+    if (history.lookup_die != item.die)
+      fail($sformatf(
+           "tag %0d peer read looks up die %0d, peer die %0d", tag, history.lookup_die, item.die));
+    if (item.attempt == 0) begin
+      page = take(page_type, lookup_seen);
+    end else begin
+      page = table_model[8*page_type+int'(item.attempt)-1];
+      case_hits[CasePeerRetry]++;
+    end
+    flight = in_flight(tag);
+    if (flight >= InFlightCap)
+      fail($sformatf("tag %0d has %0d reads in flight at a peer read", tag, flight));
+    if (flight + 1 == InFlightCap) case_hits[CasePeerCapReached]++;
+    if (dut.u_issue.budgets[tag] != budget_at_rebuild[tag])
+      fail($sformatf(
+           "tag %0d budget %0d at a peer read, %0d when the rebuild began",
+           tag,
+           dut.u_issue.budgets[tag],
+           budget_at_rebuild[tag]
+           ));
+    if (budget_at_rebuild[tag] == 0) case_hits[CasePeerNoBudget]++;
+    command.die = item.die;
+    command.page_addr = item.page_addr;
+    command.cw_index = requests[tag].req.cw_index;
+    command.page_type = requests[tag].req.page_type;
+    command.offsets = place(page_type, page);
+    peer_reads_total++;
   endtask
 
   // releases of a failed tier, or of a grant that met its kill
@@ -1056,11 +1306,26 @@ module tb_seq #(
         end else begin
           next_rung(tag);
         end
+      end else if (live(tag, read_alloc.discard_gen) && requests[tag].phase == PhRbdFailing) begin
+        if (cycle != requests[tag].fault_cycle + DiscardLatency)
+          fail($sformatf(
+               "tag %0d discard request %0d cycles after its failed rebuild",
+               tag,
+               cycle - requests[tag].fault_cycle
+               ));
+        rebuild_failed(tag);
       end else if (!(requests[tag].killed && requests[tag].gen == read_alloc.discard_gen)) begin
         fail($sformatf("discard request for tag %0d that has no failed tier", tag));
       end
     end
     for (int t = 0; t < Tags; t++) begin
+      if (live(
+              t, requests[t].gen
+          ) && requests[t].phase == PhRbdFailing &&
+              cycle > requests[t].fault_cycle + DiscardLatency) begin
+        fail($sformatf("tag %0d failed rebuild never discarded", t));
+        rebuild_failed(t);
+      end
       if (live(
               t, requests[t].gen
           ) && requests[t].phase == PhFailing &&
@@ -1071,7 +1336,490 @@ module tb_seq #(
     end
   endtask
 
+
+  // model of the rebuild unit
+  function automatic bit peer_current(input int tag, input gen_t gen, input peer_mark_t mark);
+    return live(tag, gen) && requests[tag].phase == PhRebuild &&
+        requests[tag].slot == int'(mark.slot);
+  endfunction
+
+  task automatic owe_outcome(input int tag, input peer_mark_t mark, input logic erased);
+    owed_t owed;
+    owed.tag = tag_t'(tag);
+    owed.gen = requests[tag].gen;
+    owed.slot = mark.slot;
+    owed.member = mark.member;
+    owed.erased = erased;
+    owed.due = cycle + DecisionLatency;
+    outcomes_owed.push_back(owed);
+  endtask
+
+  task automatic owe_fail(input int tag);
+    owed_t owed;
+    owed = '{default: '0};
+    owed.tag = tag_t'(tag);
+    owed.gen = requests[tag].gen;
+    owed.due = cycle + DecisionLatency;
+    fails_owed.push_back(owed);
+  endtask
+
+  // stage 2 decided the failed rebuild a cycle before its discard request
+  task automatic rebuild_failed(input int tag);
+    requests[tag].phase = PhOutcomeWait;
+    requests[tag].expect_status = StatusUncorrectable;
+    requests[tag].expect_tier = TierFail;
+    requests[tag].decided_cycle = requests[tag].fault_cycle + DiscardLatency - 1;
+    peer_expect[tag].delete();
+  endtask
+
+  // The slot stays held for a few cycles after the rebuild ends, as the rebuild unit frees it
+  // once no transfer into it is in progress.
+  task automatic end_rebuild(input int s, input int delay);
+    rebuild_slots[s].ended = 1'b1;
+    rebuild_slots[s].queue.delete();
+    rebuild_slots[s].free_due = cycle + delay;
+  endtask
+
+  // the rebuild fails, and the end of the rebuild goes ahead of any read still queued
+  task automatic fail_rebuild(input int s);
+    peer_item_t item;
+    item = '0;
+    item.fail = 1'b1;
+    item.slot = rebuild_slot_t'(s);
+    rebuild_slots[s].queue.delete();
+    rebuild_slots[s].queue.push_back(item);
+  endtask
+
+  task automatic queue_peer_read(input int s, input int index);
+    peer_item_t item;
+    item = '0;
+    item.slot = rebuild_slot_t'(s);
+    item.member = rebuild_slots[s].peers[index].member;
+    item.die = rebuild_slots[s].peers[index].die;
+    item.page_addr = rebuild_slots[s].peers[index].page_addr;
+    item.attempt = RetryEntryWidth'(rebuild_slots[s].peers[index].attempt);
+    rebuild_slots[s].queue.push_back(item);
+  endtask
+
+  function automatic int peer_index(input int s, input member_t member);
+    foreach (rebuild_slots[s].peers[i]) if (rebuild_slots[s].peers[i].member == member) return i;
+    return -1;
+  endfunction
+
+  // A peer that passed its CRC is accumulated. After the last one the rebuilt word goes to the
+  // output unit, and its verdict comes back without a peer mark.
+  task automatic peer_member_done(input int s, input member_t member);
+    int index;
+    index = peer_index(s, member);
+    if (index < 0 || rebuild_slots[s].ended || rebuild_slots[s].peers[index].done) return;
+    rebuild_slots[s].peers[index].done = 1'b1;
+    rebuild_slots[s].outstanding--;
+    rebuild_slots[s].peers_done++;
+    if (rebuild_slots[s].peers_done == rebuild_slots[s].peers.size()) begin
+      result_t result;
+      result.tag = rebuild_slots[s].tag;
+      result.gen = rebuild_slots[s].gen;
+      result.soft_job = 1'b0;
+      result.peer = '0;
+      result.pass = chance(rebuilt_pass_pct);
+      result.due = cycle + 4 + pick(30);
+      crc_pending.push_back(result);
+      end_rebuild(s, int'(result.due - cycle));
+    end
+  endtask
+
+  // a peer outcome as the rebuild unit takes it
+  task automatic peer_outcome_taken();
+    int s;
+    int index;
+    s = int'(peer.outcome_slot);
+    if (!rebuild_slots[s].held || rebuild_slots[s].ended ||
+        rebuild_slots[s].tag != peer.outcome_tag || rebuild_slots[s].gen != peer.outcome_gen)
+      return;
+    index = peer_index(s, peer.outcome_member);
+    if (index < 0) return;
+    rebuild_slots[s].outstanding--;
+    if (peer.outcome_erased) begin
+      fail_rebuild(s);
+    end else if (rebuild_slots[s].peers[index].attempt + 1 >= rebuild_slots[s].attempts_max) begin
+      case_hits[CasePeersExhausted]++;
+      fail_rebuild(s);
+    end else begin
+      rebuild_slots[s].peers[index].attempt++;
+      queue_peer_read(s, index);
+    end
+  endtask
+
+  // a slot taken: members in order, one of them lost, each at attempt 0
+  task automatic observe_rebuild_reserve();
+    int s;
+    int tag;
+    int peers;
+    int lost;
+    int page_type;
+    int retries;
+    if (rbd_reserve.valid && !rbd_reserve.ready) rbd_refused[rbd_reserve.tag] = 1'b1;
+    if (!(rbd_reserve.valid && rbd_reserve.ready)) return;
+    s   = int'(rbd_reserve.grant);
+    tag = int'(rbd_reserve.tag);
+    if (rebuild_slots[s].held) fail($sformatf("rebuild slot %0d granted while held", s));
+    if (!live(tag, rbd_reserve.gen) || requests[tag].phase != PhRbdReserve) begin
+      fail($sformatf(
+           "rebuild slot reserved for tag %0d out of turn (phase %0d)", tag, requests[tag].phase));
+      return;
+    end
+    if (rbd_reserve.die != requests[tag].req.die ||
+        rbd_reserve.page_addr != requests[tag].req.page_addr ||
+        rbd_reserve.page_type != requests[tag].req.page_type ||
+        rbd_reserve.stripe_index != requests[tag].req.stripe_index)
+      fail($sformatf(
+           "tag %0d reservation die %0d page %h type %0d stripe %0d, expected %0d %h %0d %0d",
+           tag,
+           rbd_reserve.die,
+           rbd_reserve.page_addr,
+           rbd_reserve.page_type,
+           rbd_reserve.stripe_index,
+           requests[tag].req.die,
+           requests[tag].req.page_addr,
+           requests[tag].req.page_type,
+           requests[tag].req.stripe_index
+           ));
+    if (rbd_refused[tag]) case_hits[CaseRbdRefused]++;
+    rbd_refused[tag] = 1'b0;
+    requests[tag].phase = PhRebuild;
+    requests[tag].slot = s;
+    rebuilds_total++;
+
+    page_type = int'(requests[tag].req.page_type);
+    retries = int'(cfg_model.peer_retries) > 8 ? 8 : int'(cfg_model.peer_retries);
+    rebuild_slots[s].held = 1'b1;
+    rebuild_slots[s].ended = 1'b0;
+    rebuild_slots[s].tag = rbd_reserve.tag;
+    rebuild_slots[s].gen = rbd_reserve.gen;
+    rebuild_slots[s].attempts_max = 1 +
+        (retries < entry_limit(page_type) ? retries : entry_limit(page_type));
+    rebuild_slots[s].outstanding = 0;
+    rebuild_slots[s].peers_done = 0;
+    rebuild_slots[s].peers.delete();
+    rebuild_slots[s].queue.delete();
+    peers = 1 + pick(members_most);
+    lost  = pick(peers + 1);
+    for (int member = 0; member <= peers; member++) begin
+      rebuild_slots[s].member_die[member]  = DieWidth'(next_random());
+      rebuild_slots[s].member_page[member] = PageAddrWidth'(next_random());
+      if (member != lost) begin
+        peer_member_t entry;
+        entry.member = member_t'(member);
+        entry.die = rebuild_slots[s].member_die[member];
+        entry.page_addr = rebuild_slots[s].member_page[member];
+        entry.attempt = 0;
+        entry.done = 1'b0;
+        rebuild_slots[s].peers.push_back(entry);
+      end
+    end
+    // A stripe mismatch is found at the grant, or as a second lost member after some of the
+    // peer reads.
+    if (chance(mismatch_pct)) begin
+      case_hits[CaseMismatchAtGrant]++;
+      fail_rebuild(s);
+    end else begin
+      int reads_before_mismatch;
+      reads_before_mismatch = chance(mismatch_pct) ? 1 + pick(peers) : -1;
+      foreach (rebuild_slots[s].peers[i]) begin
+        queue_peer_read(s, i);
+        if (i + 1 == reads_before_mismatch) begin
+          peer_item_t item;
+          item = '0;
+          item.fail = 1'b1;
+          item.slot = rebuild_slot_t'(s);
+          rebuild_slots[s].queue.push_back(item);
+          case_hits[CaseLateMismatch]++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // a peer read done of the rebuild: a hard job for a good burst, else an outcome
+  task automatic peer_read_done(input int tag, input int id, input int b);
+    peer_mark_t mark;
+    mark.valid  = 1'b1;
+    mark.slot   = rebuild_slot_t'(requests[tag].slot);
+    mark.member = aux_member(read_done.aux);
+    if (int'(read_done.aux.unit) != requests[tag].slot)
+      fail($sformatf(
+           "tag %0d peer read done of slot %0d, holds %0d",
+           tag,
+           read_done.aux.unit,
+           requests[tag].slot
+           ));
+    case (read_done.result)
+      ReadClean, ReadErrors: begin
+        buffers[b].peer = 1'b1;
+        buffers[b].peer_op = read_done.result == ReadClean ? JobBypass : JobHard;
+        buffers[b].peer_mark = mark;
+        buffers[b].peer_seed = {
+          1'b1, ids[id].expected.page_addr, ids[id].expected.die, requests[tag].req.cw_index
+        };
+      end
+      ReadErased: begin
+        owe_outcome(tag, mark, 1'b1);
+        case_hits[CasePeerErased]++;
+      end
+      default: begin
+        owe_outcome(tag, mark, 1'b0);
+        case_hits[CasePeerFault]++;
+      end
+    endcase
+  endtask
+
+  // A hard job of a peer, with the peer's mark and seed. A job queued before its rebuild
+  // failed is still sent, and the rebuild unit drops the word.
+  task automatic peer_job(input int tag, input int b);
+    result_t result;
+    if (requests[tag].gen == job.job.gen && !requests[tag].killed) begin
+      if (!buffers[b].peer || job.job.op != buffers[b].peer_op ||
+          job.job.peer != buffers[b].peer_mark)
+        fail($sformatf(
+             "tag %0d peer job op %0d mark %h on buffer %0d, expected %0d op %0d mark %h",
+             tag,
+             job.job.op,
+             job.job.peer,
+             b,
+             buffers[b].peer,
+             buffers[b].peer_op,
+             buffers[b].peer_mark
+             ));
+    end else if (requests[tag].killed && requests[tag].gen == job.job.gen) begin
+      if (buffers[b].handover_cycle >= requests[tag].kill_cycle ||
+          job_first_offer > requests[tag].kill_cycle || cycle > requests[tag].kill_cycle)
+        fail($sformatf("tag %0d peer job sent after its kill", tag));
+    end else begin
+      fail($sformatf("tag %0d peer job for a finished request", tag));
+    end
+    if (job.job.seed != buffers[b].peer_seed || job.job.page_type != requests[tag].req.page_type ||
+        job.job.wl_group != requests[tag].req.wl_group || job.job.depth != DepthHard ||
+        int'(job.job.iter_limit) != clamp_iter(
+            int'(cfg_model.iter_hard)
+        ))
+      fail($sformatf(
+           "peer job fields of tag %0d: seed %h, expected %h",
+           tag,
+           job.job.seed,
+           buffers[b].peer_seed
+           ));
+    buffers[b].state = BufAtSched;
+    buffers[b].free_due = cycle + 5 + pick(30);
+    buffers[b].peer = 1'b0;
+    result.tag = job.job.tag;
+    result.gen = job.job.gen;
+    result.soft_job = 1'b0;
+    result.peer = job.job.peer;
+    if (job.job.op == JobHard) begin
+      result.pass = chance(hard_pass_pct + 30 - fail_bias / 2);
+      result.due  = cycle + 3 + pick(40);
+      decode_pending.push_back(result);
+    end else begin
+      result.pass = chance(85);
+      result.due  = cycle + 8 + pick(40);
+      crc_pending.push_back(result);
+    end
+  endtask
+
+  // Peer requests taken by the sequencer, its peer outcomes and its rebuild failure pulses,
+  // each matched against what the model owes in that cycle.
+  task automatic observe_peer_channel();
+    if (peer.req_valid && peer.req_ready) begin
+      int tag;
+      peer_item_t item;
+      peer_mark_t mark;
+      tag = int'(peer.req_tag);
+      item.fail = peer.req_fail;
+      item.slot = peer.req_slot;
+      item.member = peer.req_member;
+      item.die = peer.req_die;
+      item.page_addr = peer.req_page_addr;
+      item.attempt = peer.req_attempt;
+      peer_requests_total++;
+      if (start.valid && !start.ready && flood_on) begin
+        peer_beside_start++;
+        case_hits[CasePeerBesideStart]++;
+      end
+      if (sweep.result_valid && !sweep.result_ready && result_flood_on) peer_beside_result++;
+      mark = '0;
+      mark.slot = item.slot;
+      if (peer_offer_stray) begin
+        case_hits[CaseStrayPeerDropped]++;
+      end else if (peer_offer_stale || rebuild_slots[item.slot].ended ||
+                   !rebuild_slots[item.slot].held ||
+          rebuild_slots[item.slot].tag != peer.req_tag ||
+          rebuild_slots[item.slot].gen != peer.req_gen) begin
+        // offered by an owner that has ended since
+        case_hits[CaseStalePeerDropped]++;
+      end else if (peer_current(tag, peer.req_gen, mark)) begin
+        if (item.fail) begin
+          requests[tag].phase = PhRbdFailing;
+          requests[tag].fault_cycle = cycle;
+          owe_fail(tag);
+          end_rebuild(int'(item.slot), 1 + pick(3));
+        end else begin
+          peer_expect[tag].push_back(item);
+          rebuild_slots[item.slot].outstanding++;
+          if (rebuild_slots[item.slot].outstanding > most_peers_outstanding)
+            most_peers_outstanding = rebuild_slots[item.slot].outstanding;
+        end
+      end else begin
+        fail($sformatf("peer request of tag %0d taken for a request not in its rebuild", tag));
+      end
+      peer.req_valid <= 1'b0;
+    end
+
+    if (peer.outcome_valid) begin
+      int found;
+      found = -1;
+      peer_outcomes_seen++;
+      foreach (outcomes_owed[i]) begin
+        owed_t owed;
+        owed = outcomes_owed[i];
+        if (found < 0 && owed.due == cycle && owed.tag == peer.outcome_tag &&
+            owed.gen == peer.outcome_gen && owed.slot == peer.outcome_slot &&
+            owed.member == peer.outcome_member && owed.erased == peer.outcome_erased)
+          found = i;
+      end
+      if (found < 0)
+        fail($sformatf(
+             "peer outcome tag %0d gen %0d slot %0d member %0d erased %0d not owed",
+             peer.outcome_tag,
+             peer.outcome_gen,
+             peer.outcome_slot,
+             peer.outcome_member,
+             peer.outcome_erased
+             ));
+      else outcomes_owed.delete(found);
+      peer_outcome_taken();
+    end
+    foreach (outcomes_owed[i]) begin
+      if (outcomes_owed[i].due < cycle) begin
+        fail($sformatf(
+             "peer outcome of tag %0d member %0d missing",
+             outcomes_owed[i].tag,
+             outcomes_owed[i].member
+             ));
+        outcomes_owed.delete(i);
+        break;
+      end
+    end
+
+    if (events.events.rebuild_fail) begin
+      int found;
+      found = -1;
+      rebuild_fails_seen++;
+      foreach (fails_owed[i]) if (found < 0 && fails_owed[i].due == cycle) found = i;
+      if (found < 0) fail("rebuild failure pulse not owed");
+      else fails_owed.delete(found);
+    end
+    foreach (fails_owed[i]) begin
+      if (fails_owed[i].due < cycle) begin
+        fail($sformatf("rebuild failure pulse of tag %0d missing", fails_owed[i].tag));
+        fails_owed.delete(i);
+        break;
+      end
+    end
+    begin
+      events_t others;
+      others = events.events;
+      others.rebuild_fail = 1'b0;
+      if (others != '0) fail($sformatf("event %h other than a rebuild failure", events.events));
+    end
+
+    for (int s = 0; s < RebuildSlots; s++) begin
+      if (rebuild_slots[s].held && rebuild_slots[s].ended && cycle >= rebuild_slots[s].free_due)
+        rebuild_slots[s].held = 1'b0;
+    end
+  endtask
+
+  // A request that names a live request outside its rebuild, or the other slot, must be taken
+  // and dropped. Requests waiting for a slot are left alone, since a request never comes in the
+  // cycle of its own grant.
+  task automatic offer_stray();
+    int tag;
+    peer_item_t item;
+    tag = pick(Tags);
+    if (!live(tag, requests[tag].gen) || requests[tag].phase == PhRbdReserve) return;
+    if (peer.req_valid && !peer.req_ready) return;
+    item = '0;
+    item.fail = chance(30);
+    item.slot = requests[tag].phase == PhRebuild ? rebuild_slot_t'(1 - requests[tag].slot) :
+        rebuild_slot_t'(pick(RebuildSlots));
+    item.member = member_t'(pick(MembersMax));
+    item.die = DieWidth'(next_random());
+    item.page_addr = PageAddrWidth'(next_random());
+    item.attempt = RetryEntryWidth'(pick(RetryEntriesMax + 1));
+    peer.req_valid <= 1'b1;
+    peer.req_fail <= item.fail;
+    peer.req_tag <= tag_t'(tag);
+    peer.req_gen <= requests[tag].gen;
+    peer.req_slot <= item.slot;
+    peer.req_member <= item.member;
+    peer.req_die <= item.die;
+    peer.req_page_addr <= item.page_addr;
+    peer.req_attempt <= item.attempt;
+    peer_offer_stray = 1'b1;
+  endtask
+
+  // The rebuild unit offers one request at a time, the slots in turn, a read only while fewer
+  // than eight of its slot are outstanding. A request whose owner has ended stays on offer now
+  // and then, and the sequencer must take and drop it.
+  task automatic drive_peer();
+    int free_slot;
+    peer.lookup_die <= rebuild_slots[peer.lookup_slot].member_die[peer.lookup_member];
+    peer.lookup_page_addr <= rebuild_slots[peer.lookup_slot].member_page[peer.lookup_member];
+
+    if (peer.req_valid && !peer.req_ready && peer_offer_stray) begin
+      // withdrawn before its request can take a slot
+      if (requests[peer.req_tag].phase == PhRbdReserve) peer.req_valid <= 1'b0;
+    end else if (peer.req_valid && !peer.req_ready) begin
+      if (!peer_offer_stale && rebuild_slots[peer_offer_slot].ended) begin
+        if (chance(50)) peer_offer_stale = 1'b1;
+        else peer.req_valid <= 1'b0;
+      end
+    end else if (cfg_model.rebuild_enable && chance(StrayPct)) begin
+      offer_stray();
+    end else if (chance(peer_req_pct)) begin
+      for (int offset = 0; offset < RebuildSlots; offset++) begin
+        int s;
+        s = (peer_pointer + offset) % RebuildSlots;
+        if (rebuild_slots[s].held && !rebuild_slots[s].ended && rebuild_slots[s].queue.size() > 0 &&
+            (rebuild_slots[s].queue[0].fail ||
+             rebuild_slots[s].outstanding < PeerOutstandingCap)) begin
+          peer_item_t item;
+          item = rebuild_slots[s].queue.pop_front();
+          peer.req_valid <= 1'b1;
+          peer.req_fail <= item.fail;
+          peer.req_tag <= rebuild_slots[s].tag;
+          peer.req_gen <= rebuild_slots[s].gen;
+          peer.req_slot <= item.slot;
+          peer.req_member <= item.member;
+          peer.req_die <= item.die;
+          peer.req_page_addr <= item.page_addr;
+          peer.req_attempt <= item.attempt;
+          peer_offer_slot = s;
+          peer_offer_stale = 1'b0;
+          peer_offer_stray = 1'b0;
+          peer_pointer = s + 1;
+          break;
+        end
+      end
+    end
+
+    free_slot = -1;
+    for (int s = RebuildSlots - 1; s >= 0; s--) if (!rebuild_slots[s].held) free_slot = s;
+    rbd_ready_roll <= free_slot >= 0 && chance(rbd_ready_pct);
+    rbd_reserve.grant <= rebuild_slot_t'(free_slot < 0 ? 0 : free_slot);
+  endtask
+
   task automatic observe_reservations();
+    observe_rebuild_reserve();
     if (soft_reserve.valid && !soft_reserve.ready) soft_refused[soft_reserve.tag] = 1'b1;
     if (sweep.reserve_valid && !sweep.reserve_ready) sweep_refused[sweep.reserve_tag] = 1'b1;
 
@@ -1183,6 +1931,7 @@ module tb_seq #(
       if (read_done.result == ReadClean || read_done.result == ReadErrors) begin
         buffers[b].state = BufAtSeq;
         buffers[b].handover_cycle = cycle;
+        buffers[b].peer = 1'b0;
       end
       if (live(tag, read_done.gen) && requests[tag].phase == PhReadIssued) begin
         case (read_done.result)
@@ -1204,6 +1953,10 @@ module tb_seq #(
           end
           default: next_rung(tag);
         endcase
+      end else if (ids[id].peer && live(
+              tag, read_done.gen
+          ) && requests[tag].phase == PhRebuild && !ids[id].discard) begin
+        peer_read_done(tag, id, b);
       end
     end else if (live(
             tag, read_done.gen
@@ -1274,6 +2027,7 @@ module tb_seq #(
         result.tag = job.job.tag;
         result.gen = job.job.gen;
         result.soft_job = 1'b1;
+        result.peer = '0;
         result.pass = chance(soft_pass_pct);
         result.due = cycle + 10 + pick(60);
         decode_pending.push_back(result);
@@ -1287,10 +2041,13 @@ module tb_seq #(
       if (job.job.op == JobRelease) begin
         if (live(
                 tag, job.job.gen
-            ) && requests[tag].phase == PhWaitJob && requests[tag].expect_buf == b)
+            ) && ((requests[tag].phase == PhWaitJob && requests[tag].expect_buf == b) ||
+                  buffers[b].peer))
           fail($sformatf("tag %0d released a buffer it should decode", tag));
         buffers[b].state = BufAtSched;
         buffers[b].free_due = cycle + 1 + pick(4);
+      end else if (job.job.peer.valid || buffers[b].peer) begin
+        peer_job(tag, b);
       end else begin
         if (live(tag, job.job.gen)) begin
           if (requests[tag].phase != PhWaitJob || requests[tag].expect_op != job.job.op ||
@@ -1312,7 +2069,7 @@ module tb_seq #(
             job.job.wl_group != requests[tag].req.wl_group || job.job.depth != DepthHard ||
             int'(job.job.iter_limit) != clamp_iter(
                 int'(cfg_model.iter_hard)
-            ))
+            ) || job.job.peer != '0)
           fail($sformatf("job fields of tag %0d", tag));
         buffers[b].state = BufAtSched;
         buffers[b].free_due = cycle + 5 + pick(30);
@@ -1321,6 +2078,7 @@ module tb_seq #(
           result.tag = job.job.tag;
           result.gen = job.job.gen;
           result.soft_job = 1'b0;
+          result.peer = '0;
           if (job.job.op == JobHard) begin
             result.pass = chance(hard_pass_pct - fail_bias / 2);
             result.due  = cycle + 3 + pick(40);
@@ -1342,7 +2100,7 @@ module tb_seq #(
     ok_total++;
     ok_by_tier[requests[tag].tier]++;
     case_hits[CaseOkHard+requests[tag].tier]++;
-    if (EnableTracker && requests[tag].tier > 0) begin
+    if (EnableTracker && requests[tag].tier > 0 && requests[tag].tier < 5) begin
       history_write_t expected;
       page_type = int'(requests[tag].req.page_type);
       expected.die = requests[tag].req.die;
@@ -1362,7 +2120,14 @@ module tb_seq #(
       int tag;
       tag = int'(decode_result.tag);
       requests[tag].last_event_cycle = cycle;
-      if (live(tag, decode_result.gen) && requests[tag].phase == PhDecoding) begin
+      if (decode_result.peer.valid) begin
+        if (peer_current(
+                tag, decode_result.gen, decode_result.peer
+            ) && !decode_result.success) begin
+          owe_outcome(tag, decode_result.peer, 1'b0);
+          case_hits[CasePeerDecodeFail]++;
+        end
+      end else if (live(tag, decode_result.gen) && requests[tag].phase == PhDecoding) begin
         if (decode_result.success) begin
           requests[tag].phase = PhCrcWait;
         end else begin
@@ -1376,12 +2141,33 @@ module tb_seq #(
       int tag;
       tag = int'(crc_result.tag);
       requests[tag].last_event_cycle = cycle;
-      if (live(
+      if (crc_result.peer.valid) begin
+        if (peer_current(tag, crc_result.gen, crc_result.peer)) begin
+          if (crc_result.pass) begin
+            peer_member_done(int'(crc_result.peer.slot), crc_result.peer.member);
+          end else begin
+            owe_outcome(tag, crc_result.peer, 1'b0);
+            case_hits[CasePeerCrcFail]++;
+          end
+        end
+      end else if (live(
               tag, crc_result.gen
           ) && (requests[tag].phase == PhCrcWait || requests[tag].phase == PhDecoding)) begin
         if (requests[tag].phase == PhDecoding) crc_first++;
         if (crc_result.pass) request_ok(tag);
         else next_rung(tag);
+      end else if (live(tag, crc_result.gen) && requests[tag].phase == PhRebuild) begin
+        // the verdict of the rebuilt word
+        if (crc_result.pass) begin
+          request_ok(tag);
+        end else begin
+          case_hits[CaseRebuiltCrcFail]++;
+          owe_fail(tag);
+          requests[tag].phase = PhOutcomeWait;
+          requests[tag].expect_status = StatusUncorrectable;
+          requests[tag].expect_tier = TierFail;
+          requests[tag].decided_cycle = cycle;
+        end
       end
       crc_result.valid <= 1'b0;
     end
@@ -1435,6 +2221,8 @@ module tb_seq #(
                requests[tag].kill_cycle
                ));
         requests[tag].phase = PhDone;
+      end else if (late_outcome[tag] && late_outcome_gen[tag] == outcome.gen) begin
+        late_outcome[tag] = 1'b0;
       end else begin
         fail($sformatf("tag %0d outcome for no request", tag));
       end
@@ -1583,6 +2371,7 @@ module tb_seq #(
     else if (decode_result.valid && decode_result.ready) stage1_seen_tag = decode_result.tag;
     else if (crc_result.valid && crc_result.ready) stage1_seen_tag = crc_result.tag;
     else if (sweep.result_valid && sweep.result_ready) stage1_seen_tag = sweep.result_tag;
+    else if (peer.req_valid && peer.req_ready) stage1_seen_tag = peer.req_tag;
     else stage1_seen = 1'b0;
   endtask
 
@@ -1630,6 +2419,7 @@ module tb_seq #(
     // a kill applies before the transfers of its own cycle
     observe_kill();
     observe_history();
+    observe_peer_channel();
 
     // discard of a read granted in its kill cycle
     if (read_alloc.discard_valid) begin
@@ -1650,6 +2440,13 @@ module tb_seq #(
     if (start.valid && start.ready) begin
       int tag;
       tag = int'(start.req.tag);
+      // The context manager takes every outcome at once and matches its generation, so a
+      // tag can start again while the outcome of its killed request still waits here.
+      if (requests[tag].started && requests[tag].killed && requests[tag].phase == PhOutcomeWait &&
+          requests[tag].decided_cycle < requests[tag].kill_cycle) begin
+        late_outcome[tag] = 1'b1;
+        late_outcome_gen[tag] = requests[tag].gen;
+      end
       requests[tag].started = 1'b1;
       requests[tag].killed = 1'b0;
       requests[tag].gen = start.req.gen;
@@ -1718,8 +2515,12 @@ module tb_seq #(
     if (!read_done.valid || (read_done.valid && read_done.ready)) begin
       int chosen;
       chosen = -1;
+      // The lowest read ID first, and while rebuilds run the burst due first, because their
+      // peer reads queue up enough bursts to starve the highest IDs.
       for (int id = 0; id < ReadIds; id++) begin
-        if (chosen < 0 && ids[id].state == IdSent && cycle >= ids[id].due) chosen = id;
+        if (ids[id].state == IdSent && cycle >= ids[id].due &&
+            (chosen < 0 || (cfg_model.rebuild_enable && ids[id].due < ids[chosen].due)))
+          chosen = id;
       end
       if (chosen >= 0) begin
         int tag;
@@ -1732,6 +2533,12 @@ module tb_seq #(
         send = 1'b1;
         if (ids[chosen].kind == ReadKindHard && (flood_on || result_flood_on)) begin
           result = roll < 50 ? ReadFault : ReadBadLength;
+        end else if (ids[chosen].peer) begin
+          if (roll < 35) result = ReadClean;
+          else if (roll < 80) result = ReadErrors;
+          else if (roll < 80 + peer_erased_pct) result = ReadErased;
+          else if (roll < 90 + peer_erased_pct / 2) result = ReadFault;
+          else result = ReadBadLength;
         end else if (ids[chosen].kind == ReadKindHard) begin
           if (roll < 15 - fail_bias / 8) result = ReadClean;
           else if (roll < 60) result = ReadErrors;
@@ -1801,6 +2608,7 @@ module tb_seq #(
 
     drive_results();
     drive_kill(offer_kill, offer_tag, offer_gen);
+    drive_peer();
   endtask
 
   task automatic drive_results();
@@ -1814,6 +2622,7 @@ module tb_seq #(
           decode_result.gen <= decode_pending[i].gen;
           decode_result.success <= decode_pending[i].pass;
           decode_result.soft_job <= decode_pending[i].soft_job;
+          decode_result.peer <= decode_pending[i].peer;
           decode_result.iterations <= IterWidth'(1 + pick(20));
           // the output unit reports the crc of a success, sometimes before the decode result is taken
           if (decode_pending[i].pass) begin
@@ -1837,6 +2646,7 @@ module tb_seq #(
           crc_result.tag   <= crc_pending[i].tag;
           crc_result.gen   <= crc_pending[i].gen;
           crc_result.pass  <= crc_pending[i].pass;
+          crc_result.peer  <= crc_pending[i].peer;
           crc_pending.delete(i);
           break;
         end
@@ -1893,11 +2703,22 @@ module tb_seq #(
       kill.tag   <= read_alloc.tag;
       kill.gen   <= read_alloc.gen;
       alloc_kill = 1'b1;
-    end else if (killing && (soft_reserve.valid || sweep.reserve_valid) && chance(4)) begin
+    end else if (killing && (soft_reserve.valid || sweep.reserve_valid || rbd_reserve.valid) &&
+                 chance(
+            4
+        )) begin
       // a reservation meets its kill, granted or not
       kill.valid <= 1'b1;
-      kill.tag   <= soft_reserve.valid ? soft_reserve.tag : sweep.reserve_tag;
-      kill.gen   <= soft_reserve.valid ? soft_reserve.gen : sweep.reserve_gen;
+      if (soft_reserve.valid) begin
+        kill.tag <= soft_reserve.tag;
+        kill.gen <= soft_reserve.gen;
+      end else if (sweep.reserve_valid) begin
+        kill.tag <= sweep.reserve_tag;
+        kill.gen <= sweep.reserve_gen;
+      end else begin
+        kill.tag <= rbd_reserve.tag;
+        kill.gen <= rbd_reserve.gen;
+      end
     end else if (killing && job.valid && !job.ready && job.job.op != JobRelease && live(
             int'(job.job.tag), job.job.gen
         ) && chance(
@@ -1907,6 +2728,15 @@ module tb_seq #(
       kill.valid <= 1'b1;
       kill.tag   <= job.job.tag;
       kill.gen   <= job.job.gen;
+    end else if (killing && peer.req_valid && !peer.req_fail && live(
+            int'(peer.req_tag), peer.req_gen
+        ) && chance(
+            2
+        )) begin
+      // the owner of the peer request on offer ends
+      kill.valid <= 1'b1;
+      kill.tag   <= peer.req_tag;
+      kill.gen   <= peer.req_gen;
     end else if (killing && chance(3)) begin
       // kill a request in a phase of the sweep or soft tiers, the short ones first
       int chosen;
@@ -1923,7 +2753,8 @@ module tb_seq #(
         tag = pick(Tags);
         if (live(
                 tag, requests[tag].gen
-            ) && (requests[tag].phase == PhReserve || requests[tag].phase == PhGather))
+            ) && (requests[tag].phase == PhReserve || requests[tag].phase == PhGather ||
+                  requests[tag].phase == PhRbdReserve || requests[tag].phase == PhRebuild))
           chosen = tag;
       end
       if (chosen >= 0) begin
@@ -2051,6 +2882,14 @@ module tb_seq #(
     config_bus.cfg <= cfg_model;
   endtask
 
+  // rebuild tier: enable, peer retries and the share of commands that name a stripe
+  task automatic set_rebuild(input bit enable, input int retries, input int stripes);
+    cfg_model.rebuild_enable = enable;
+    cfg_model.peer_retries = PeerRetryWidth'(retries);
+    stripe_pct = stripes;
+    config_bus.cfg <= cfg_model;
+  endtask
+
   // offsets the tracker kept from earlier traffic, random in every die
   task automatic history_fill();
     for (int die = 0; die < DieCount; die++) begin
@@ -2125,6 +2964,76 @@ module tb_seq #(
     @(posedge clk);
   endtask
 
+  // Every hard read fails, so that each request climbs all eight retry entries. The given share
+  // of requests goes on to a rebuild of up to four peers, whose reads fail too, so that their
+  // peer requests meet the waiting starts.
+  task automatic start_flood(input string label, input int stripes);
+    int entries[7];
+    int beside_before;
+    entries = '{8, 8, 8, 8, 8, 8, 8};
+    set_config(entries, 12, 3, 4, 4, 2);
+    set_rebuild(stripes > 0, 2, stripes);
+    members_most  = 4;
+    peer_req_pct  = 100;
+    rbd_ready_pct = 100;
+    set_readiness(100, 100, 100, 100, 70);
+    flash_latency = 3;
+    start_track = '{offered_at: -1, default: 0};
+    beside_before = peer_beside_start;
+    flood_on = 1'b1;
+    run_phase(label, 300, 6, 0);
+    flood_on = 1'b0;
+    set_readiness(80, 75, 80, 80, 70);
+    flash_latency = 60;
+    peer_req_pct  = 70;
+    rbd_ready_pct = 60;
+    members_most  = 6;
+    $display(
+        "  %0d starts beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles, %0d peer requests taken while a start waited",
+        start_track.taken, start_track.claims, start_track.cycles, start_track.held,
+        start_track.wait_longest, peer_beside_start - beside_before);
+    if (start_track.held < 20) fail("too few starts waited for the record hold");
+    if (stripes > 0 && peer_beside_start - beside_before < 20)
+      fail("too few peer requests taken while a start waited");
+  endtask
+
+  // Sweep results of two tags at a time beside the table retries of all the others, so that
+  // results wait for the record hold. Kills are left out, because they would end most sweeps
+  // before their result.
+  task automatic result_flood(input string label, input int stripes);
+    int entries[7];
+    int beside_before;
+    entries = '{0, 8, 0, 8, 8, 8, 8};
+    set_config(entries, 12, 3, 4, 4, 2);
+    set_rebuild(stripes > 0, 0, stripes);
+    members_most  = 2;
+    peer_req_pct  = 100;
+    rbd_ready_pct = 100;
+    set_readiness(100, 100, 100, 100, 70);
+    flash_latency = 3;
+    kills_on = 1'b0;
+    stripe_sweeps = 1'b0;
+    result_track = '{offered_at: -1, default: 0};
+    beside_before = peer_beside_result;
+    result_flood_on = 1'b1;
+    run_phase(label, stripes > 0 ? 600 : 300, 7, 0);
+    result_flood_on = 1'b0;
+    kills_on = 1'b1;
+    stripe_sweeps = 1'b1;
+    set_readiness(80, 75, 80, 80, 70);
+    flash_latency = 60;
+    peer_req_pct  = 70;
+    rbd_ready_pct = 60;
+    members_most  = 6;
+    $display(
+        "  %0d sweep results beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles, %0d peer requests taken while a result waited",
+        result_track.taken, result_track.claims, result_track.cycles, result_track.held,
+        result_track.wait_longest, peer_beside_result - beside_before);
+    if (result_track.held == 0) fail("no sweep result waited for the record hold");
+    if (stripes > 0 && peer_beside_result == beside_before)
+      fail("no peer request taken while a sweep result waited");
+  endtask
+
   initial begin
     int seed;
     int entries[7];
@@ -2144,10 +3053,21 @@ module tb_seq #(
     retry_table.write = 1'b0;
     retry_table.addr = '0;
     retry_table.wdata = '0;
+    peer.req_valid = 1'b0;
+    peer.req_fail = 1'b0;
+    peer.lookup_die = '0;
+    peer.lookup_page_addr = '0;
+    rbd_reserve.grant = '0;
+    for (int s = 0; s < RebuildSlots; s++) begin
+      rebuild_slots[s].member_die  = '{default: '0};
+      rebuild_slots[s].member_page = '{default: '0};
+    end
     start.valid = 1'b0;
     read_done.valid = 1'b0;
     decode_result.valid = 1'b0;
     crc_result.valid = 1'b0;
+    decode_result.peer = '0;
+    crc_result.peer = '0;
     sweep.result_valid = 1'b0;
     kill.valid = 1'b0;
     fcmd_ready = 1'b0;
@@ -2166,9 +3086,11 @@ module tb_seq #(
     reset_pulse(4, 1'b0);
     table_check("after power-on reset");
 
-    // table retry as before, soft tiers out of reach of most budgets
+    // table retry as before, soft tiers out of reach of most budgets, and commands that name
+    // a stripe end uncorrectable while the rebuild is off
     entries = '{4, 4, 4, 4, 4, 4, 4};
     set_config(entries, 16, 3, 4, 4, 2);
+    set_rebuild(1'b0, 4, 30);
     run_phase("reset table, default entries", 300, 1, 0);
 
     // short retry, so that the ladder climbs to the sweep and the soft tiers
@@ -2176,6 +3098,7 @@ module tb_seq #(
     entries = '{0, 1, 1, 2, 0, 1, 2};
     hard_pass_pct = 20;
     set_config(entries, 12, 3, 4, 5, 3);
+    set_rebuild(1'b1, 4, 30);
     run_phase("ladder to the soft tiers", 300, 0, 30);
 
     // budgets that fit some tiers only
@@ -2212,12 +3135,37 @@ module tb_seq #(
     reserve_ready_pct = 70;
     soft_pass_pct = 60;
 
+    // Rebuilds straight after the first read, with up to eleven peers against slow flash, so
+    // that a rebuild reaches eight reads in flight. No budget is left for any peer read.
+    history_fill();
+    entries = '{3, 1, 2, 0, 4, 2, 1};
+    set_config(entries, 10, 3, 4, 4, 2);
+    set_rebuild(1'b1, 3, 100);
+    members_most  = 11;
+    flash_latency = 160;
+    run_phase("rebuilds after the first read", 150, 1, 40);
+    flash_latency = 60;
+
+    // rebuild slots refused most of the time, with more stripe mismatches and erased peers
+    entries = '{8, 8, 8, 8, 8, 8, 8};
+    set_config(entries, 10, 3, 4, 4, 2);
+    set_rebuild(1'b1, 8, 60);
+    rbd_ready_pct = 6;
+    mismatch_pct = 20;
+    peer_erased_pct = 8;
+    run_phase("rebuild slots refused", 200, 0, 40);
+    rbd_ready_pct = 60;
+    mismatch_pct = 5;
+    peer_erased_pct = 3;
+    members_most = 6;
+
     for (int index = 0; index < TableWords; index++) table_write(index, next_random());
     table_write(60, 32'hDEADBEEF);
     table_check("after random writes");
     entries = '{8, 7, 6, 5, 4, 3, 2};
     hard_pass_pct = 40;
     set_config(entries, 25, 5, 2, 4, 4);
+    set_rebuild(1'b1, 5, 40);
     run_phase("random table, budget 0", 200, 1, 40);
     run_phase("random table, small budgets", 300, 2, 60);
     run_phase("random table, large budgets", 300, 3, 80);
@@ -2254,6 +3202,7 @@ module tb_seq #(
     entries = '{1, 0, 2, 1, 0, 1, 3};
     hard_pass_pct = 25;
     set_config(entries, 12, 3, 4, 4, 2);
+    set_rebuild(1'b0, 0, 0);
     meet_on = 1'b1;
     run_phase("starts and sweep results at read grants", 400, 3, 40);
     meet_on = 1'b0;
@@ -2264,43 +3213,15 @@ module tb_seq #(
     if (meet_starts < 100 || (EnableTracker && meet_results < 5))
       fail("too few starts or sweep results met a read grant");
 
-    // starts beside tier 0 and tier 1 reads of other tags granted nearly every cycle, every
-    // hard read failing so that each request climbs all eight retry entries
-    entries = '{8, 8, 8, 8, 8, 8, 8};
-    set_config(entries, 12, 3, 4, 4, 2);
-    set_readiness(100, 100, 100, 100, 70);
-    flash_latency = 3;
-    flood_on = 1'b1;
-    run_phase("starts beside back-to-back table retries", 300, 6, 0);
-    flood_on = 1'b0;
-    set_readiness(80, 75, 80, 80, 70);
-    flash_latency = 60;
-    $display(
-        "  %0d starts beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
-        start_track.taken, start_track.claims, start_track.cycles, start_track.held,
-        start_track.wait_longest);
-    if (start_track.held < 20) fail("too few starts waited for the record hold");
+    // starts beside tier 0 and tier 1 reads of other tags granted nearly every cycle, without
+    // and then with peer requests of rebuilds
+    start_flood("starts beside back-to-back table retries", 0);
+    start_flood("starts beside back-to-back table retries and peer reads", 25);
 
-    // Sweep results of two tags at a time beside the table retries of all the others, so that
-    // results wait for the record hold. Kills are left out, because they would end most sweeps
-    // before their result.
+    // sweep results of two tags at a time beside the table retries of all the others, the same
     if (EnableTracker) begin
-      entries = '{0, 8, 0, 8, 8, 8, 8};
-      set_config(entries, 12, 3, 4, 4, 2);
-      set_readiness(100, 100, 100, 100, 70);
-      flash_latency = 3;
-      kills_on = 1'b0;
-      result_flood_on = 1'b1;
-      run_phase("sweep results beside back-to-back table retries", 300, 7, 0);
-      result_flood_on = 1'b0;
-      kills_on = 1'b1;
-      set_readiness(80, 75, 80, 80, 70);
-      flash_latency = 60;
-      $display(
-          "  %0d sweep results beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles",
-          result_track.taken, result_track.claims, result_track.cycles, result_track.held,
-          result_track.wait_longest);
-      if (result_track.held == 0) fail("no sweep result waited for the record hold");
+      result_flood("sweep results beside back-to-back table retries", 0);
+      result_flood("sweep results beside back-to-back table retries and peer reads", 40);
     end else begin
       $display("  sweep results beside back-to-back table retries: skipped, no read-level tracker");
     end
@@ -2309,8 +3230,13 @@ module tb_seq #(
     $display("  starts %0d, reads %0d, OK %0d, erased %0d, uncorrectable %0d, killed %0d",
              starts_total, reads_total, ok_total, outcome_count[StatusErased],
              outcome_count[StatusUncorrectable], kills_total);
-    $display("  OK by tier: %0d %0d %0d %0d %0d; history writes %0d", ok_by_tier[0], ok_by_tier[1],
-             ok_by_tier[2], ok_by_tier[3], ok_by_tier[4], history_writes);
+    $display("  OK by tier: %0d %0d %0d %0d %0d %0d; history writes %0d", ok_by_tier[0],
+             ok_by_tier[1], ok_by_tier[2], ok_by_tier[3], ok_by_tier[4], ok_by_tier[5],
+             history_writes);
+    $display(
+        "  rebuilds %0d: peer requests %0d, peer reads %0d, peer outcomes %0d, failure pulses %0d, most peers outstanding %0d",
+        rebuilds_total, peer_requests_total, peer_reads_total, peer_outcomes_seen,
+        rebuild_fails_seen, most_peers_outstanding);
     $display(
         "  jobs: release %0d, bypass %0d, hard %0d, soft %0d; discards %0d; crc before decode result %0d; longest ladder %0d reads; most in flight %0d",
         job_count[JobRelease], job_count[JobBypass], job_count[JobHard], job_count[JobSoft],

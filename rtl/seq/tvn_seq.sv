@@ -20,10 +20,13 @@ module tvn_seq
     tvn_crc_result_if.seq crc_result,
     tvn_soft_reserve_if.seq soft_reserve,
     tvn_sweep_if.seq sweep,
+    tvn_rbd_reserve_if.seq rbd_reserve,
+    tvn_peer_if.seq peer,
     tvn_history_if.seq history,
     tvn_kill_if.unit kill,
     tvn_config_if.unit config_bus,
     tvn_table_if.unit retry_table,
+    tvn_event_if.source events,
 
     output logic fcmd_valid,
     input logic fcmd_ready,
@@ -88,6 +91,11 @@ module tvn_seq
   logic answer;
   logic soft_want;
   logic sweep_want;
+  logic rebuild_want;
+  logic peer_load;
+  logic peer_outcome;
+  logic peer_erased;
+  logic rebuild_failed;
   logic soft_release;
   logic sweep_release;
   logic history_write;
@@ -103,6 +111,7 @@ module tvn_seq
   tag_t answer_tag;
   logic soft_want_valid;
   logic sweep_want_valid;
+  logic rebuild_want_valid;
   tag_t want_tag;
   logic discard_request_valid;
   logic history_write_valid;
@@ -111,9 +120,13 @@ module tvn_seq
 
   tag_t form_tag;
   logic [ApbDataWidth-1:0] form_word;
+  logic lookup_peer;
+  logic [DieWidth-1:0] lookup_peer_die;
+  logic [EntryIndexWidth-1:0] lookup_peer_entry;
   logic [TagCount-1:0] issue_busy;
   logic [TagCount-1:0] soft_busy;
   logic [TagCount-1:0] sweep_busy;
+  logic [TagCount-1:0] rebuild_busy;
 
   tag_t soft_pick_tag;
   logic soft_grant_valid;
@@ -129,11 +142,29 @@ module tvn_seq
   gen_t sweep_grant_gen;
   sweep_slot_t sweep_grant_unit;
 
+  tag_t rebuild_pick_tag;
+  logic rebuild_grant_valid;
+  logic rebuild_grant_ready;
+  tag_t rebuild_grant_tag;
+  gen_t rebuild_grant_gen;
+  rebuild_slot_t rebuild_grant_unit;
+
+  logic [RebuildSlotCount-1:0] peer_pending;
+  logic [RebuildSlotCount-1:0] peer_room;
+  peer_read_t peer_load_read;
+  logic peer_outcome_valid;
+  logic rebuild_fail_valid;
+
   // verilator lint_off UNUSEDSIGNAL
   // every queue has room reserved before a push, and the bound checker confirms it
   logic fcmd_push_valid;
   logic fcmd_push_ready;
   logic outcome_push_ready;
+  // the rebuild unit frees its slots itself
+  logic rebuild_release_valid;
+  rebuild_slot_t rebuild_release_unit;
+  tag_t rebuild_release_tag;
+  gen_t rebuild_release_gen;
   // verilator lint_on UNUSEDSIGNAL
   logic [QueueCountWidth-1:0] job_count;
   logic [QueueCountWidth-1:0] outcome_count;
@@ -168,6 +199,17 @@ module tvn_seq
       read_alloc.kind == ReadKindHard &&
       (read_alloc.tier == TierHard || read_alloc.tier == TierRetry);
 
+  // one pending peer read a slot, counting those in stage 1 and 2
+  always_comb begin
+    for (int unsigned slot = 0; slot < RebuildSlotCount; slot++) begin
+      peer_room[slot] = !peer_pending[slot] &&
+          !(stage1_valid && stage1_event.kind == EventPeerRead &&
+            stage1_event.peer.slot == RebuildSlotWidth'(slot)) &&
+          !(stage2_valid && stage2_event.kind == EventPeerRead &&
+            stage2_event.peer.slot == RebuildSlotWidth'(slot));
+    end
+  end
+
   tvn_seq_arbiter #(
       .EnableTracker(EnableTracker)
   ) u_arbiter (
@@ -193,6 +235,22 @@ module tvn_seq
       .sweep_result_gen(sweep.result_gen),
       .sweep_result_slot(sweep.result_slot),
       .sweep_result_offsets(sweep.result_offsets),
+      .rebuild_grant_valid(rebuild_grant_valid),
+      .rebuild_grant_ready(rebuild_grant_ready),
+      .rebuild_grant_tag(rebuild_grant_tag),
+      .rebuild_grant_gen(rebuild_grant_gen),
+      .rebuild_grant_unit(rebuild_grant_unit),
+      .peer_valid(peer.req_valid),
+      .peer_ready(peer.req_ready),
+      .peer_fail(peer.req_fail),
+      .peer_tag(peer.req_tag),
+      .peer_gen(peer.req_gen),
+      .peer_slot(peer.req_slot),
+      .peer_member(peer.req_member),
+      .peer_die(peer.req_die),
+      .peer_page_addr(peer.req_page_addr),
+      .peer_attempt(peer.req_attempt),
+      .peer_room(peer_room),
       .queue_room(queue_room),
       .stage1_valid(stage1_valid),
       .stage1_tag(stage1_event.tag),
@@ -217,6 +275,10 @@ module tvn_seq
       stage1_killed <= kill_hits(granted_event.tag, granted_event.gen);
     end
   end
+
+  // The rebuild unit answers the member of a peer read done in stage 2.
+  assign peer.lookup_slot   = stage1_event.peer.slot;
+  assign peer.lookup_member = stage1_event.peer.member;
 
   // stage 2, decision and write-back
   always_ff @(posedge clk) begin
@@ -251,6 +313,8 @@ module tvn_seq
       .cfg(config_bus.cfg),
       .budget_left(budget_left),
       .sweep_steps(sweep_steps),
+      .lookup_die(peer.lookup_die),
+      .lookup_page_addr(peer.lookup_page_addr),
       .context_write(context_write),
       .next_context(next_context),
       .record_write(record_write),
@@ -264,6 +328,12 @@ module tvn_seq
       .answer(answer),
       .soft_want(soft_want),
       .sweep_want(sweep_want),
+      .rebuild_want(rebuild_want),
+      .peer_load(peer_load),
+      .peer_read(peer_load_read),
+      .peer_outcome(peer_outcome),
+      .peer_erased(peer_erased),
+      .rebuild_failed(rebuild_failed),
       .soft_release(soft_release),
       .sweep_release(sweep_release),
       .tier_failed(tier_failed),
@@ -293,15 +363,21 @@ module tvn_seq
       answer_valid <= 1'b0;
       soft_want_valid <= 1'b0;
       sweep_want_valid <= 1'b0;
+      rebuild_want_valid <= 1'b0;
       discard_request_valid <= 1'b0;
       history_write_valid <= 1'b0;
+      peer_outcome_valid <= 1'b0;
+      rebuild_fail_valid <= 1'b0;
     end else begin
       plan_valid <= plan_load;
       answer_valid <= answer;
       soft_want_valid <= soft_want && !stage2_dead;
       sweep_want_valid <= sweep_want && !stage2_dead;
+      rebuild_want_valid <= rebuild_want && !stage2_dead;
       discard_request_valid <= tier_failed;
       history_write_valid <= history_write;
+      peer_outcome_valid <= peer_outcome;
+      rebuild_fail_valid <= rebuild_failed;
     end
   end
 
@@ -318,7 +394,19 @@ module tvn_seq
       history.write_die <= stage2_context.die;
       history.write_page_type <= stage2_context.page_type;
       history.write_offsets <= history_offsets;
+      peer.outcome_tag <= stage2_event.tag;
+      peer.outcome_gen <= stage2_event.gen;
+      peer.outcome_slot <= stage2_event.peer.slot;
+      peer.outcome_member <= stage2_event.peer.member;
+      peer.outcome_erased <= peer_erased;
     end
+  end
+
+  assign peer.outcome_valid = rst_n && peer_outcome_valid;
+
+  always_comb begin
+    events.events = '0;
+    events.events.rebuild_fail = rst_n && rebuild_fail_valid;
   end
 
   // buffer or slot of a failed tier or of a grant that met its kill
@@ -338,12 +426,14 @@ module tvn_seq
       .rst_n(rst_n),
       .retry_table(retry_table),
       .lookup_read(issue_record_read),
-      .lookup_index(RetryIndexWidth'({contexts[lookup_tag].page_type, contexts[lookup_tag].entry})),
+      .lookup_index(RetryIndexWidth'({
+        contexts[lookup_tag].page_type, lookup_peer ? lookup_peer_entry : contexts[lookup_tag].entry
+      })),
       .lookup_word(form_word)
   );
 
-  // history lookup for tier 0 reads
-  assign history.lookup_die = contexts[lookup_tag].die;
+  // history lookup for tier 0 reads and the first read of a peer
+  assign history.lookup_die = lookup_peer ? lookup_peer_die : contexts[lookup_tag].die;
   assign lookup_page = EnableTracker ? gather_offsets(
       contexts[form_tag].page_type, history.lookup_offsets
   ) : '0;
@@ -370,7 +460,10 @@ module tvn_seq
       .issue_tag(issue_record_tag),
       .issue_record(issue_record),
       .sweep_tag(sweep.reserve_valid ? sweep.reserve_tag : sweep_pick_tag),
-      .sweep_centre(sweep_centre)
+      .sweep_centre(sweep_centre),
+      .rebuild_tag(rbd_reserve.valid ? rbd_reserve.tag : rebuild_pick_tag),
+      .rebuild_page_addr(rbd_reserve.page_addr),
+      .rebuild_stripe_index(rbd_reserve.stripe_index)
   );
 
   // read issue
@@ -386,6 +479,10 @@ module tvn_seq
       .plan_budget(plan_budget),
       .answer_valid(answer_valid),
       .answer_tag(answer_tag),
+      .peer_load(peer_load),
+      .peer_load_slot(stage2_event.peer.slot),
+      .peer_load_read(peer_load_read),
+      .peer_pending(peer_pending),
       .stop_valid(tier_failed),
       .stop_tag(stage2_event.tag),
       .kill_valid(kill_valid),
@@ -404,6 +501,9 @@ module tvn_seq
       .record_hold(record_hold),
       .read_alloc(read_alloc),
       .lookup_tag(lookup_tag),
+      .lookup_peer(lookup_peer),
+      .lookup_peer_die(lookup_peer_die),
+      .lookup_peer_entry(lookup_peer_entry),
       .lookup_page(lookup_page),
       .record_read(issue_record_read),
       .record_tag(issue_record_tag),
@@ -521,6 +621,46 @@ module tvn_seq
     assign sweep_busy = '0;
   end
 
+  // rebuild slot reservation
+  // The rebuild unit frees its slot itself, on a failed rebuild, the rebuilt word or a kill.
+  tvn_seq_reserve #(
+      .UnitWidth(RebuildSlotWidth),
+      .ReleaseStages(0)
+  ) u_rebuild_reserve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .want_valid(rebuild_want_valid),
+      .want_tag(want_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .kill_mask(kill_mask),
+      .pick_tag(rebuild_pick_tag),
+      .pick_gen(contexts[rebuild_pick_tag].gen),
+      .request_offered(rbd_reserve.valid),
+      .request_ready(rbd_reserve.ready),
+      .request_tag(rbd_reserve.tag),
+      .request_gen(rbd_reserve.gen),
+      .request_grant(rbd_reserve.grant),
+      .grant_valid(rebuild_grant_valid),
+      .grant_ready(rebuild_grant_ready),
+      .grant_tag(rebuild_grant_tag),
+      .grant_gen(rebuild_grant_gen),
+      .grant_unit(rebuild_grant_unit),
+      .release_request(1'b0),
+      .release_request_unit('0),
+      .release_request_tag('0),
+      .release_request_gen('0),
+      .release_valid(rebuild_release_valid),
+      .release_unit(rebuild_release_unit),
+      .release_tag(rebuild_release_tag),
+      .release_gen(rebuild_release_gen),
+      .busy(rebuild_busy)
+  );
+
+  assign rbd_reserve.die = contexts[rbd_reserve.tag].die;
+  assign rbd_reserve.page_type = contexts[rbd_reserve.tag].page_type;
+
   // jobs toward the scheduler
   tvn_seq_job_queue #(
       .Depth(JobDepth)
@@ -562,7 +702,7 @@ module tvn_seq
 
   // tags with work held here
   always_comb begin
-    kill.busy = job_busy | issue_busy | soft_busy | sweep_busy;
+    kill.busy = job_busy | issue_busy | soft_busy | sweep_busy | rebuild_busy;
     for (int unsigned tag = 0; tag < TagCount; tag++) begin
       if (contexts[tag].state != CtxIdle) begin
         kill.busy[tag] = 1'b1;
@@ -580,8 +720,11 @@ module tvn_seq
     if (offsets_write_valid) begin
       kill.busy[offsets_write_tag] = 1'b1;
     end
-    if (soft_want_valid || sweep_want_valid) begin
+    if (soft_want_valid || sweep_want_valid || rebuild_want_valid) begin
       kill.busy[want_tag] = 1'b1;
+    end
+    if (peer_outcome_valid) begin
+      kill.busy[peer.outcome_tag] = 1'b1;
     end
   end
 

@@ -31,6 +31,24 @@ module tvn_seq_arbiter
     input sweep_slot_t sweep_result_slot,
     input page_offsets_t sweep_result_offsets,
 
+    input logic rebuild_grant_valid,
+    output logic rebuild_grant_ready,
+    input tag_t rebuild_grant_tag,
+    input gen_t rebuild_grant_gen,
+    input rebuild_slot_t rebuild_grant_unit,
+
+    input logic peer_valid,
+    output logic peer_ready,
+    input logic peer_fail,
+    input tag_t peer_tag,
+    input gen_t peer_gen,
+    input rebuild_slot_t peer_slot,
+    input member_t peer_member,
+    input logic [DieWidth-1:0] peer_die,
+    input logic [PageAddrWidth-1:0] peer_page_addr,
+    input logic [RetryEntryWidth-1:0] peer_attempt,
+    input logic [RebuildSlotCount-1:0] peer_room,
+
     input  logic queue_room,
     input  logic stage1_valid,
     input  tag_t stage1_tag,
@@ -41,7 +59,7 @@ module tvn_seq_arbiter
     output event_t grant_event
 );
 
-  localparam int unsigned SourceCount = 7;
+  localparam int unsigned SourceCount = 8;
   localparam int unsigned SourceWidth = $clog2(SourceCount);
   localparam int unsigned WaitWidth = $clog2(StartHoldLimit + 1);
 
@@ -52,6 +70,7 @@ module tvn_seq_arbiter
   localparam logic [SourceWidth-1:0] SourceSoftGrant = 3'd4;
   localparam logic [SourceWidth-1:0] SourceSweepGrant = 3'd5;
   localparam logic [SourceWidth-1:0] SourceSweepResult = 3'd6;
+  localparam logic [SourceWidth-1:0] SourcePeer = 3'd7;
 
   event_t source_event[SourceCount];
   logic [SourceCount-1:0] source_valid;
@@ -68,6 +87,7 @@ module tvn_seq_arbiter
   logic sweep_hold;
   logic start_hold_next;
   logic sweep_hold_next;
+  logic peer_open;
 
   // event sources
   always_comb begin
@@ -87,17 +107,21 @@ module tvn_seq_arbiter
     source_event[SourceReadDone].aux = read_done.aux;
     source_event[SourceReadDone].result = read_done.result;
     source_event[SourceReadDone].hard_buf = read_done.hard_buf;
+    source_event[SourceReadDone].peer.slot = rebuild_slot_t'(read_done.aux.unit);
+    source_event[SourceReadDone].peer.member = aux_member(read_done.aux);
 
     source_event[SourceDecode].kind = EventDecode;
     source_event[SourceDecode].tag = decode_result.tag;
     source_event[SourceDecode].gen = decode_result.gen;
     source_event[SourceDecode].pass = decode_result.success;
     source_event[SourceDecode].soft_job = decode_result.soft_job;
+    source_event[SourceDecode].peer = decode_result.peer;
 
     source_event[SourceCrc].kind = EventCrc;
     source_event[SourceCrc].tag = crc_result.tag;
     source_event[SourceCrc].gen = crc_result.gen;
     source_event[SourceCrc].pass = crc_result.pass;
+    source_event[SourceCrc].peer = crc_result.peer;
 
     source_event[SourceSoftGrant].kind = EventSoftGrant;
     source_event[SourceSoftGrant].tag = soft_grant_tag;
@@ -114,12 +138,35 @@ module tvn_seq_arbiter
     source_event[SourceSweepResult].gen = sweep_result_gen;
     source_event[SourceSweepResult].unit = SoftBufWidth'(sweep_result_slot);
     source_event[SourceSweepResult].offsets = sweep_result_offsets;
+
+    // a slot grant goes ahead of the peer requests, which need the context it sets
+    if (rebuild_grant_valid) begin
+      source_event[SourcePeer].kind = EventRebuildGrant;
+      source_event[SourcePeer].tag = rebuild_grant_tag;
+      source_event[SourcePeer].gen = rebuild_grant_gen;
+      source_event[SourcePeer].peer.slot = rebuild_grant_unit;
+    end else begin
+      source_event[SourcePeer].kind = peer_fail ? EventPeerFail : EventPeerRead;
+      source_event[SourcePeer].tag = peer_tag;
+      source_event[SourcePeer].gen = peer_gen;
+      source_event[SourcePeer].req.die = peer_die;
+      source_event[SourcePeer].req.page_addr = peer_page_addr;
+      source_event[SourcePeer].peer.valid = 1'b1;
+      source_event[SourcePeer].peer.slot = peer_slot;
+      source_event[SourcePeer].peer.member = peer_member;
+      source_event[SourcePeer].attempt = peer_attempt;
+    end
   end
+
+  // A peer read is taken only while its slot has room in the issue path, counting the peer
+  // reads in stage 1 and 2. The end of a rebuild needs no room.
+  assign peer_open = rebuild_grant_valid || (peer_valid && (peer_fail || peer_room[peer_slot]));
 
   // Start and sweep result are the events that write the record file in stage 2. They wait
   // in the cycle a tier 0 or tier 1 read is granted, because its offsets take the write port
   // two cycles after the grant, when an event granted now would be in stage 2.
   assign source_valid = {
+    peer_open,
     EnableTracker && sweep_result_valid && !record_claimed,
     sweep_grant_valid,
     soft_grant_valid,
@@ -180,6 +227,8 @@ module tvn_seq_arbiter
   assign soft_grant_ready = rst_n && source_grant[SourceSoftGrant];
   assign sweep_grant_ready = rst_n && source_grant[SourceSweepGrant];
   assign sweep_result_ready = rst_n && source_grant[SourceSweepResult];
+  assign rebuild_grant_ready = rst_n && source_grant[SourcePeer] && rebuild_grant_valid;
+  assign peer_ready = rst_n && source_grant[SourcePeer] && !rebuild_grant_valid;
 
   // waits of the record writers
   // A start or sweep result that has waited StartHoldLimit cycles with queue room is granted

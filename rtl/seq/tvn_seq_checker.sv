@@ -68,7 +68,31 @@ module tvn_seq_checker
     input tag_t sweep_release_tag,
     input gen_t sweep_release_gen,
 
-    input logic history_write_valid,
+    input logic rebuild_reserve_valid,
+    input logic rebuild_reserve_ready,
+    input tag_t rebuild_reserve_tag,
+    input gen_t rebuild_reserve_gen,
+    input logic [DieWidth-1:0] rebuild_reserve_die,
+    input logic [PageAddrWidth-1:0] rebuild_reserve_page_addr,
+    input logic [PageTypeWidth-1:0] rebuild_reserve_page_type,
+    input stripe_t rebuild_reserve_stripe_index,
+    input rebuild_slot_t rebuild_reserve_grant,
+
+    input logic peer_req_valid,
+    input logic peer_req_ready,
+    input logic peer_req_fail,
+    input tag_t peer_req_tag,
+    input gen_t peer_req_gen,
+    input logic [RetryEntryWidth-1:0] peer_req_attempt,
+    input logic peer_outcome_valid,
+    input tag_t peer_outcome_tag,
+    input gen_t peer_outcome_gen,
+    input rebuild_slot_t peer_outcome_slot,
+    input logic rebuild_fail,
+
+    input logic  history_write_valid,
+    input logic  history_write_request,
+    input tier_e history_write_tier,
 
     input logic job_valid,
     input logic job_ready,
@@ -99,12 +123,17 @@ module tvn_seq_checker
     input logic fcmd_push_ready,
     input logic outcome_push_valid,
     input logic outcome_push_ready,
+    input outcome_t outcome_push,
     input logic job_push_valid,
     input logic [$clog2(JobDepth+1)-1:0] job_count,
 
     input logic record_write,
     input logic offsets_write_valid,
-    input logic queue_room
+    input logic queue_room,
+
+    input logic peer_load,
+    input rebuild_slot_t peer_load_slot,
+    input logic [RebuildSlotCount-1:0] peer_pending
 );
 
   localparam int unsigned ReadCountWidth = RetryBudgetWidth + 1;
@@ -120,6 +149,8 @@ module tvn_seq_checker
   logic soft_reserve_fire;
   logic sweep_reserve_fire;
   logic sweep_result_fire;
+  logic rebuild_reserve_fire;
+  logic alloc_peer;
 
   gen_t current_gen[TagCount];
   logic [TagCount-1:0] active;
@@ -131,6 +162,8 @@ module tvn_seq_checker
   soft_buf_t soft_unit[TagCount];
   logic [TagCount-1:0] sweep_held;
   sweep_slot_t sweep_unit[TagCount];
+  logic [TagCount-1:0] rebuild_held;
+  rebuild_slot_t rebuild_unit[TagCount];
   logic [TagCount-1:0] dead;
   gen_t dead_gen[TagCount];
 
@@ -163,6 +196,8 @@ module tvn_seq_checker
   assign soft_reserve_fire = soft_reserve_valid && soft_reserve_ready;
   assign sweep_reserve_fire = sweep_reserve_valid && sweep_reserve_ready;
   assign sweep_result_fire = sweep_result_valid && sweep_result_ready;
+  assign rebuild_reserve_fire = rebuild_reserve_valid && rebuild_reserve_ready;
+  assign alloc_peer = alloc_kind == ReadKindHard && alloc_tier == TierRebuild;
 
   assign alloc_current = active[alloc_tag] && current_gen[alloc_tag] == alloc_gen;
   assign outcome_current = current_gen[outcome_tag] == outcome_gen;
@@ -178,8 +213,10 @@ module tvn_seq_checker
       outcome_sent <= '0;
       soft_held <= '0;
       sweep_held <= '0;
+      rebuild_held <= '0;
     end else begin
-      if (alloc_fire && alloc_current) begin
+      // peer reads are not paid from the retry budget and run side by side
+      if (alloc_fire && alloc_current && !alloc_peer) begin
         if (alloc_kind == ReadKindHard) begin
           step_open[alloc_tag] <= 1'b1;
         end
@@ -227,15 +264,21 @@ module tvn_seq_checker
         sweep_held[sweep_reserve_tag] <= 1'b1;
         sweep_unit[sweep_reserve_tag] <= sweep_reserve_grant;
       end
+      if (rebuild_reserve_fire) begin
+        rebuild_held[rebuild_reserve_tag] <= 1'b1;
+        rebuild_unit[rebuild_reserve_tag] <= rebuild_reserve_grant;
+      end
 
       if (kill_valid && current_gen[kill_tag] == kill_gen) begin
         active[kill_tag] <= 1'b0;
         step_open[kill_tag] <= 1'b0;
         soft_held[kill_tag] <= 1'b0;
         sweep_held[kill_tag] <= 1'b0;
+        rebuild_held[kill_tag] <= 1'b0;
       end
 
       if (start_fire) begin
+        rebuild_held[start_tag] <= 1'b0;
         active[start_tag] <= 1'b1;
         step_open[start_tag] <= 1'b0;
         outcome_sent[start_tag] <= 1'b0;
@@ -353,7 +396,8 @@ module tvn_seq_checker
   assert property (@(posedge clk) !rst_n |-> !start_ready && !read_done_ready && !decode_ready &&
       !crc_ready && !outcome_valid && !alloc_valid && !discard_valid && !job_valid && !fcmd_valid &&
       !discard_request_valid && !soft_reserve_valid && !soft_release_valid &&
-      !sweep_reserve_valid && !sweep_result_ready && !sweep_release_valid && !history_write_valid);
+      !sweep_reserve_valid && !sweep_result_ready && !sweep_release_valid && !history_write_valid &&
+      !rebuild_reserve_valid && !peer_req_ready && !peer_outcome_valid && !rebuild_fail);
 
   // handshakes hold
   outcome_held :
@@ -404,6 +448,54 @@ module tvn_seq_checker
       {sweep_reserve_tag, sweep_reserve_gen, sweep_reserve_page_type, sweep_reserve_centre}
   ));
 
+  rebuild_reserve_held_unless_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_reserve_valid && !rebuild_reserve_ready && !killed(
+      rebuild_reserve_tag, rebuild_reserve_gen
+  ) |=> rebuild_reserve_valid && $stable(
+      {
+        rebuild_reserve_tag,
+        rebuild_reserve_gen,
+        rebuild_reserve_die,
+        rebuild_reserve_page_addr,
+        rebuild_reserve_page_type,
+        rebuild_reserve_stripe_index
+      }
+  ));
+
+  // The grant of a slot reaches the context before any peer request of the slot, because the
+  // rebuild unit asks for the first one no earlier than the cycle after the grant.
+  peer_request_after_slot_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_reserve_fire && peer_req_valid |-> !(peer_req_tag == rebuild_reserve_tag &&
+      peer_req_gen == rebuild_reserve_gen));
+
+  peer_attempt_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_req_valid && !peer_req_fail |-> peer_req_attempt <= RetryEntryWidth'(RetryEntriesMax));
+
+  // a pending peer read is never overwritten
+  peer_load_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_load |-> !peer_pending[peer_load_slot]);
+
+  peer_outcome_of_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peer_outcome_valid |-> rebuild_held[peer_outcome_tag] &&
+      current_gen[peer_outcome_tag] == peer_outcome_gen &&
+      rebuild_unit[peer_outcome_tag] == peer_outcome_slot);
+
+  rebuild_fail_with_uncorrectable :
+  assert property (@(posedge clk) disable iff (!rst_n) rebuild_fail |-> $past(
+      outcome_push_valid && outcome_push.status == StatusUncorrectable &&
+          outcome_push.tier == TierFail
+  ));
+
+  // only a request whose own read decoded at tiers 1 to 4 writes the history
+  history_from_own_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      history_write_request |-> history_write_tier >= TierRetry &&
+      history_write_tier <= TierSoft3);
+
   // queues never refuse a push
   fcmd_queue_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) fcmd_push_valid |-> fcmd_push_ready);
@@ -436,7 +528,7 @@ module tvn_seq_checker
   // ladder bounds
   reads_within_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_fire |-> alloc_current && ReadCountWidth'(reads[alloc_tag]) <=
+      alloc_fire && !alloc_peer |-> alloc_current && ReadCountWidth'(reads[alloc_tag]) <=
       ReadCountWidth'(budget[alloc_tag]));
 
   reads_in_flight_capped :
@@ -445,7 +537,9 @@ module tvn_seq_checker
 
   one_hard_step_per_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && alloc_current && alloc_kind == ReadKindHard |-> !step_open[alloc_tag]);
+      alloc_valid && alloc_current && alloc_kind == ReadKindHard && !alloc_peer |-> !step_open[
+      alloc_tag
+  ]);
 
   one_outcome_per_request :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -454,7 +548,7 @@ module tvn_seq_checker
   // reads of each tier
   read_kind_fits_tier :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid |-> (alloc_kind == ReadKindHard && alloc_tier <= TierValley) ||
+      alloc_valid |-> (alloc_kind == ReadKindHard && alloc_tier <= TierValley) || alloc_peer ||
       (alloc_kind == ReadKindSweep && alloc_tier == TierValley) ||
       (alloc_kind == ReadKindSoft && (alloc_tier == TierSoft2 || alloc_tier == TierSoft3) &&
       alloc_aux.level == PageLevelWidth'(alloc_tier == TierSoft3)));
@@ -471,6 +565,11 @@ module tvn_seq_checker
         soft_held[alloc_tag],
         soft_unit[alloc_tag]
     );
+
+  peer_read_into_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && alloc_current && alloc_peer |-> rebuild_held[alloc_tag] &&
+      SoftBufWidth'(rebuild_unit[alloc_tag]) == alloc_aux.unit);
 
   sweep_read_into_held_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -493,6 +592,11 @@ module tvn_seq_checker
   one_reservation_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       soft_reserve_fire |-> !soft_held[soft_reserve_tag] && !sweep_held[soft_reserve_tag]);
+
+  one_rebuild_slot_per_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_reserve_fire |-> !rebuild_held[rebuild_reserve_tag] &&
+      !soft_held[rebuild_reserve_tag] && !sweep_held[rebuild_reserve_tag]);
 
   // after its kill cycle a request only gets its hard buffers back
   no_job_after_kill :
@@ -534,6 +638,10 @@ module tvn_seq_checker
   busy_while_sweep_reserving :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_reserve_valid |-> busy[sweep_reserve_tag]);
+
+  busy_while_rebuild_reserving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rebuild_reserve_valid |-> busy[rebuild_reserve_tag]);
 
   busy_while_job_offered :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> busy[job.tag]);

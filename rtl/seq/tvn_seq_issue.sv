@@ -16,6 +16,11 @@ module tvn_seq_issue
     input logic answer_valid,
     input tag_t answer_tag,
 
+    input logic peer_load,
+    input rebuild_slot_t peer_load_slot,
+    input peer_read_t peer_load_read,
+    output logic [RebuildSlotCount-1:0] peer_pending,
+
     input logic stop_valid,
     input tag_t stop_tag,
 
@@ -40,6 +45,9 @@ module tvn_seq_issue
     tvn_read_alloc_if.seq read_alloc,
 
     output tag_t lookup_tag,
+    output logic lookup_peer,
+    output logic [DieWidth-1:0] lookup_peer_die,
+    output logic [EntryIndexWidth-1:0] lookup_peer_entry,
     input page_offsets_t lookup_page,
 
     output logic record_read,
@@ -96,6 +104,15 @@ module tvn_seq_issue
   logic [PageLevelWidth-1:0] next_sweep_levels[TagCount];
   logic [TagCount-1:0] next_wanted;
 
+  peer_read_t peer_reads[RebuildSlotCount];
+  logic [RebuildSlotCount-1:0] next_peer_pending;
+  peer_read_t next_peer_reads[RebuildSlotCount];
+  logic [TagCount-1:0] peer_wanted;
+  logic [TagCount-1:0] peer_owned;
+  logic [RebuildSlotCount-1:0] pick_peer_slots;
+  logic pick_peer;
+  rebuild_slot_t pick_slot;
+
   logic [TagWidth-1:0] pointer;
   tag_t pick_tag;
   // verilator lint_off UNUSEDSIGNAL
@@ -115,6 +132,10 @@ module tvn_seq_issue
   tier_e alloc_tier;
   read_aux_t alloc_aux;
   delta_t alloc_delta;
+  logic alloc_peer;
+  logic [DieWidth-1:0] alloc_die;
+  logic [PageAddrWidth-1:0] alloc_page_addr;
+  logic [RetryEntryWidth-1:0] alloc_attempt;
   logic alloc_grant;
   logic alloc_killed;
   logic alloc_stopped;
@@ -126,12 +147,57 @@ module tvn_seq_issue
   tier_e form_tier;
   logic [PageLevelWidth-1:0] form_level;
   delta_t form_delta;
+  logic form_peer;
+  logic form_peer_history;
+  logic [DieWidth-1:0] form_die;
+  logic [PageAddrWidth-1:0] form_page_addr;
   page_offsets_t form_page;
   queued_command_t form_command;
   queued_command_t head_command;
 
   logic [QueueCountWidth-1:0] fcmd_count;
   logic [QueueCountWidth-1:0] fcmd_reserved;
+
+  // peer reads, one pending a slot
+  // The arbiter takes a peer read only while its slot has room, so a load never finds the slot
+  // full. A kill or a failed rebuild of the owner drops the read.
+  always_comb begin
+    peer_wanted = '0;
+    peer_owned  = '0;
+    for (int unsigned slot = 0; slot < RebuildSlotCount; slot++) begin
+      if (peer_pending[slot]) begin
+        peer_owned[peer_reads[slot].tag] = 1'b1;
+      end
+      next_peer_pending[slot] = peer_pending[slot];
+      next_peer_reads[slot]   = peer_reads[slot];
+      if (select && pick_peer_slots[slot]) begin
+        next_peer_pending[slot] = 1'b0;
+      end
+      if ((kill_valid && kill_tag == peer_reads[slot].tag && kill_gen == peer_reads[slot].gen) ||
+          (stop_valid && stop_tag == peer_reads[slot].tag)) begin
+        next_peer_pending[slot] = 1'b0;
+      end
+      if (peer_load && peer_load_slot == RebuildSlotWidth'(slot)) begin
+        next_peer_pending[slot] = 1'b1;
+        next_peer_reads[slot]   = peer_load_read;
+      end
+      if (next_peer_pending[slot]) begin
+        peer_wanted[next_peer_reads[slot].tag] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peer_pending <= '0;
+    end else begin
+      peer_pending <= next_peer_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    peer_reads <= next_peer_reads;
+  end
 
   // tag state
   // A failed tier stops its tag in the cycle the ladder decides, so that no read of it is
@@ -146,8 +212,10 @@ module tvn_seq_issue
       next_steps[tag] = steps[tag];
       next_sweep_levels[tag] = sweep_levels[tag];
 
-      if (picked) begin
+      if (picked && !peer_owned[tag]) begin
         next_remaining[tag] = remaining[tag] - 1'b1;
+      end
+      if (picked) begin
         next_in_flight[tag] = next_in_flight[tag] + 1'b1;
         if (plans[tag].kind == ReadKindSweep && steps[tag] == sweep_steps - 1'b1) begin
           next_steps[tag] = '0;
@@ -170,7 +238,7 @@ module tvn_seq_issue
         next_remaining[tag] = '0;
       end
 
-      next_wanted[tag] = next_remaining[tag] != '0 &&
+      next_wanted[tag] = (next_remaining[tag] != '0 || peer_wanted[tag]) &&
           next_in_flight[tag] < InFlightWidth'(ReadsInFlightMax);
     end
   end
@@ -200,15 +268,17 @@ module tvn_seq_issue
       end
       if (plan_valid && plan_start && plan_tag == TagWidth'(tag)) begin
         budgets[tag] <= plan_budget;
-      end else if (alloc_grant && alloc_tag == TagWidth'(tag) && budgets[tag] != '0) begin
+      end else if (alloc_grant && !alloc_peer && alloc_tag == TagWidth'(tag) &&
+                   budgets[tag] != '0) begin
         budgets[tag] <= budgets[tag] - 1'b1;
       end
     end
   end
 
   // reads left to the request, with a grant of this cycle already taken off
-  assign budget_left = budgets[budget_tag] -
-      BudgetWidth'(alloc_grant && alloc_tag == budget_tag && budgets[budget_tag] != '0);
+  // Peer reads are not paid from the budget.
+  assign budget_left = budgets[budget_tag] - BudgetWidth'(
+      alloc_grant && !alloc_peer && alloc_tag == budget_tag && budgets[budget_tag] != '0);
 
   // pick
   // A tier 0 or tier 1 read is not picked while a start or sweep result is held for the record
@@ -218,6 +288,19 @@ module tvn_seq_issue
   assign pick_tag = round_robin_pick(pickable, pointer);
   assign pick_plan = plans[pick_tag];
   assign pick_step = steps[pick_tag];
+
+  // A tag in the rebuild tier reads only through its slot, which no other tag holds.
+  always_comb begin
+    pick_slot = '0;
+    for (int unsigned slot = 0; slot < RebuildSlotCount; slot++) begin
+      pick_peer_slots[slot] = peer_pending[slot] && peer_reads[slot].tag == pick_tag;
+      if (pick_peer_slots[slot]) begin
+        pick_slot = RebuildSlotWidth'(slot);
+      end
+    end
+  end
+
+  assign pick_peer = pick_peer_slots != '0;
   assign fcmd_reserved = fcmd_count + QueueCountWidth'(form_valid) + QueueCountWidth'(alloc_valid);
   assign alloc_grant = alloc_valid && read_alloc.ready;
   assign alloc_killed = kill_valid && kill_tag == alloc_tag && kill_gen == alloc_gen;
@@ -268,6 +351,15 @@ module tvn_seq_issue
       alloc_aux.level <= pick_plan.kind == ReadKindSweep ? sweep_levels[pick_tag] : pick_plan.level;
       alloc_aux.step <= pick_step;
       alloc_delta <= pick_delta;
+      alloc_peer <= pick_peer;
+      alloc_die <= peer_reads[pick_slot].die;
+      alloc_page_addr <= peer_reads[pick_slot].page_addr;
+      alloc_attempt <= peer_reads[pick_slot].attempt;
+      if (pick_peer) begin
+        alloc_kind <= ReadKindHard;
+        alloc_tier <= TierRebuild;
+        alloc_aux  <= peer_aux(pick_slot, peer_reads[pick_slot].member);
+      end
     end
   end
 
@@ -297,16 +389,24 @@ module tvn_seq_issue
       form_tier <= alloc_tier;
       form_level <= alloc_aux.level;
       form_delta <= alloc_delta;
+      form_peer <= alloc_peer;
+      form_peer_history <= alloc_attempt == '0;
+      form_die <= alloc_die;
+      form_page_addr <= alloc_page_addr;
     end
   end
 
   // The history is looked up for the read on offer, so its answer reaches the command
-  // forming stage of a granted read, and every write before the grant is seen.
-  assign lookup_tag  = alloc_tag;
+  // forming stage of a granted read, and every write before the grant is seen. A peer read
+  // looks up its own die, and from its second attempt on takes retry entry a - 1.
+  assign lookup_tag = alloc_tag;
+  assign lookup_peer = alloc_peer;
+  assign lookup_peer_die = alloc_die;
+  assign lookup_peer_entry = EntryIndexWidth'(alloc_attempt - 1'b1);
 
   // record of the granted read, for its forming stage
   assign record_read = alloc_grant;
-  assign record_tag  = alloc_tag;
+  assign record_tag = alloc_tag;
 
   // command forming
   // The context fields stay put after a kill, and the tag reads busy until the command is
@@ -331,15 +431,18 @@ module tvn_seq_issue
           form_page = form_word;
         end else if (form_tier == TierValley) begin
           form_page = form_record.valley;
+        end else if (form_tier == TierRebuild) begin
+          form_page = form_peer_history ? lookup_page : form_word;
         end
       end
     endcase
 
+    // a peer read goes to the die and page address of its member
     form_command.page = form_page;
     form_command.page_type = form_context.page_type;
     form_command.cw_index = form_record.cw_index;
-    form_command.page_addr = form_record.page_addr;
-    form_command.die = form_context.die;
+    form_command.page_addr = form_peer ? form_page_addr : form_record.page_addr;
+    form_command.die = form_peer ? form_die : form_context.die;
     form_command.read_id = form_read_id;
   end
 
@@ -398,6 +501,11 @@ module tvn_seq_issue
     end
     if (form_valid) begin
       busy[form_tag] = 1'b1;
+    end
+    for (int unsigned slot = 0; slot < RebuildSlotCount; slot++) begin
+      if (peer_pending[slot]) begin
+        busy[peer_reads[slot].tag] = 1'b1;
+      end
     end
   end
 

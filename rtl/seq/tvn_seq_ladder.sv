@@ -12,11 +12,15 @@ module tvn_seq_ladder
     input logic stage2_current,
 
     // verilator lint_off UNUSEDSIGNAL
-    // the ladder uses the retry, iteration and sweep fields of the configuration
+    // the ladder uses the retry, iteration, sweep and rebuild enable fields of the configuration
     input config_t cfg,
     // verilator lint_on UNUSEDSIGNAL
     input logic [BudgetWidth-1:0] budget_left,
     output logic [SweepStepWidth-1:0] sweep_steps,
+
+    // die and page address of the peer of a read done, from the member lookup in stage 1
+    input logic [DieWidth-1:0] lookup_die,
+    input logic [PageAddrWidth-1:0] lookup_page_addr,
 
     output logic context_write,
     output context_t next_context,
@@ -31,6 +35,12 @@ module tvn_seq_ladder
     output logic answer,
     output logic soft_want,
     output logic sweep_want,
+    output logic rebuild_want,
+    output logic peer_load,
+    output peer_read_t peer_read,
+    output logic peer_outcome,
+    output logic peer_erased,
+    output logic rebuild_failed,
     output logic soft_release,
     output logic sweep_release,
     output logic tier_failed,
@@ -46,6 +56,8 @@ module tvn_seq_ladder
   logic [IterWidth-1:0] soft2_iter_limit;
   logic [IterWidth-1:0] soft3_iter_limit;
   logic gather_match;
+  logic peer_match;
+  logic peer_job;
   logic failed_attempt;
 
   function automatic logic [IterWidth-1:0] iter_clamp(input logic [IterWidth-1:0] limit);
@@ -98,6 +110,17 @@ module tvn_seq_ladder
        stage2_event.read_kind == ReadKindSoft &&
        stage2_event.aux.level == PageLevelWidth'(stage2_context.tier == TierSoft3));
 
+  assign peer_read.tag = stage2_event.tag;
+  assign peer_read.gen = stage2_event.gen;
+  assign peer_read.member = stage2_event.peer.member;
+  assign peer_read.die = stage2_event.req.die;
+  assign peer_read.page_addr = stage2_event.req.page_addr;
+  assign peer_read.attempt = stage2_event.attempt;
+
+  // an event of the slot that the context holds in the rebuild tier
+  assign peer_match = stage2_current && stage2_context.state == CtxRebuild &&
+      SoftBufWidth'(stage2_event.peer.slot) == stage2_context.unit;
+
   always_comb begin
     context_write = 1'b0;
     next_context = stage2_context;
@@ -114,6 +137,12 @@ module tvn_seq_ladder
     plan_entry.unit = '0;
     soft_want = 1'b0;
     sweep_want = 1'b0;
+    rebuild_want = 1'b0;
+    peer_load = 1'b0;
+    peer_outcome = 1'b0;
+    peer_erased = 1'b0;
+    rebuild_failed = 1'b0;
+    peer_job = 1'b0;
     soft_release = 1'b0;
     sweep_release = 1'b0;
     history_write = 1'b0;
@@ -142,6 +171,8 @@ module tvn_seq_ladder
             next_context.unit = '0;
             next_context.valley_valid = 1'b0;
             record_write = 1'b1;
+            next_record.stripe_enable = stage2_event.req.stripe_enable;
+            next_record.stripe_index = stage2_event.req.stripe_index;
             next_record.page_addr = stage2_event.req.page_addr;
             next_record.cw_index = stage2_event.req.cw_index;
             next_record.wl_group = stage2_event.req.wl_group;
@@ -181,6 +212,26 @@ module tvn_seq_ladder
                 end
                 default: failed_attempt = 1'b1;
               endcase
+            end else if (peer_match) begin
+              // a peer read, which leaves the request in the rebuild tier
+              answer = 1'b1;
+              unique case (stage2_event.result)
+                ReadClean: begin
+                  job_push = 1'b1;
+                  job_entry.op = JobBypass;
+                  peer_job = 1'b1;
+                end
+                ReadErrors: begin
+                  job_push = 1'b1;
+                  job_entry.op = JobHard;
+                  peer_job = 1'b1;
+                end
+                ReadErased: begin
+                  peer_outcome = 1'b1;
+                  peer_erased  = 1'b1;
+                end
+                default: peer_outcome = 1'b1;
+              endcase
             end else if (stage2_event.result == ReadClean || stage2_event.result == ReadErrors) begin
               // a buffer handed over for a dead request still has to go back
               job_push = 1'b1;
@@ -212,8 +263,10 @@ module tvn_seq_ladder
         end
 
         EventDecode: begin
-          if (stage2_current && stage2_context.state == CtxDecode &&
-              stage2_event.soft_job == (stage2_context.tier >= TierSoft2)) begin
+          if (stage2_event.peer.valid) begin
+            peer_outcome = peer_match && !stage2_event.pass;
+          end else if (stage2_current && stage2_context.state == CtxDecode &&
+                       stage2_event.soft_job == (stage2_context.tier >= TierSoft2)) begin
             if (stage2_event.pass) begin
               context_write = 1'b1;
               next_context.state = CtxCrc;
@@ -226,15 +279,28 @@ module tvn_seq_ladder
         // The output unit can report the crc of a decoded codeword before the decode result
         // has been taken here, so the verdict is also accepted while the decode is pending.
         // The decode result that follows then finds the context moved on and is dropped.
+        // In the rebuild tier a verdict without a peer mark is that of the rebuilt word, which
+        // never writes the history.
         EventCrc: begin
-          if (stage2_current &&
-              (stage2_context.state == CtxCrc || stage2_context.state == CtxDecode)) begin
+          if (stage2_event.peer.valid) begin
+            peer_outcome = peer_match && !stage2_event.pass;
+          end else if (stage2_current &&
+                       (stage2_context.state == CtxCrc || stage2_context.state == CtxDecode)) begin
             if (stage2_event.pass) begin
               context_write = 1'b1;
               next_context.state = CtxIdle;
               history_write = EnableTracker && stage2_context.tier != TierHard;
             end else begin
               failed_attempt = 1'b1;
+            end
+          end else if (stage2_current && stage2_context.state == CtxRebuild) begin
+            context_write = 1'b1;
+            next_context.state = CtxIdle;
+            if (!stage2_event.pass) begin
+              rebuild_failed = 1'b1;
+              outcome_push = 1'b1;
+              outcome_entry.status = StatusUncorrectable;
+              outcome_entry.tier = TierFail;
             end
           end
         end
@@ -292,6 +358,35 @@ module tvn_seq_ladder
           end
         end
 
+        // The rebuild unit frees a slot granted in the cycle of a kill on its own kill port.
+        EventRebuildGrant: begin
+          if (stage2_current && stage2_context.state == CtxReserve &&
+              stage2_context.tier == TierRebuild) begin
+            context_write = 1'b1;
+            next_context.state = CtxRebuild;
+            next_context.unit = SoftBufWidth'(stage2_event.peer.slot);
+          end
+        end
+
+        // a peer read of an ended rebuild is dropped
+        EventPeerRead: begin
+          peer_load = peer_match;
+        end
+
+        // The failed rebuild stops the tag, so that the pending peer read is dropped and its
+        // reads in flight are discarded.
+        EventPeerFail: begin
+          if (peer_match) begin
+            context_write = 1'b1;
+            next_context.state = CtxIdle;
+            tier_failed = 1'b1;
+            rebuild_failed = 1'b1;
+            outcome_push = 1'b1;
+            outcome_entry.status = StatusUncorrectable;
+            outcome_entry.tier = TierFail;
+          end
+        end
+
         default: ;
       endcase
     end
@@ -304,6 +399,12 @@ module tvn_seq_ladder
           scrambler_seed(stage2_context.die, stage2_record.page_addr, stage2_record.cw_index);
       job_entry.iter_limit = hard_iter_limit;
       job_entry.depth = DepthHard;
+      if (peer_job) begin
+        job_entry.seed = scrambler_seed(lookup_die, lookup_page_addr, stage2_record.cw_index);
+        job_entry.peer.valid = 1'b1;
+        job_entry.peer.slot = stage2_event.peer.slot;
+        job_entry.peer.member = stage2_event.peer.member;
+      end
       if (job_entry.op == JobSoft) begin
         job_entry.hard_buf = '0;
         job_entry.soft_buf = stage2_context.unit;
@@ -319,7 +420,7 @@ module tvn_seq_ladder
     if (tier_failed) begin
       if (stage2_context.tier == TierValley) begin
         sweep_release = 1'b1;
-      end else begin
+      end else if (stage2_context.tier != TierRebuild) begin
         soft_release = 1'b1;
       end
     end
@@ -350,6 +451,11 @@ module tvn_seq_ladder
         next_context.state = CtxReserve;
         next_context.tier = TierSoft3;
         soft_want = 1'b1;
+      end else if (stage2_record.stripe_enable && cfg.rebuild_enable) begin
+        next_context.state = CtxReserve;
+        next_context.tier = TierRebuild;
+        plan_entry.tier = TierRebuild;
+        rebuild_want = 1'b1;
       end else begin
         next_context.state = CtxIdle;
         outcome_push = 1'b1;

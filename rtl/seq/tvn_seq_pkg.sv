@@ -53,7 +53,8 @@ package tvn_seq_pkg;
     CtxCrc = 3'd3,
     CtxReserve = 3'd4,
     CtxGather = 3'd5,
-    CtxValley = 3'd6
+    CtxValley = 3'd6,
+    CtxRebuild = 3'd7
   } context_state_e;
 
   // ladder state of one tag, in flops
@@ -70,7 +71,11 @@ package tvn_seq_pkg;
   } context_t;
 
   // request fields and offsets of one tag, in the record file
+  // The stripe fields sit beside the page address in the top word, which is the only word the
+  // rebuild copy keeps.
   typedef struct packed {
+    logic stripe_enable;
+    stripe_t stripe_index;
     logic [PageAddrWidth-1:0] page_addr;
     logic [CwIndexWidth-1:0] cw_index;
     logic [WlGroupWidth-1:0] wl_group;
@@ -79,20 +84,24 @@ package tvn_seq_pkg;
     page_offsets_t valley;
   } record_t;
 
-  // Three 46-bit register-file words a tag. The wrapper keeps arrays of up to 4,096 bits in
-  // flops, and 32 records of their own 125 bits would stay there.
+  // three 46-bit register-file words a tag, the record padded to fill them
   localparam int unsigned RecordWordWidth = 138;
 
-  typedef enum logic [2:0] {
-    EventStart = 3'd0,
-    EventReadDone = 3'd1,
-    EventDecode = 3'd2,
-    EventCrc = 3'd3,
-    EventSoftGrant = 3'd4,
-    EventSweepGrant = 3'd5,
-    EventSweepResult = 3'd6
+  typedef enum logic [3:0] {
+    EventStart = 4'd0,
+    EventReadDone = 4'd1,
+    EventDecode = 4'd2,
+    EventCrc = 4'd3,
+    EventSoftGrant = 4'd4,
+    EventSweepGrant = 4'd5,
+    EventSweepResult = 4'd6,
+    EventRebuildGrant = 4'd7,
+    EventPeerRead = 4'd8,
+    EventPeerFail = 4'd9
   } event_kind_e;
 
+  // A peer read event keeps the die and page address of the peer in req. The peer mark of a
+  // read done is taken from its aux, with valid low.
   typedef struct packed {
     event_kind_e kind;
     tag_t tag;
@@ -106,6 +115,8 @@ package tvn_seq_pkg;
     logic soft_job;
     logic [SoftBufWidth-1:0] unit;
     page_offsets_t offsets;
+    peer_mark_t peer;
+    logic [RetryEntryWidth-1:0] attempt;
   } event_t;
 
   typedef struct packed {
@@ -114,6 +125,16 @@ package tvn_seq_pkg;
     status_e status;
     tier_e tier;
   } outcome_t;
+
+  // peer read waiting in the issue path for its read ID
+  typedef struct packed {
+    tag_t tag;
+    gen_t gen;
+    member_t member;
+    logic [DieWidth-1:0] die;
+    logic [PageAddrWidth-1:0] page_addr;
+    logic [RetryEntryWidth-1:0] attempt;
+  } peer_read_t;
 
   // reads the issue path sends for one tag, replaced as a whole by the ladder
   typedef struct packed {

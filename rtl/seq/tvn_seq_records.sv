@@ -27,13 +27,18 @@ module tvn_seq_records
     output record_t issue_record,
 
     input tag_t sweep_tag,
-    output page_offsets_t sweep_centre
+    output page_offsets_t sweep_centre,
+
+    input tag_t rebuild_tag,
+    output logic [PageAddrWidth-1:0] rebuild_page_addr,
+    output stripe_t rebuild_stripe_index
 );
 
-  localparam int unsigned Readers = 3;
+  localparam int unsigned Readers = 4;
   localparam int unsigned ReaderStage2 = 0;
   localparam int unsigned ReaderIssue = 1;
   localparam int unsigned ReaderSweep = 2;
+  localparam int unsigned ReaderRebuild = 3;
 
   record_t offsets_write_record;
   logic write_valid;
@@ -73,14 +78,16 @@ module tvn_seq_records
   assign write_record = stage2_write ? stage2_next : offsets_write_record;
 
   // one copy a reader
-  // The sweep request register is loaded from the pick and then held, so its copy reads the
-  // pick while no request is on offer and the request after.
+  // The sweep and rebuild request registers are loaded from the pick and then held, so their
+  // copies read the pick while no request is on offer and the request after.
   assign read_en[ReaderStage2] = stage1_valid;
   assign read_tag[ReaderStage2] = stage1_tag;
   assign read_en[ReaderIssue] = issue_read;
   assign read_tag[ReaderIssue] = issue_tag;
   assign read_en[ReaderSweep] = 1'b1;
   assign read_tag[ReaderSweep] = sweep_tag;
+  assign read_en[ReaderRebuild] = 1'b1;
+  assign read_tag[ReaderRebuild] = rebuild_tag;
 
   for (genvar reader = 0; reader < Readers; reader++) begin : g_copy
     if (reader != ReaderSweep || EnableTracker) begin : g_ram
@@ -115,13 +122,18 @@ module tvn_seq_records
   end
 
   assign stage2_record = read_record[ReaderStage2];
-  assign issue_record  = read_record[ReaderIssue];
-  assign sweep_centre  = read_record[ReaderSweep].centre;
+  assign issue_record = read_record[ReaderIssue];
+  assign sweep_centre = read_record[ReaderSweep].centre;
+  assign rebuild_page_addr = read_record[ReaderRebuild].page_addr;
+  assign rebuild_stripe_index = read_record[ReaderRebuild].stripe_index;
 
   // verilator lint_off UNUSEDSIGNAL
-  // the sweep request takes the centre of the record only
+  // the sweep request takes the centre of the record only, the rebuild request the page
+  // address and stripe
   record_t unused_sweep;
-  assign unused_sweep = read_record[ReaderSweep];
+  record_t unused_rebuild;
+  assign unused_sweep   = read_record[ReaderSweep];
+  assign unused_rebuild = read_record[ReaderRebuild];
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -3,6 +3,7 @@ module tvn_seq_reserve
   import tvn_seq_pkg::*;
 #(
     parameter int unsigned UnitWidth = 1,
+    // no release line at 0, for a unit that frees its own units
     parameter int unsigned ReleaseStages = 1
 ) (
     input logic clk,
@@ -55,8 +56,7 @@ module tvn_seq_reserve
   logic select;
   logic request_fire;
   logic request_killed;
-  logic [ReleaseStages-1:0] release_pending;
-  release_t release_line[ReleaseStages];
+  logic [TagCount-1:0] release_busy;
 
   assign pick_tag = round_robin_pick(wanted, pointer);
   assign request_offered = rst_n && request_valid;
@@ -116,43 +116,64 @@ module tvn_seq_reserve
   end
 
   // release line
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_pending <= '0;
-    end else begin
-      release_pending[0] <= release_request;
-      for (int unsigned index = 1; index < ReleaseStages; index++) begin
-        release_pending[index] <= release_pending[index-1];
+  if (ReleaseStages > 0) begin : g_release
+    logic [ReleaseStages-1:0] release_pending;
+    release_t release_line[ReleaseStages];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        release_pending <= '0;
+      end else begin
+        release_pending[0] <= release_request;
+        for (int unsigned index = 1; index < ReleaseStages; index++) begin
+          release_pending[index] <= release_pending[index-1];
+        end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    release_line[0].unit <= release_request_unit;
-    release_line[0].tag  <= release_request_tag;
-    release_line[0].gen  <= release_request_gen;
-    for (int unsigned index = 1; index < ReleaseStages; index++) begin
-      release_line[index] <= release_line[index-1];
+    always_ff @(posedge clk) begin
+      release_line[0].unit <= release_request_unit;
+      release_line[0].tag  <= release_request_tag;
+      release_line[0].gen  <= release_request_gen;
+      for (int unsigned index = 1; index < ReleaseStages; index++) begin
+        release_line[index] <= release_line[index-1];
+      end
     end
-  end
 
-  assign release_valid = rst_n && release_pending[ReleaseStages-1];
-  assign release_unit  = release_line[ReleaseStages-1].unit;
-  assign release_tag   = release_line[ReleaseStages-1].tag;
-  assign release_gen   = release_line[ReleaseStages-1].gen;
+    assign release_valid = rst_n && release_pending[ReleaseStages-1];
+    assign release_unit  = release_line[ReleaseStages-1].unit;
+    assign release_tag   = release_line[ReleaseStages-1].tag;
+    assign release_gen   = release_line[ReleaseStages-1].gen;
+
+    always_comb begin
+      release_busy = '0;
+      for (int unsigned index = 0; index < ReleaseStages; index++) begin
+        if (release_pending[index]) begin
+          release_busy[release_line[index].tag] = 1'b1;
+        end
+      end
+    end
+  end else begin : g_no_release
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_release;
+    assign unused_release = ^{
+      release_request, release_request_unit, release_request_tag, release_request_gen
+    };
+    // verilator lint_on UNUSEDSIGNAL
+    assign release_valid = 1'b0;
+    assign release_unit = '0;
+    assign release_tag = '0;
+    assign release_gen = '0;
+    assign release_busy = '0;
+  end
 
   always_comb begin
-    busy = wanted;
+    busy = wanted | release_busy;
     if (request_valid) begin
       busy[request_tag] = 1'b1;
     end
     if (grant_valid) begin
       busy[grant_tag] = 1'b1;
-    end
-    for (int unsigned index = 0; index < ReleaseStages; index++) begin
-      if (release_pending[index]) begin
-        busy[release_line[index].tag] = 1'b1;
-      end
     end
   end
 
