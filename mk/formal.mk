@@ -22,7 +22,8 @@ FORMAL_PROOFS := \
 	tvn_regs-prove \
 	tvn_regs-cover \
 	tvn_enc-prove \
-	tvn_enc-cover
+	tvn_enc-cover \
+	tvn_rbd-prove tvn_rbd-cover
 
 FORMAL_TIMEOUT := 600
 
