@@ -22,7 +22,8 @@ tag and the generation of the context it belongs to. The shared types are in
                 |                          llr     \
                 |                            |      v
                 |                       load v     out --> output data
-                |                           ms ---> out
+                |                           ms ---> out <--rebuilt---- rbd <--peer--> seq
+                |                                    +----accumulate--->^
                 | <------- commit / done ----------+
                 +--> completion
 
@@ -42,7 +43,7 @@ Units
    * - Recovery sequencer
      - ``tvn_seq``
      - Ladder event engine over a 32-entry context table, retry table, flash
-       command issue.
+       command issue, the rebuild tier and its peer reads.
    * - Syndrome unit
      - ``tvn_syn``
      - Flash data front end, column assembly, syndrome and counts, routing
@@ -72,14 +73,20 @@ Units
      - Layered offset min-sum with two slots, readout.
    * - Output unit
      - ``tvn_out``
-     - Source arbitration, descrambler, CRC, output buffers, commit, stream.
+     - Source arbitration, descrambler, CRC, output buffers, commit, stream,
+       accumulate transfer of clean peer words.
+   * - Parity rebuild unit
+     - ``tvn_rbd``
+     - Stripe descriptors and write counts, two rebuild slots, member walk and
+       peer read requests, accumulators, the rebuilt word.
    * - Write-path encoder
      - ``tvn_enc``
      - Write packet intake and length check, CRC, scrambler, row sums,
        parity solve, program packets and the write completion queue.
    * - Registers
      - ``tvn_regs``
-     - APB slave, configuration, counters, interrupt.
+     - APB slave, configuration, counters, interrupt, access to the stripe
+       descriptors.
 
 Unit interfaces
 ---------------
@@ -99,8 +106,9 @@ Unit interfaces
        buffer or result for, of any generation.
    * - ``tvn_start_if``
      - ctx to seq
-     - Starts the ladder of a request. The context manager sends it only
-       when no unit is busy with the tag.
+     - Starts the ladder of a request, with its stripe enable and stripe
+       index. The context manager sends it only when no unit is busy with the
+       tag.
    * - ``tvn_read_alloc_if``
      - seq to ctx
      - ``valid`` asks for a read ID for a tag, generation, read kind and
@@ -124,10 +132,13 @@ Unit interfaces
        is dropped.
    * - ``tvn_job_if``
      - seq to sched
-     - Release, bypass or decode of a hard buffer.
+     - Release, bypass or decode of a hard buffer. A job for a peer codeword
+       carries the peer mark (valid, slot and member), which is clear on every
+       other job.
    * - ``tvn_decode_result_if``
      - sched to seq
-     - One result per decode job that was not killed.
+     - One result per decode job that was not killed, with the peer mark of
+       the job.
    * - ``tvn_map_if``, ``tvn_llr_load_if``
      - sched to llr to ms
      - Columns 0 to 71 of one codeword in order, ``last`` on column 71.
@@ -139,12 +150,15 @@ Unit interfaces
        the job's tag and generation after its start was taken drops the
        job: its remaining columns are still taken, the slot frees and no
        result is given. Every other decode gives a result, and a slot frees
-       only after its result is taken.
+       only after its result is taken. The peer mark of a start
+       (``start_peer``) comes back with the result (``result_peer``).
    * - ``tvn_source_if``
-     - sched or ms to out
+     - sched, ms or rbd to out
      - A header, then information columns 0 to 63 with ``data_last`` and
        the corrected-bit count on column 63. A header is withdrawn only
-       when a kill names its tag and generation.
+       when a kill names its tag and generation. The header carries the peer
+       mark. ``plain`` is set only on the rebuilt word from rbd, which is not
+       descrambled.
    * - ``tvn_commit_if``
      - out and ctx
      - One request at a time. The context manager answers every request
@@ -154,7 +168,7 @@ Unit interfaces
    * - ``tvn_crc_result_if``
      - out to seq
      - The CRC verdict of every codeword that was written into an output
-       buffer.
+       buffer, with the peer mark of its header.
    * - ``tvn_config_if``
      - regs to all
      - Configuration, and the idle flag from the context manager.
@@ -193,7 +207,7 @@ Unit interfaces
    * - ``tvn_history_if``
      - seq and trk
      - Offset history lookup by die, answered the next cycle, and the write
-       of a request that completed above tier 0.
+       of a request whose own page passed its CRC at tiers 1 to 4.
    * - ``tvn_stats_if``
      - ctx and sched to stats
      - One-cycle events of completions and decodes.
@@ -203,6 +217,46 @@ Unit interfaces
        last beat of a program packet is taken, which is the first cycle its
        completion waits in the queue. ``idle`` and ``waiting`` are the fields
        of ``WRITE_STATUS``.
+   * - ``tvn_rbd_reserve_if``
+     - seq to rbd
+     - ``valid`` asks for a rebuild slot for a tag and generation, with the
+       request's die, page address, page type and stripe index. ``ready``
+       with ``grant`` gives the lowest free slot in the same cycle. A request
+       whose tag and generation are killed in that cycle is refused. There is
+       no release, because rbd frees its slots itself.
+   * - ``tvn_peer_if``
+     - rbd and seq
+     - ``req_valid`` and ``req_ready`` carry one peer read of a member, with
+       its die, page address and attempt. Attempt 0 reads at the history
+       offsets of the peer's die, and attempt a at retry word a - 1 of the
+       request's page type. A request with ``req_fail`` set ends a failed
+       rebuild, and the sequencer completes it uncorrectable at tier 6. The
+       sequencer takes and drops a request whose tag and generation are not
+       in the rebuild tier. ``outcome_valid`` has no ready and reports a
+       failed peer attempt, or an erased page with ``outcome_erased`` set.
+       ``lookup_slot`` and ``lookup_member`` are answered with the member's
+       die and page address in the next cycle.
+   * - ``tvn_accumulate_if``
+     - out to rbd
+     - One 128-bit beat a cycle of a descrambled peer word that passed its
+       CRC, with its tag, generation, slot and member, and ``last`` on beat
+       K/128 - 1. There is no ready. A transfer that has started runs to its
+       last beat.
+   * - ``tvn_rbd_regs_if``
+     - regs and rbd
+     - Register access to the stripe descriptors and the page bits.
+       ``member_read``, ``member_write``, ``count_write`` and
+       ``page_bits_write`` are one-cycle strobes driven from flops with
+       ``member_addr``, ``count_index`` and ``wdata``. Member read data is
+       valid in the cycle after the strobe. The rebuild unit returns the
+       member counts, write counts and page bits, and the busy bits of the
+       descriptors and slots in use, from which the register block answers
+       PSLVERR.
+   * - ``tvn_accept_if``
+     - ctx to rbd
+     - A one-cycle pulse for every accepted read command, in the cycle after
+       the command is taken, with its tag and ``stripe_index``. There is no
+       ready.
 
 Units as built
 --------------
@@ -221,10 +275,23 @@ one a cycle, and a kill always precedes its completion. The completion queue
 holds tags, and the completion beat is built from the context table when the
 tag is popped.
 
-The kill pulse is sent to seven units: the sequencer, the syndrome unit, the
-scheduler, the min-sum core, the output unit, the soft-read assembler and the
-read-level tracker. While any of them returns the busy bit of a tag, a new
-request of that tag is not started and ``STATUS.IDLE`` stays low.
+The kill pulse is sent to eight units: the sequencer, the syndrome unit, the
+scheduler, the min-sum core, the output unit, the soft-read assembler, the
+read-level tracker and the rebuild unit. While any of them returns the busy
+bit of a tag, a new request of that tag is not started and ``STATUS.IDLE``
+stays low. The rebuild unit holds the bit of a tag while one of its slots is
+owned by that tag, so a request on the tag of a cancelled, timed-out or failed
+rebuild starts only once the slot has been released.
+
+The request fields in the register file are 43 bits a tag, ``stripe_enable``
+and ``stripe_index`` included, and the start request carries both to the
+sequencer. The tag and ``stripe_index`` of an accepted read are also loaded
+into a register at acceptance and sent on ``tvn_accept_if`` in the next
+cycle, and the rebuild unit samples the write count of that descriptor for
+the tag. A descriptor write moves its write count two cycles after its APB
+access phase, so the sample holds every write accepted before the command's
+cycle and none accepted after it. A write in the command's own cycle is not
+in the sample, which the *Interface specification* leaves free.
 
 The read tracker has one entry per read ID with the owner's tag and
 generation, the read kind, the tier and the aux field. A lookup returns the
@@ -239,19 +306,29 @@ A statistics event (``done_valid`` on ``tvn_stats_if``) is given in the cycle
 after a completion beat is taken, with the die, status and tier of that
 completion.
 
+``reads_used`` counts every read allocated to the active context, the peer
+reads of a rebuild included, and stays at 127 once it gets there. The tier of
+a context is the highest tier of its allocated reads and of its outcome. A
+peer read therefore records tier 5, and an uncorrectable outcome, which
+carries tier 6, sets tier 6. In the cycle after a completion beat with status
+OK and tier 5 is taken, together with the statistics event, the context
+manager pulses ``rebuild_done``. It drives the other rebuild events low.
+
 
 Recovery sequencer
 ~~~~~~~~~~~~~~~~~~
 
 ``tvn_seq`` runs the ladder of every request as an event engine over a
-32-entry context table. Events from seven sources are arbitrated round-robin
+32-entry context table. Events from eight sources are arbitrated round-robin
 into a two-stage pipeline: start, read done, decode result, CRC result, soft
-buffer grant, sweep slot grant and sweep result. Stage 1 reads the context,
-and stage 2 decides in ``tvn_seq_ladder`` and writes the context back. An event waits while an
-event of the same tag is in stage 1, because that one writes the table only at
-the end of stage 2. Room in the job and outcome queues is reserved before an
-event is admitted, so the pipeline never stalls, and one event can be taken
-every cycle.
+buffer grant, sweep slot grant, sweep result and the rebuild source. The
+rebuild source offers a rebuild slot grant when one is held, and otherwise the
+peer request of ``tvn_rbd``. Stage 1 reads the context, and stage 2 decides in
+``tvn_seq_ladder`` and writes the context back. An event waits while an event
+of the same tag is in stage 1, because that one writes the table only at the
+end of stage 2. Room in the job and outcome queues is reserved before an event
+is admitted, so the pipeline never stalls, and one event can be taken every
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -260,20 +337,22 @@ every cycle.
      - Contents
    * - ``tvn_seq``
      - The two stages, the context table, the job and outcome queues,
-       history lookup and write, busy bits.
+       history lookup and write, the peer outcome and busy bits.
    * - ``tvn_seq_arbiter``
      - Event sources, the round-robin grant and the record hold.
    * - ``tvn_seq_records``
      - The record file, one copy for each reader, and its write port.
    * - ``tvn_seq_ladder``
-     - The stage 2 decision for every event kind, the skip rule and the job
-       fields.
+     - The stage 2 decision for every event kind, the skip rule, the rebuild
+       tier and the job fields.
    * - ``tvn_seq_issue``
-     - Per-tag read plans, the round-robin read pick, the read-ID request, the
-       command forming stage and the flash command queue.
+     - Per-tag read plans, the pending peer read of each rebuild slot, the
+       round-robin read pick, the read-ID request, the command forming stage
+       and the flash command queue.
    * - ``tvn_seq_reserve``
-     - One instance for soft buffers and one for sweep slots (only with
-       ``EnableTracker``), each with its release line.
+     - One instance for soft buffers, one for sweep slots (only with
+       ``EnableTracker``) and one for rebuild slots. The first two have a
+       release line. ``tvn_rbd`` frees its rebuild slots itself.
    * - ``tvn_seq_retry_table``
      - The retry table in two register-file copies, one for register access
        and one for the flash command, and a written bit for each word.
@@ -284,12 +363,14 @@ Each tag has a context in flops and a record in a register file. The context
 holds the state, the generation, the die and page type, the tier and retry
 entry, the count of reads of the tier that have arrived, the granted buffer
 or slot and the valley valid bit, which are read and written by nearly every
-event. The record holds the fields that a request writes at its start, at
-its tier 0 and tier 1 reads and at its sweep result: page address, codeword
-index and wordline group, the centre, the offsets of the last table retry
-and the valley offsets. Records are 125 bits, padded to three 46-bit words so
-that each copy fills three ``fakeregfile_32x46`` macros behind
-``tvn_ram_1r1w``.
+event. In the rebuild tier the slot field holds the rebuild slot. The record
+holds the fields that a request writes at its start, at its tier 0 and tier 1
+reads and at its sweep result: stripe enable and stripe index, page address,
+codeword index and wordline group, the centre, the offsets of the last table
+retry and the valley offsets. Records are 130 bits, padded to three 46-bit
+words so that each copy fills three ``fakeregfile_32x46`` macros behind
+``tvn_ram_1r1w``. The stripe fields are placed beside the page address in the
+top word.
 
 .. list-table::
    :header-rows: 1
@@ -299,13 +380,18 @@ that each copy fills three ``fakeregfile_32x46`` macros behind
      - Data used in
    * - Stage 2
      - In stage 1, with the event's tag
-     - Stage 2, for job fields, history offsets and the valley write
+     - Stage 2, for job fields, history offsets, the valley write and the
+       entry to tier 5
    * - Issue
      - At the read-ID grant, with the granted tag
      - The command forming stage
    * - Sweep (only with ``EnableTracker``)
      - Every cycle, with the pick, then with the request on offer
      - The sweep reservation request, for its centre
+   * - Rebuild
+     - Every cycle, with the pick, then with the request on offer
+     - The rebuild reservation request, for its page address and stripe
+       index
 
 Every copy is written through one port. Stage 2 writes the whole record for
 a start, and again with the new valley for a sweep result, from the copy it
@@ -326,7 +412,7 @@ Without the tracker the centre is zero.
 The retry table is held twice, each copy a ``fakeregfile_64x64`` behind
 ``tvn_ram_1r1w``, and every register write goes to both. One copy answers the
 register access a cycle after the address, as the flops did before. The other
-is read at the read-ID grant with the page type and entry of the granted tag,
+is read at the read-ID grant with the page type and entry of the granted read,
 so its word reaches the command forming stage. A word that has not been
 written since reset reads as its reset value, taken from a written bit for
 each of the 56 words, so the table needs no reset sequence.
@@ -339,9 +425,10 @@ each of the 56 words, so the table needs no reset sequence.
      - Held in
      - Reason
    * - Records
-     - 32 x 125 bits
-     - Register files, eight ``fakeregfile_32x46`` after synthesis (the sweep
-       copy keeps only the two words that hold the centre)
+     - 32 x 130 bits
+     - Register files, three ``fakeregfile_32x46`` for each of the stage 2
+       and issue copies, the two words that hold the centre for the sweep
+       copy and the top word for the rebuild copy
      - Each reader takes one tag a cycle and can read it a cycle ahead.
    * - Retry table
      - 56 x 32 bits
@@ -350,9 +437,10 @@ each of the 56 words, so the table needs no reset sequence.
    * - Contexts
      - 32 x 29 bits
      - Flops
-     - Up to eight tags are read in one cycle (stage 1, the read on offer,
-       the kill, the pick and request of each reservation), stage 2 and the
-       kill write in the same cycle, and ``kill.busy`` looks at every state.
+     - Up to ten tags are read in one cycle (stage 1, the read on offer, the
+       read being formed, the kill, the pick and request of each
+       reservation), stage 2 and the kill write in the same cycle, and
+       ``kill.busy`` looks at every state.
    * - Issue state of each tag
      - 32 x 43 bits
      - Flops
@@ -360,16 +448,32 @@ each of the 56 words, so the table needs no reset sequence.
        the budget of every tag change in one cycle for the pick, a read
        done, a new plan and a stop, and every tag's wish to read feeds the
        round-robin pick.
+   * - Pending peer reads
+     - 2 x 48 bits
+     - Flops
+     - Stage 2 loads one while the pick compares both owners with the
+       picked tag and a kill or stop may drop it.
    * - Written bits of the retry table
      - 56 bits
      - Flops
      - They are cleared by reset.
    * - Queues, stage and request registers
-     - 1,113 of the 3,441 flops after synthesis
+     - The rest of the flops
      - Flops
      - Four flash commands, four jobs, four outcomes, the events in stage 1
-       and 2, the offsets write, the reservation requests and the nine-stage
-       soft release line are small and change every cycle.
+       and 2, the offsets write, the peer outcome, the reservation requests
+       and the nine-stage soft release line are small and change every cycle.
+
+Synthesized alone behind a flat-port top with the unit constraints, the
+sequencer has 3,802 flops, nine ``fakeregfile_32x46`` and two
+``fakeregfile_64x64``, against 3,512 flops and eight ``fakeregfile_32x46``
+before the rebuild tier. Its area grew from 4,529 to 5,100 um2.
+
+At the slow corner the worst path of the sequencer alone runs from
+``decode_result.tag`` through the arbiter to ``peer.req_ready`` with 214 ps of
+slack, where the worst before the rebuild tier was ``read_done.ready`` with
+324 ps. Both are port-to-port paths under a port budget of 30 % of the cycle
+at each end. Every path that ends at a flop has more than 980 ps of slack.
 
 Read issue
 ^^^^^^^^^^
@@ -378,11 +482,12 @@ Stage 2 hands each tier to the issue path as a plan of one tag (read kind,
 tier, buffer or slot, number of reads), registered one cycle later. The issue
 path keeps for every tag the reads still to send, the reads in flight, the
 sweep level and step or the soft read index, and the budget. A tag wants a
-read while reads remain and fewer than 8 are in flight. The in-flight count
-rises at the pick and falls when stage 2 takes a read done of the tag's tier,
-so it never reads lower than the count of the interface. The budget starts
-at 1 + ``retry_budget`` and falls at every read-ID grant. Stage 2 sees it with
-a grant of the same cycle already taken off.
+read while reads remain, or while a peer read of its rebuild slot is pending,
+and fewer than 8 are in flight. The in-flight count rises at the pick and
+falls when stage 2 takes a read done of the tag's tier, so it never reads
+lower than the count of the interface. The budget starts at
+1 + ``retry_budget`` and falls at every read-ID grant of the request's own
+reads. Stage 2 sees it with a grant of the same cycle already taken off.
 
 The pick computes the offset step of the read from the centre,
 (i - floor(S/2)) ``SWEEP_STEP`` for a sweep read and (r - 1) ``SOFT2_STEP`` or
@@ -390,7 +495,7 @@ The pick computes the offset step of the read from the centre,
 request. The command forming stage adds it to the centre, saturates every sum
 to -128..127 and places the page levels on the read levels of the page type.
 A soft tier uses the valley offsets as its centre when the sweep result was
-taken. The ``aux`` of a read is given below. Hard reads carry zero.
+taken. The ``aux`` of a read is given below. Other hard reads carry zero.
 
 .. list-table::
    :header-rows: 1
@@ -411,6 +516,10 @@ taken. The ``aux`` of a read is given below. Hard reads carry zero.
      - Soft buffer
      - 1
      - r
+   * - Peer read of member m
+     - Rebuild slot
+     - floor(m/16)
+     - m mod 16
 
 A read done is matched to the context by kind, buffer or slot, and for soft
 reads by ``aux.level``. A burst of a failed tier that still reaches the
@@ -420,14 +529,19 @@ ignored even when the next soft tier of the request is gathering.
 Reservations
 ^^^^^^^^^^^^
 
-When stage 2 enters tier 2, 3 or 4 it sets the tag's bit in the reservation
-unit. A round-robin pick loads one request register, which stays on offer
-until it is granted or its request is killed, so a refused tag keeps its
-place. The next pick waits until the grant has been taken by the event
-pipeline. The sweep request carries the page type and the centre from the
-context. A grant that reaches stage 2 for a request that is no longer waiting,
-for example one granted in the cycle of its kill, is released at once. The
-owner check at the assembler or tracker makes this safe.
+When stage 2 enters tier 2, 3, 4 or 5 it sets the tag's bit in the
+reservation unit of that tier. A round-robin pick loads one request register,
+which stays on offer until it is granted or its request is killed, so a
+refused tag keeps its place. The next pick waits until the grant has been
+taken by the event pipeline. The sweep request carries the page type and the
+centre from the context. The rebuild request carries the die and page type
+from the context and the page address and stripe index from the rebuild
+record copy, and it waits for a slot as long as its watchdog allows. A soft
+buffer or sweep slot grant that reaches stage 2 for a request that is no
+longer waiting, for example one granted in the cycle of its kill, is released
+at once. The owner check at the assembler or tracker makes this safe. A
+rebuild slot granted that way is left to ``tvn_rbd``, which frees it on its
+own kill port.
 
 Sweep and soft tiers
 ^^^^^^^^^^^^^^^^^^^^
@@ -460,29 +574,108 @@ Skip rule
 After a failed attempt, stage 2 tries in order: the next retry entry (from
 tiers 0 and 1, one read), tier 2 (from tiers 0 and 1 with the tracker,
 L S + 1 reads), tier 3 (3 reads) and tier 4 (7 reads). The first that the
-remaining budget pays for is taken, and tier 5 ends the request as
-uncorrectable. A read granted in the cycle of a tier failure is counted,
-because it is sent.
+remaining budget pays for is taken. When none is left, a request whose record
+has the stripe enable bit enters tier 5 while ``REBUILD_CONFIG.ENABLE`` is 1,
+and every other request ends uncorrectable at tier 6. A read granted in the
+cycle of a tier failure is counted, because it is sent.
+
+Rebuild tier
+^^^^^^^^^^^^
+
+A request that enters tier 5 goes to ``CtxReserve`` with tier 5 and sets its
+bit in the rebuild reservation. Its plan is loaded empty with tier 5, so the
+tag is not a record writer while it rebuilds. The slot grant is offered on
+the rebuild source of the arbiter, where it goes ahead of any peer request,
+and stage 2 moves the context to ``CtxRebuild`` with the slot in its slot
+field. ``tvn_rbd`` asks for the first peer read of a slot no earlier than the
+cycle after the grant, so every peer request of the slot finds the context in
+``CtxRebuild``. ``tvn_seq_checker`` asserts that no peer request of a tag is
+offered in the cycle its reservation is granted.
+
+A peer read request is taken only while its slot has room in the issue path,
+which is one pending peer read for each slot, counting the peer reads in
+stage 1 and 2. ``peer.req_ready`` stays low otherwise, while the end of a
+failed rebuild needs no room. Stage 2 loads the request into the pending peer
+read of the slot when the context is current, in ``CtxRebuild`` and holds that
+slot, and drops it otherwise. A pending read makes its owner wanted in the
+round-robin pick like a tag with reads left, under the same limit of 8 reads
+in flight. When the owner is picked, the pending read of its slot becomes a
+read-ID request of kind hard and tier 5 with ``aux = peer_aux(slot, member)``,
+and the peer's die, page address and attempt go with it. The history is looked
+up with the peer's die while the request is on offer, and at the grant the
+retry-table copy is read at entry a - 1 of the request's page type. The
+command forming stage takes the page type from the context, the codeword
+index from the issue record copy, the die and page address from the peer read,
+and the offsets from the history answer at attempt 0 or from the retry word at
+attempt a. Peer reads do not spend the budget and write nothing into the
+record. ``tvn_rbd`` keeps its own peer reads to 8 outstanding for each slot.
+
+A hard read done of a context in ``CtxRebuild`` is a peer read when its
+``aux.unit`` is the context's slot, since the request has no read of its own
+in flight in tier 5. Stage 1 presents the slot and member of every read done
+on ``peer.lookup_slot`` and ``peer.lookup_member``, and ``tvn_rbd`` answers the
+member's die and page address in stage 2. The request stays in tier 5 after
+every peer event. Peer outcomes are registered from stage 2 and sent a cycle
+later without a ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event of a peer in stage 2
+     - Result
+   * - Read done ``ReadClean``
+     - ``JobBypass`` with ``peer = {1, slot, member}`` and the seed
+       ``scrambler_seed(lookup_die, lookup_page_addr, cw_index)``
+   * - Read done ``ReadErrors``
+     - ``JobHard``, with the peer mark and seed as for ``ReadClean``
+   * - Read done ``ReadErased``
+     - Peer outcome with ``outcome_erased`` 1
+   * - Read done ``ReadFault`` or ``ReadBadLength``
+     - Peer outcome with ``outcome_erased`` 0
+   * - Decode result with the peer mark, success 0
+     - Peer outcome with ``outcome_erased`` 0
+   * - CRC verdict with the peer mark, fail
+     - Peer outcome with ``outcome_erased`` 0
+   * - Decode success or CRC pass with the peer mark
+     - None, the word goes to the output unit
+
+A CRC verdict without the peer mark for a context in ``CtxRebuild`` is that of
+the rebuilt word. A pass sets the context idle, and the output unit commits
+the word. A fail completes the request uncorrectable at tier 6 and pulses
+``events.rebuild_fail``. A request with ``req_fail`` from ``tvn_rbd`` completes
+uncorrectable at tier 6 in stage 2, which stops the tag in the issue path so
+that its pending peer read is dropped and an ungranted read-ID request of it
+is withdrawn. The discard request for its reads in flight and the
+``rebuild_fail`` pulse follow one cycle later. Peer jobs that were queued
+before the failure are still sent, and ``tvn_rbd`` drops their words by its
+owner check.
+
+A kill of a request in tier 5 sets the context idle and drops its rebuild
+reservation bit, its request on offer and its pending peer read, and
+``tvn_rbd`` frees the slot on its own kill port.
 
 History and kill
 ^^^^^^^^^^^^^^^^
 
-A CRC pass above tier 0 writes the offsets of the delivering read one cycle
+A CRC pass at tiers 1 to 4 writes the offsets of the delivering read one cycle
 after stage 2: the retry word of the last tier 1 read, the valley offsets for
 tier 2 and the soft centre for tiers 3 and 4. Nothing is written without the
-tracker.
+tracker. Peer reads never write the history, since their decode results and
+verdicts carry the peer mark, and the pass of a rebuilt word does not write it
+either. ``tvn_seq_checker`` asserts that every history write comes from a pass
+at tiers 1 to 4.
 
-A kill sets the context idle and drops the tag's plan, its reservation bit
-and a request on offer. The assembler and the tracker free what the request
-holds on their own kill ports, so the sequencer sends no release for a kill.
-Queued hard jobs of the killed request become releases of their hard buffer,
-and its queued soft jobs leave the queue at the end of the kill cycle, because
-the assembler frees their buffer on the same kill. Only releases are offered
-for a killed generation after its kill cycle.
-``kill.busy`` covers the context, events in the pipeline, plans, read-ID
-requests, commands being formed, offsets being written to the record,
-reservation bits and requests, held grants, queued jobs and releases still in
-their delay.
+A kill sets the context idle and drops the tag's plan, its reservation bits,
+a request on offer and a pending peer read. The assembler, the tracker and
+``tvn_rbd`` free what the request holds on their own kill ports, so the
+sequencer sends no release for a kill. Queued hard jobs of the killed request
+become releases of their hard buffer, and its queued soft jobs leave the queue
+at the end of the kill cycle, because the assembler frees their buffer on the
+same kill. Only releases are offered for a killed generation after its kill
+cycle. ``kill.busy`` covers the context, events in the pipeline, plans,
+pending peer reads, read-ID requests, commands being formed, offsets being
+written to the record, reservation bits and requests, held grants, queued
+jobs, the peer outcome being sent and releases still in their delay.
 
 Record hold
 ^^^^^^^^^^^
@@ -497,9 +690,17 @@ no tier 0 or tier 1 read is granted and no event of its tag is in stage 1. A
 held start goes before a held sweep result. The registered ``record_hold``
 tells the issue path to pick no tier 0 or tier 1 hard read until the held
 event has been granted. A read-ID request already on offer is not withdrawn,
-so that one read can still be granted first. The limit lies above the six
-grants that a start can lose to the round robin alone, so a start is held
-only after the record claim has been in its way.
+so that one read can still be granted first. With eight sources a start can
+lose seven grants to the round robin alone, and the limit lies above that,
+so a start is held only after the record claim has been in its way.
+
+The rebuild source takes part in the round robin like the other sources and
+is never held. Its events write no record in stage 2, and the peer reads it
+leads to are tier 5 reads, which claim no record port and are picked while
+``record_hold`` is high. The held events are granted ahead of the round
+robin, so the bounds below do not depend on the number of sources. A sweep
+result never waits behind a peer event of its own tag, because a tag in tier
+2 holds no rebuild slot.
 
 The wait of an event runs from the first cycle it is on offer to the cycle of
 its grant. While the job and outcome queues have room throughout, it is
@@ -526,22 +727,30 @@ the retry traffic of other tags. For one held start ``record_hold`` stays high
 for at most 2 cycles, and for one held sweep result for at most 6.
 ``tvn_seq_checker`` asserts both wait bounds. The sequencer unit test offers
 starts beside table retries of other tags that are granted in about four
-cycles out of five. Every start there is granted within 9 cycles, most of them
-after the hold. With the hold taken out of a copy of the arbiter, the start
-bound assertion fails in that phase.
+cycles out of five, and then again with a quarter of the requests going on to
+rebuilds whose peer reads all fail, where the grants fall to about seven
+cycles in ten. Every start there is granted within 9 cycles. On seeds 1 to 3
+of the build with the tracker, 229 to 245 of the 300 starts were held in the
+first run, and 65 to 160 in the run with rebuilds, in which 98 to 115 peer
+requests were taken beside a waiting start. With the hold taken out of a copy
+of the arbiter, the start bound assertion fails in each of the two runs on
+every one of these seeds.
 
-A last phase of the unit test, in the build with the tracker, runs valley
-searches of at most two tags beside requests that climb all eight table
-retries, with every ready high and no kills. The record port is claimed in
-about three cycles out of four. The testbench fails a sweep result that waits
-past 13 cycles, a held sweep result that is passed over in a cycle that its
-hold allows, and a run in which no sweep result is held. On seeds 1 to 3, 25
-to 27 sweep results were offered, 11 to 15 were held and the longest wait was
-10 cycles. With only the sweep-result branch of the held grant taken out of a
-copy of the arbiter, every seed fails on the passed-over check. The 13-cycle
-bound alone does not catch that copy, because ``record_hold`` still stops new
-tier 0 and tier 1 reads and the round robin then reaches the result within 11
-cycles.
+In the build with the tracker, the unit test then runs valley searches of at
+most two tags beside requests that climb all eight table retries, with every
+ready high and no kills. A second run of 600 requests sends 40 % of the table
+retry requests on to rebuilds of up to two peers with one read each. The
+record port is claimed in about three cycles out of four in the first run and
+in about two out of three in the second. The testbench fails a sweep result
+that waits past 13 cycles, a held sweep result that is passed over in a cycle
+that its hold allows, and a run in which no sweep result is held or, with
+rebuilds, no peer request is taken beside a waiting sweep result. On seeds 1
+to 3, the first run offered 26 to 42 sweep results beside a record claim and
+held 2 to 7 of them, and the run with rebuilds offered 64 to 69, held 3 to 8
+and took 7 to 15 peer requests beside a waiting result. The longest wait was
+10 cycles in both. On seeds 1 to 30 no run held fewer than 2. With only the
+sweep-result branch of the held grant taken out of a copy of the arbiter,
+every one of seeds 1 to 5 fails on the passed-over check.
 
 At the top level, ``tb_sweep_wait`` measures both waits on the ``sweep`` and
 ``start`` interfaces of ``tvn_top`` at Z = 64. Six tags run valley searches
@@ -555,6 +764,30 @@ eight cycles and one-beat bursts ended about 15 cycles apart, so the table
 retries that follow their read dones were no denser than that. The longest
 run of back-to-back tier 0 or tier 1 grants was 5 cycles. These runs followed
 runs of starts, and the next starts waited behind them.
+
+Unit test of the rebuild tier
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sequencer unit test holds a model of the peer channel of ``tvn_rbd``. It
+grants rebuild slots, reads one to eleven peers of a stripe in member order
+with one member lost, retries a failed peer up to
+1 + min(``PEER_RETRIES``, ``RETRY_ENTRIES``) attempts, and ends a rebuild with
+``req_fail`` after an erased peer, a peer that used up its attempts, or a
+stripe mismatch found at the grant or after some peer reads. After the last
+peer passes its CRC it offers the rebuilt word's verdict without a peer mark.
+It also offers peer requests of ended rebuilds, of requests outside their
+rebuild and of the other slot, and every one of them must be taken and
+dropped.
+
+The test checks every peer flash command (the die and page address of the
+peer, the page type and codeword index of the request, and the offsets from
+the history of the peer's die or from retry word (page type, a - 1)), every
+peer job (operation, peer mark and seed), each peer outcome and
+``rebuild_fail`` pulse to the cycle, and the uncorrectable completions at
+tier 6. The request's budget in the issue path must be the same at every peer
+read as at its entry to tier 5, and a history write that no completion at
+tiers 1 to 4 asked for fails the test. A rebuild reaches eight reads in
+flight in the phase with up to eleven peers and slow flash.
 
 Protocol model of the soft tiers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -579,6 +812,110 @@ cover instead:
   the release delay of the sequencer provides in the RTL.
 - Reads in flight beyond two, the order of arrival within a tier, and the
   counts themselves.
+
+Protocol model of the rebuild slot
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The rebuild model (``model/tvn_rebuild.m``) follows two tags through the
+rebuild tier at the smallest size where their requests meet: one rebuild
+slot, a stripe of three members, two generations a tag, two peer attempts a
+member and two peer reads in flight. A read on either tag may be cancelled or
+time out at any point. The kill can fall while a peer read request is on
+offer, while the slot waits for a failure to be taken, during an accumulate
+transfer and while the rebuilt word moves into the output unit. The slot is
+then taken by a new generation of the same tag or by the other tag, while
+peer words and outcomes of the ended request are still on their way.
+
+Each member is read from the descriptor in order, and either is found lost
+or gets a peer read. A peer burst ends clean, faulted or erased, and a clean
+one is decoded and CRC checked, so that it either waits for its accumulate
+transfer or becomes a failed attempt. A failed attempt is read again at the
+next attempt. An erased peer, a peer out of attempts, a mismatch at the slot
+grant and a lost count other than one end the rebuild with ``req_fail``. The
+rebuilt word is offered after the last peer word, taken into the output unit
+column by column, CRC checked and committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Kind
+   * - Every request that owns the slot in the sequencer owns it in
+       ``tvn_rbd``, until its rebuilt word is in the output unit.
+     - Invariant
+   * - An accumulate transfer into the slot belongs to the slot's owner, from
+       its first beat to its last, and no word of another request is written.
+     - Invariant
+   * - The accumulated count equals the members whose word has been taken.
+     - Invariant
+   * - The rebuilt word is offered only with exactly M - 1 peer words
+       accumulated and every member read.
+     - Assertion
+   * - An outcome or a peer word of the owner names a member with a read
+       outstanding.
+     - Assertion
+   * - A request starts only while its tag holds no slot, and a slot is never
+       granted while a peer request of its new owner is already on offer.
+     - Assertion
+   * - Every request gets exactly one completion, with data only when OK, and
+       streamed data belongs to the current generation.
+     - Assertion
+   * - A commit grant never finds a peer transfer in the stream stage.
+     - Assertion
+   * - The slot is free whenever no unit holds work of any tag.
+     - Invariant
+   * - The slot always comes back, and firmware can always issue a new read on
+       both tags.
+     - Liveness
+
+Covers show that a kill meets a transfer into the slot, that a stale transfer
+and a stale outcome arrive while the other tag owns the slot, that a failed
+rebuild waits for its transfer, that a retry and a rebuilt stream happen, that
+a peer request of an ended request stays on offer and that a peer transfer
+waits behind a commit request. The model has about 2.4 million states and
+runs in about a minute on two threads (``make model``).
+
+The model lets a kill leave a peer read request on offer until the sequencer
+drops it, which includes the case in which ``tvn_rbd`` withdraws the request
+at the kill. No peer request of a tag may then stay on offer once the tag's
+busy bit has fallen. Otherwise a new generation of the tag can take the slot
+while the old request is still on offer, and once the generation has wrapped
+the sequencer takes that request as the new owner's. ``tvn_rbd`` keeps this
+rule by withdrawing the request in the cycle after the kill, which is the
+cycle in which the slot is free and ``busy`` falls.
+
+A failed rebuild releases its slot only after ``req_fail`` has been taken and
+no transfer into the slot is in progress. A release while ``req_fail`` is
+only on offer would let another request take the slot while the first is
+still in the rebuild tier of the sequencer.
+
+Units that see the kill may drop a peer word of the ended request before its
+transfer, and units that miss it pass the word on, so the model lets any peer
+word of a request that is no longer active go either way. In the model,
+bursts in flight are marked discard on a kill and on ``req_fail``, as the read
+tracker of the context manager marks them on a kill and on the discard
+request that follows ``req_fail``.
+
+The owner check of ``tvn_rbd`` compares tag and generation. With the start
+rule in place the generation compare adds nothing in the model, because no
+new generation of a tag starts while a word of the old one is in the block.
+Without the start rule the generation compare alone is not enough, because a
+generation wraps after two requests in the model and after sixteen in the
+block.
+
+The model leaves out the following, which the unit tests, the assertions and
+the top-level rebuild tests cover instead:
+
+- The ladder before tier 5. A request starts and asks for the slot at once.
+- The second slot and the member lookup. The seed of a peer read does not
+  affect the slot protocol.
+- Host words of other tags. The rebuilt word is the only word that asks for
+  a commit grant.
+- Timing. A transfer is its first and its last beat, and the columns of the
+  rebuilt word are one step. The release bound of K/128 + 8 cycles after a
+  kill is a testbench check.
+- More than two peer reads in flight, the limit of eight outstanding and the
+  register writes that make a stripe mismatch at entry.
 
 
 Syndrome unit
@@ -770,6 +1107,14 @@ carries ``soft_job`` set, and its codeword leaves through the soft source of
 the core. Successful bit-flipping results are forwarded with ``soft_job``
 clear, ahead of a waiting min-sum result.
 
+A job's peer mark is kept in the record of its hard buffer beside the tag,
+generation and seed. It goes out with the bypass header, with
+``start_peer`` when a hard load starts on ``tvn_ms_ctrl_if``, and with the
+decode result of a bit-flipping success, which takes it from the record of
+the flipped buffer. Min-sum results carry the mark that the core returns in
+``result_peer``. A soft load always starts with a zero mark, and ``plain`` is
+clear on the bypass header. A peer job is otherwise handled as any hard job.
+
 The bit-flipping pass cap is taken from ``bf_pass_cap`` in BF_CONFIG, clamped
 to 1 to 8, registered, and latched by the decoder at each start. The
 statistics port carries a ``bf_valid`` event with the pass count for each
@@ -819,7 +1164,8 @@ chain one column a cycle. Two flip-mask sets let the readout of one codeword
 overlap the decode of the next. A success is offered on the bypass source
 with each column xored with its mask column, and the mask set is released
 after the readout. A failure sends the buffer on to the min-sum core
-unchanged.
+unchanged. The decoder carries no peer mark, because the scheduler reads it
+from the buffer record both for the decode result and for the bypass header.
 
 Slot k of a column holds its k-th block in row order, so each slot selects
 only among the rows that it can hold in the base matrix (seven, seven, six and
@@ -897,6 +1243,11 @@ begin. A kill of the job's tag and generation in the start cycle or during the
 load moves the slot to a discarding state in which the remaining columns are
 taken and dropped, and the slot frees at the last one. The tag stays busy on
 the kill interface until then.
+
+The peer mark of a start is kept per slot with the tag and seed. It is
+returned in ``result_peer`` and in the header of the slot's readout, and
+``plain`` is clear on both sources. Slot S is only started with a zero mark,
+which the checker asserts.
 
 Stores
 ^^^^^^
@@ -1081,7 +1432,7 @@ Read-level tracker
 
 ``tvn_trk`` is built when ``EnableTracker`` is set. It holds two sweep slots
 for the valley-search tier and the per-die offset history used by every hard
-read at tier 0.
+read at tier 0 and by the first attempt of every peer read.
 
 .. list-table::
    :header-rows: 1
@@ -1176,7 +1527,7 @@ history and frees both slots.
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
 
-``tvn_stats`` is built when ``EnableStats`` is set. Its 73 counters are read
+``tvn_stats`` is built when ``EnableStats`` is set. Its 74 counters are read
 through ``tvn_table_if`` with a seven-bit word address inside the window at
 0x800.
 
@@ -1187,7 +1538,7 @@ through ``tvn_table_if`` with a seven-bit word address inside the window at
      - Counters
      - Event
    * - 0x800 + 4 t
-     - t = 0 to 5
+     - t = 0 to 6
      - Completion with tier t
    * - 0x820 + 4 s
      - s = 0 to 4
@@ -1262,17 +1613,254 @@ source is admitted only while the two-entry verdict queue has room, and never
 in a cycle with a kill pulse. A kill while a commit request is outstanding is
 left to the grant or refusal.
 
+The bypass, min-sum hard and rebuilt sources are hard sources and take turns.
+After one of them is admitted, the waiting sources that follow it in the
+order bypass, min-sum hard, rebuilt go first, so no hard source is admitted
+twice while another one waits. The soft source takes a buffer only when both
+are empty, or next after a hard codeword was admitted while it waited.
+
+A header with ``plain`` set loads the all-zero state into the descrambler.
+The LFSR never leaves that state, so the columns are written and CRC checked
+exactly as they arrive, whatever the seed field holds. Only the rebuilt
+source sets ``plain``. When a plain word fails its CRC, ``rebuild_crc`` is
+pulsed instead of ``miscorrection``, and the verdict goes to the sequencer as
+for any other word.
+
+Every verdict carries the peer mark of its header. A peer word that passes is
+not committed. Its buffer waits in the peer-ready state and is streamed to
+the accumulate port once the port is free. The port is free when no commit
+request is pending or waiting for its response, no host stream is in
+progress and no transfer is reading a buffer. When both buffers have passed,
+the older goes first, host word or peer word. A transfer reads one 128-bit
+beat a cycle for K/128 cycles without a stall, because the accumulate port
+has no ready. The beats leave through a register three cycles after the
+transfer starts, with the tag, generation, slot and member of the buffer and
+``last`` on beat K/128 - 1. No transfer beat reaches ``out_tdata``. The port
+is free again after the last buffer read, so a host commit request can rise
+with the last accumulate beat. The host port is therefore held for K/128
+cycles per transfer.
+
+A transfer that has started always runs to its last beat, and its buffer is
+freed with that beat. The tag stays busy until then. A kill of a peer word
+that waits for the port frees its buffer at once, and no transfer starts in
+the kill cycle. A peer word that fails its CRC is freed after its verdict and
+counts as a miscorrection.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer state
+     - Held
+     - Leaves on
+   * - ``BufFree``
+     - Nothing
+     - Admission.
+   * - ``BufFill``
+     - A word being written and CRC checked
+     - The verdict (to ``BufReady`` or ``BufPeerReady`` on a pass, else
+       freed). A kill is remembered and frees the buffer at the verdict
+       without reporting it.
+   * - ``BufReady``
+     - A host word that passed
+     - Its commit request, or a kill.
+   * - ``BufRequest``
+     - A host word with a commit request open
+     - The grant (to ``BufStream``) or the refusal.
+   * - ``BufStream``
+     - A granted host word
+     - Its last output beat.
+   * - ``BufPeerReady``
+     - A peer word that passed
+     - The start of its transfer, or a kill.
+   * - ``BufTransfer``
+     - A peer word being moved
+     - Its last accumulate beat.
+
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
    * - ``tvn_out``
-     - Admission of the three sources, descrambler, CRC stages, verdict
+     - Admission of the four sources, descrambler, CRC stages, verdict
        queue, buffer states and the buffer memory.
    * - ``tvn_out_stream``
-     - The commit request, the buffer read, the two-beat skid buffer toward
-       the output stream and ``done_valid``.
+     - The port decision, the commit request, the buffer read, the two-beat
+       skid buffer toward the output stream, ``done_valid`` and the
+       accumulate beats.
+
+The unit testbench checks every accumulate beat against the word it
+descrambles on its own, and checks that no beat appears beside an output
+beat, while a host word is granted, or (apart from the last beat) while a
+commit request is open. It answers commit requests after up to 150 cycles in
+one phase, so that peer verdicts arrive while a request is open. It sweeps a
+kill across the cycle in which the port frees for a waiting peer word, and
+expects the word either dropped or moved in full.
+
+Parity rebuild unit
+~~~~~~~~~~~~~~~~~~~
+
+``tvn_rbd`` holds the two rebuild slots. Its top level takes reservations,
+keeps the one peer request on offer, registers peer outcomes and member
+lookups, and drives ``busy``, the status toward the register block and the
+two events of the unit. The work is split over three submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``tvn_rbd_table``
+     - Descriptor RAM with register access and the member fetch of both
+       slots, member counts, write counts, the write-count sample of every
+       tag, ``REBUILD_PAGE_BITS``, and the sample comparison of each slot.
+   * - ``tvn_rbd_slot`` (two)
+     - Owner and request fields, the member table, the member walk, the next
+       member to issue, the answers of issued members and the slot state.
+   * - ``tvn_rbd_accum``
+     - Input register of the accumulate port, the read-XOR-write pipeline,
+       one accumulator per slot, and the readout of the rebuilt word.
+
+A slot goes through the states below. A kill of the owner acts in every
+state but Stream. It frees the slot at once, or through Drain when a
+transfer into the slot has been accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+     - Leaves for
+   * - Free
+     - none
+     - Entry at a grant
+   * - Entry
+     - member count and sample checks on the registered request
+     - Run, or Fail with a stripe mismatch
+   * - Run
+     - member walk, peer requests, answers and transfers
+     - Offer when every peer is accumulated and one member was lost, Fail
+   * - Fail
+     - ``req_fail`` on offer
+     - Free once it is taken and no transfer is in progress
+   * - Offer
+     - rebuilt header on offer
+     - Stream when the header is taken
+   * - Stream
+     - the 64 columns
+     - Free after the last column is taken, kill or not
+   * - Drain
+     - waits for the accepted transfer to be written
+     - Free
+
+The Entry check runs in the cycle after the grant, on the count of the
+descriptor as it stands after the writes of the grant cycle, so a write
+strobed in the grant cycle has moved the count away from the sample. A
+write that reaches the descriptor, or ``REBUILD_PAGE_BITS``, while the slot
+is in Entry or Run also ends the rebuild in a stripe mismatch. This covers a
+write that the register block let through before ``stripe_busy`` rose.
+Entry also latches the member count, the page mask and the attempt limit,
+so the rest of the rebuild does not read the registers again.
+
+Storage
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size at Z = 512
+     - Built as
+   * - Descriptor table
+     - 512 x 29 bits (14,848)
+     - ``tvn_ram_sp``, two ``fakeram7_256x32``
+   * - Accumulator, one per slot
+     - 256 x 128 bits (32,768)
+     - ``tvn_ram_1r1w``, four ``fakeregfile_128x64``
+   * - Member tables, two
+     - 32 x 36 bits each (state, attempt, die, page address)
+     - flops
+   * - Write counts, samples, member counts
+     - 16 x 24, 32 x 24 and 16 x 6 bits
+     - flops
+   * - Readout gather and column register
+     - 384 and 512 bits
+     - flops
+
+At Z = 64 an accumulator is 32 x 128 bits and stays in flops, and the
+readout needs no gather or column register.
+
+Member issue
+^^^^^^^^^^^^
+
+Each slot walks its members in order and fetches one descriptor word per
+member. The descriptor RAM gives a register strobe the whole port in its
+strobe cycle, so the read data is on the RAM output in the next cycle as the
+register block expects. In every other cycle one fetch is made, and the two
+slots take turns when both ask. The word arrives one cycle after the fetch
+and is written into the member table in that cycle, with the lost test and
+the member's page address formed on the way. A lost member is counted and
+never issued. A second lost member ends the rebuild in a stripe mismatch at
+once, and so does a walk that finds none.
+
+A member waits in the table as pending, after its first fetch or after a
+failed attempt. The next member to issue is the lowest pending member of the
+slot, found by a 32-bit priority search, while the slot has fewer than eight
+issued members without an answer. First reads therefore leave in member
+order, and a retry goes ahead of the first reads of higher members. One
+request register serves both slots in turn. A member counts as issued from
+the cycle its request is loaded, and a kill of the owner withdraws the
+request in the next cycle. A failed slot offers its ``req_fail`` through the
+same register, after any peer request already on offer has been taken.
+
+Peer outcomes are registered before the owner check. A failed attempt puts
+the member back to pending at the next attempt. An erased page, or a failure
+at the last attempt, ends the rebuild. A member lookup is answered from the
+member table through a register, one cycle after the lookup.
+
+Accumulate pipeline
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Port beat into the input register, beat count of the port
+   * - 1
+     - At the first beat, accept for a slot in Run whose owner matches,
+       whose member is issued and which is not killed in this cycle. Read
+       of the beat address in that slot's accumulator.
+   * - 2
+     - XOR of the beat with the read data, or the beat alone in the first
+       word of a rebuild, written back to the same address. The last beat
+       marks the member accumulated.
+
+Every beat of an accepted transfer is taken one a cycle, and a transfer
+that is not accepted is dropped whole. A slot is filling from the accepted
+first beat to the write of the last beat, and no release happens while it
+is filling. The read of a beat and the write of the beat before it always
+address different words, also when the next transfer into the same slot
+follows at once, because its first read (word 0) meets the write of the
+last word.
+
+Rebuilt word
+^^^^^^^^^^^^
+
+The readout offers the header of one slot in Offer at a time and reads the
+accumulator through its read port once the header is taken, with no
+transfer into that slot possible by then. At Z = 128 and below the held RAM
+output is the row of columns, and the next read is made in the cycle the
+last column of the row is taken, so a column leaves every cycle. Above
+Z = 128 the first beats of a column gather in a register and the last one
+goes with them into the column register, and its read waits until the
+column register is free. At Z = 512 a column leaves every four cycles.
+
+When the number of peers is even, the CRC of K - 32 zero user bits is XORed
+into the top 32 bits of the last beat as it is read. It is a constant
+function of Z evaluated at elaboration (0x2AB6DDF0 at Z = 64 and 0x9120DC06
+at Z = 512), placed with information bit K - 32 + i holding CRC bit 31 - i.
 
 Write-path encoder
 ~~~~~~~~~~~~~~~~~~
@@ -1444,7 +2032,72 @@ Table and statistics accesses are registered before they leave the block,
 so no APB input reaches a macro pin in the cycle it arrives. A read strobes
 the unit one cycle after the access starts and takes its data the cycle
 after that, which gives two wait states. Writes take none, and land in the
-table one cycle after the access.
+table one cycle after the access. A read of ``STRIPE_MEMBER`` takes the same
+path to the descriptor RAM of the rebuild unit, and only bits 28:0 of its
+read data are passed on.
+
+The APB address is 13 bits. A word from 0x1000 to 0x17FC names descriptor
+d = ``paddr[10:7]`` and member m = ``paddr[6:2]``, and ``member_addr`` is
+{d, m}. Every address missing from the register table gets PSLVERR, and
+0x1800 to 0x1FFC among them.
+
+A write to ``STRIPE_MEMBERS`` d, to a ``STRIPE_MEMBER`` word of d or to
+``REBUILD_PAGE_BITS`` is judged in its access cycle against ``stripe_busy``
+or ``slot_busy`` of that cycle. A refused write gets PSLVERR and sends no
+strobe. An accepted one strobes the rebuild unit in the next cycle from the
+table write register, and the write count follows a cycle later. A slot taken
+in the access cycle of an accepted write sees the strobe at its entry check,
+one cycle after the grant, and a slot taken later sees the moved write count,
+so either way the rebuild ends in a stripe mismatch at entry. These registers
+are not idle registers and may be written while requests are busy.
+
+``REBUILD_CONFIG`` is an idle register like the other configuration registers
+and drives ``rebuild_enable`` and ``peer_retries`` of ``config_t``.
+``PEER_RETRIES`` is passed on as written and clamped to 8 in the rebuild
+unit. ``REBUILD_PAGE_BITS``, ``REBUILD_STATUS`` and the member and write
+counts of ``STRIPE_MEMBERS`` are read from the outputs of the rebuild unit
+without wait states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Event
+     - Driven by
+   * - 0x040 to 0x05C
+     - ``BUSY_TAG_COUNT`` to ``TIMEOUT_COUNT``
+     - ``busy_tag`` to ``timeout``
+     - ctx, syn, out
+   * - 0x060, 0x064
+     - ``WRITE_SENT_COUNT``, ``WRITE_LENGTH_COUNT``
+     - ``sent``, ``length_error`` of ``tvn_write_report_if``
+     - enc
+   * - 0x074
+     - ``REBUILD_START_COUNT``
+     - ``rebuild_start``
+     - rbd
+   * - 0x078
+     - ``REBUILD_DONE_COUNT``
+     - ``rebuild_done``
+     - ctx
+   * - 0x07C
+     - ``REBUILD_FAIL_COUNT``
+     - ``rebuild_fail``
+     - seq
+   * - 0x080
+     - ``STRIPE_MISMATCH_COUNT``
+     - ``stripe_mismatch``, interrupt event 8
+     - rbd
+   * - 0x084
+     - ``REBUILD_CRC_COUNT``
+     - ``rebuild_crc``, interrupt event 9
+     - out
+
+Every field of ``events_t`` has one driver, and ``tvn_top`` ORs the events of
+the context manager, the sequencer, the syndrome unit, the output unit and the
+rebuild unit into the bus that the register block counts. ``paddr`` is 13
+bits at the flat top and in the gate-level wrapper.
 
 Memories
 --------
@@ -1484,11 +2137,11 @@ Memories
      - one-read one-write wrapper with a write mask, asked for a macro, 3
        ``fakeregfile_32x46``, and a written flag per die in flops
    * - Statistics counters
-     - 73 x 32 bits in five groups
+     - 74 x 32 bits in five groups
      - low 10 bits in flops, high 22 bits in a one-read one-write wrapper
        asked for a macro, 1 ``fakeregfile_128x64``
    * - Context request fields
-     - 32 x 38 bits
+     - 32 x 43 bits
      - one-read one-write wrapper asked for a macro, 1 ``fakeregfile_32x46``,
        written from a register the cycle after acceptance so that no command
        input reaches the macro, with the write register forwarded to a start
@@ -1496,7 +2149,14 @@ Memories
    * - Sequencer records and retry table
      - as in the sequencer's storage table
      - one-read one-write wrappers asked for macros
-   * - Context states, read tracker
+   * - Stripe descriptors
+     - 512 x 29 bits (16 descriptors of 32 members)
+     - single-port wrapper, 2 ``fakeram7_256x32``
+   * - Rebuild accumulators
+     - 2 x (256 x 128)
+     - one-read one-write wrapper, 4 ``fakeregfile_128x64`` each (flops at
+       Z = 64)
+   * - Context states, read tracker, rebuild member tables and write counts
      - under 4,096 bits each
      - flops
 
@@ -2145,8 +2805,15 @@ only: ``completion_after_end``, ``status_from_first_event``,
 induction invariants read the completion queue's storage and are kept in the
 proof harness only.
 
+The context manager proof also follows the accept pulse of the watched tag.
+Every acceptance is followed by one pulse in the next cycle with the
+command's ``stripe_index`` (``accept_reported``), and no other pulse names
+the watched tag (``accept_only_after_acceptance``). The busy bits of the
+rebuild unit are free like those of the other seven units. The proof still
+closes by k-induction at depth 4.
+
 The statistics proof follows one counter, whose word the solver chooses among
-the 73 listed words of the window, against a reference count. The count is
+the 74 listed words of the window, against a reference count. The count is
 taken as a read would return it, from the low part, the carry flag and the
 high part (zero while the known flag is low). Nothing resets the counter at
 the start. Its low part, flags and high part start at any value that a
@@ -2190,21 +2857,21 @@ share a cycle. The proof closes by k-induction at depth 3 (task ``prove``).
 The proof takes as given, for its watched counter, that a low part never
 wraps while its own carry waits, and that register reads never strobe in two
 cycles running. The carry proof (task ``prove`` of ``tvn_stats_carry``) shows
-the first of these. The solver picks one of the 73 counters and follows its
+the first of these. The solver picks one of the 74 counters and follows its
 carry from the cycle it is raised. Events of all five groups, clears and
 resets are free, the high parts are free, and register reads may strobe in
-every second cycle. While a carry waits, each of the other 72 counters leaves
+every second cycle. While a carry waits, each of the other 73 counters leaves
 the queue at most once, and the engine takes or drops the lowest waiting carry
-in every cycle without a read. A carry is therefore written within 146 cycles,
-and its low part stays at or below 146, far short of the 1,023 events of a
+in every cycle without a read. A carry is therefore written within 148 cycles,
+and its low part stays at or below 148, far short of the 1,023 events of a
 wrap (``carry_written_before_wrap``, ``low_bounded``). The bound is taken as
 given for another counter only in the cycle that writes its carry, which is
-sound because only one carry is written a cycle, and at 145 the proof fails.
-It closes by k-induction at depth 2 in 18 s on one job. The register block
-proof shows the read spacing (``stats_reads_apart``, ``stats_one_strobe``).
-Without that spacing the property is false, because a read in every cycle
-holds the carry engine for ever. The words outside
-the groups, the read data held between reads and the event timing of the
+sound because only one carry is written a cycle, and at 147 the proof fails
+on ``low_bounded``. It closes by k-induction at depth 2 in 17 s. The register
+block proof shows the read spacing (``stats_reads_apart``,
+``stats_one_strobe``). Without that spacing the property is false, because a
+read in every cycle holds the carry engine for ever. The words outside the
+groups, the read data held between reads and the event timing of the
 context manager and the scheduler are left to the unit and top-level tests.
 The cover task (``cover``) reaches an event and a clear at 0xFFFFFFFF, a carry
 that fills the high part, a read of 0xFFFFFFFF and a read just after the low
@@ -2212,14 +2879,29 @@ part wraps. The unit's arrays are mapped to flops before the proof. With array
 reads Bitwuzla had not finished a run at depth 4 after ten minutes, and with
 the arrays mapped the proof took 19 s (30 s of processor time).
 
-The register block proof follows one of the ten counters at 0x040 to 0x064,
-chosen by the solver, from any count. It proves by k-induction at
-depth 2 that an event adds 1 modulo 2^32, so that 0xFFFFFFFF wraps to 0, and
+The register block proof follows one of the fifteen counters at 0x040 to
+0x064 and 0x074 to 0x084, chosen by the solver, from any count. It proves by
+k-induction at depth 2 that an event adds 1 modulo 2^32, so that 0xFFFFFFFF wraps to 0, and
 that a write leaves the counter at 0, or at 1 when an event comes in the same
 cycle. It also proves that the counter holds otherwise, that reset clears it
 and that an APB read of it returns the count without wait states or
 PSLVERR. The APB inputs, the events, ``STATUS.IDLE`` and the table read data
 are free.
+
+The register block proof also covers the locks of the stripe descriptors. A
+write to ``STRIPE_MEMBERS`` d or to a ``STRIPE_MEMBER`` word of d while
+``stripe_busy`` d is set, or to ``REBUILD_PAGE_BITS`` while a slot is in use,
+gets PSLVERR (``held_descriptor_refused``, ``held_page_bits_refused``). Every
+other write to them completes without PSLVERR (``free_descriptor_written``)
+and strobes the rebuild unit once, in the next cycle, with the address and
+data of the access (``count_written``, ``member_written``,
+``page_bits_written``, ``count_index``, ``member_address``,
+``page_bits_data``). At most one strobe of ``tvn_rbd_regs_if`` is high in a
+cycle (``one_rebuild_strobe``). The proof assumes that an access in wait
+states keeps its address and direction, as APB requires, and ties the table
+read strobe to such an access (``strobe_only_in_read``). It still closes by
+k-induction at depth 2. The cover task reaches a write of the last member
+word and a refused member write.
 
 The write-path encoder proof runs the whole unit at Z = 64 with reset in the
 first cycle and the AXI4-Stream source rules on the write data port as its

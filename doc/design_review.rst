@@ -417,6 +417,78 @@ from the requirements and the plan alone.
      - ``tb_random_write`` (reads beside writes, read-backs only after their
        completions)
 
+Review of the parity rebuild
+----------------------------
+
+The cross-die parity rebuild was reviewed before its design work by one
+reviewer, from the requirements and the whole plan, looking for faults in
+the rebuild and where it meets the existing units. The reviewer also worked
+through the CRC correction of an even number of peers, late peer words
+against a slot taken again, cancel with peer reads outstanding and the
+always-ready accumulate port, and found them sound. The rebuild time was
+corrected to take the flash input of 288 beats a peer as the serial stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Request R names descriptor 5 and climbs tiers 1 to 4 while firmware
+       rewrites descriptor 5 for another stripe. R reads peers of two
+       stripes, each clean under its own seed, the lost member still
+       matches once, and the XOR passes the CRC, so wrong data leaves as
+       good. A page-bits write has the same effect.
+     - High
+     - A write count per descriptor, advanced by every write to it and, for
+       all sixteen, by a page-bits write. The request samples its count at
+       acceptance, and a count that has moved at rebuild entry is a stripe
+       mismatch.
+     - ``tb_rebuild_mismatch`` (descriptor and page-bits writes after
+       acceptance), ``rbd_unit``
+   * - R2
+     - A cancel reaches the output unit at beat 100 of a peer transfer into
+       slot 0. The output unit drops the killed word, and ``tvn_rbd`` waits
+       for a last beat that never comes, so the slot is lost to every
+       rebuild and every later request on the tag times out.
+     - High
+     - The output unit always finishes a transfer it has started, and
+       ``tvn_rbd`` releases the slot at its last beat. The protocol model
+       has the transfer and a next owner of the slot.
+     - ``tb_rebuild_kill``, ``tb_rebuild_reset``, ``make model``,
+       ``make test-formal-tvn_rbd``
+   * - R3
+     - Host word X asks for its grant while peer word P takes the free
+       stream stage. X streams 256 cycles later than the guard allows, so a
+       request granted just before its watchdog fires completes past its
+       budget.
+     - Medium
+     - A peer transfer starts only when no host buffer has a grant request
+       outstanding or granted.
+     - ``tb_rebuild_grant``, ``out_unit``
+   * - R4
+     - A page fails valley search and both soft tiers and is then rebuilt.
+       Under the rule that a success above tier 0 writes its offsets, the
+       failed offsets become the die's history for every later tier 0 read.
+     - Medium
+     - Only a request whose own page decoded at tiers 1 to 4 writes the
+       history. Rebuilt, uncorrectable, erased, timed-out and cancelled
+       requests never do, and peers never do.
+     - ``tb_rebuild_history``, ``seq_unit``
+   * - R5
+     - Matching the request's die and block against up to 32 members of a
+       16 x 32 member table, which is a RAM macro, is a search of a RAM.
+     - Low
+     - Each member is read once, as its peer read is issued, and a member
+       equal to the request's die and block is skipped and counted. A count
+       other than one ends the rebuild as a stripe mismatch before the
+       rebuilt word is offered.
+     - ``tb_rebuild_mismatch`` (two members lost, none lost), ``rbd_unit``
+
 Protocol model
 --------------
 
