@@ -60,7 +60,7 @@ test-rbd_unit: test-rbd_z64 test-rbd_z512
 lint-rbd:
 	@for z in 64 512; do \
 	  echo "verilator -Wall tvn_rbd Z=$$z"; \
-	  verilator --lint-only -Wall --top-module tvn_rbd_lint_top lint/waivers.vlt dv/rbd/tvn_rbd_lint.vlt \
+	  verilator --lint-only -Wall --top-module tvn_rbd_lint_top lint/waivers.vlt \
 	    -GZ=$$z $(RBD_COMMON_FILES) $(LINT_FILES_RBD) dv/rbd/tvn_rbd_lint_top.sv || exit 1; \
 	  echo "slang tvn_rbd Z=$$z"; \
 	  slang -q -G Z=$$z --top tvn_rbd_lint_top -f lint/slang.f \

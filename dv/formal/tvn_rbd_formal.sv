@@ -63,6 +63,7 @@ module tvn_rbd_formal
   localparam logic [2:0] SlotRun = 3'd2;
   localparam logic [2:0] SlotFail = 3'd3;
   localparam logic [2:0] SlotDrain = 3'd6;
+  localparam logic [2:0] SlotRelease = 3'd7;
 
   tvn_rbd_reserve_if reserve ();
   tvn_peer_if peer ();
@@ -168,6 +169,8 @@ module tvn_rbd_formal
   logic [Slots-1:0][2:0] state;
   tag_t [Slots-1:0] owner_tag;
   gen_t [Slots-1:0] owner_gen;
+  logic [Slots-1:0] kill_hit;
+  logic [Slots-1:0] inflow_open;
 
   assign owned = u_rbd.owned;
   assign grant = u_rbd.grant;
@@ -177,6 +180,8 @@ module tvn_rbd_formal
   assign state = {u_rbd.g_slot[1].u_slot.state, u_rbd.g_slot[0].u_slot.state};
   assign owner_tag = {u_rbd.owner_tag[1], u_rbd.owner_tag[0]};
   assign owner_gen = {u_rbd.owner_gen[1], u_rbd.owner_gen[0]};
+  assign kill_hit = u_rbd.kill_hit;
+  assign inflow_open = {u_rbd.g_slot[1].u_slot.inflow_open, u_rbd.g_slot[0].u_slot.inflow_open};
 
   // A tag starts again only once it is not busy, so no request reserves a
   // slot while its tag holds the other.
@@ -198,6 +203,9 @@ module tvn_rbd_formal
   logic [Slots-1:0][1:0] grants_open;
   tag_t [Slots-1:0] tag_before;
   gen_t [Slots-1:0] gen_before;
+  logic [Slots-1:0] owner_beat;
+  logic [Slots-1:0] port_open;
+  logic [Slots-1:0] killed_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -206,13 +214,18 @@ module tvn_rbd_formal
       accepting_before <= '0;
       grants_seen <= '0;
       releases_seen <= '0;
+      port_open <= '0;
+      killed_before <= '0;
     end else begin
       owned_before <= owned;
       filling_before <= filling;
       accepting_before <= accepting;
       for (int s = 0; s < Slots; s++) begin
-        grants_seen[s]   <= grants_seen[s] + 2'(grant[s]);
+        grants_seen[s] <= grants_seen[s] + 2'(grant[s]);
         releases_seen[s] <= releases_seen[s] + 2'(releasing[s]);
+        port_open[s] <= (port_open[s] || (owned[s] && owner_beat[s])) &&
+            !(accumulate_valid && accumulate_last);
+        killed_before[s] <= kill_hit[s] && (state[s] == SlotRun || state[s] == SlotFail);
       end
     end
     tag_before <= owner_tag;
@@ -220,8 +233,10 @@ module tvn_rbd_formal
   end
 
   for (genvar s = 0; s < Slots; s++) begin : g_count
-    assign releasing[s]   = owned_before[s] && !owned[s];
+    assign releasing[s] = owned_before[s] && !owned[s];
     assign grants_open[s] = grants_seen[s] - releases_seen[s] - 2'(releasing[s]);
+    assign owner_beat[s] = accumulate_valid && accumulate_slot == rebuild_slot_t'(s) &&
+        accumulate_tag == owner_tag[s] && accumulate_gen == owner_gen[s];
   end
 
   // ownership and release
@@ -237,15 +252,24 @@ module tvn_rbd_formal
         assert (!(owned_before[s] && owned[s]) ||
             (owner_tag[s] == tag_before[s] && owner_gen[s] == gen_before[s]));
         released_once_per_grant : assert (grants_open[s] == 2'(owned[s]));
-        owned_while_not_free : assert (owned[s] == (state[s] != SlotFree));
-        release_after_transfer :
-        assert (!releasing[s] || (!filling_before[s] && !accepting_before[s]));
+        free_not_owned : assert (state[s] != SlotFree || !owned[s]);
+        owned_until_release : assert (state[s] == SlotFree || state[s] == SlotRelease || owned[s]);
+        released_in_release_state : assert (!releasing[s] || state[s] == SlotRelease);
+        release_after_transfer : assert (!releasing[s] || (!filling[s] && !accepting_before[s]));
         write_into_owned_slot : assert (!write_here[s] || (owned[s] && filling[s]));
         busy_while_owned : assert (!owned[s] || kill.busy[owner_tag[s]]);
-        state_known : assert (state[s] <= 3'd6);
         filling_while_collecting :
-        assert (!filling[s] || state[s] == SlotRun ||
-            state[s] == SlotFail || state[s] == SlotDrain);
+        assert (!filling[s] || state[s] == SlotRun || state[s] == SlotFail ||
+            state[s] == SlotDrain || state[s] == SlotRelease);
+
+        // A transfer of the owner that began while the slot was held, or
+        // whose first beat comes in the release cycle, keeps the slot.
+        held_through_transfer : assert (!port_open[s] || owned[s]);
+        held_beside_first_beat : assert (!(owned_before[s] && owner_beat[s]) || owned[s]);
+
+        // a transfer started before a kill has its first beat up to two cycles later
+        held_after_kill : assert (!killed_before[s] || (owned[s] && state[s] == SlotDrain));
+        inflow_tracked : assert (!owned[s] || inflow_open[s] == port_open[s]);
       end
     end
   end
@@ -296,16 +320,28 @@ module tvn_rbd_formal
     end
   end
 
-  // The proof is not vacuous: a slot is released after a kill in a transfer
-  // and after a failed rebuild. Slot 1 takes the same paths.
+  // The proof is not vacuous: a slot is released after a kill in a transfer,
+  // after a failed rebuild, and after a failure whose release waited for a
+  // transfer of its owner. Slot 1 takes the same paths.
   logic [2:0] state_before;
+  logic failed_since_grant;
 
   always_ff @(posedge clk) state_before <= state[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || grant[0]) begin
+      failed_since_grant <= 1'b0;
+    end else if (state[0] == SlotFail) begin
+      failed_since_grant <= 1'b1;
+    end
+  end
 
   always_comb begin
     if (rst_n && !in_reset) begin
       released_after_drain : cover (releasing[0] && state_before == SlotDrain);
       released_after_failure : cover (releasing[0] && state_before == SlotFail);
+      released_after_failure_transfer :
+      cover (releasing[0] && state_before == SlotRelease && failed_since_grant);
     end
   end
 

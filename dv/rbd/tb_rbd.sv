@@ -177,6 +177,26 @@ module tb_rbd;
   int transfer_beat;
   int kill_beat;
 
+  // owners of the slots and their transfers, for the release check
+  int slot_tag[Slots];
+  int slot_gen[Slots];
+  bit slot_busy_before[Slots];
+  bit inflow_open[Slots];
+
+  // directed cases of a transfer around the release of its slot
+  bit directed;
+  bit directed_request;
+  bit directed_fail;
+  int directed_offset;
+  int directed_record;
+  bit directed_formed;
+  bit directed_hold;
+  bit directed_moving;
+  transfer_t held[$];
+  longint planned_start;
+  longint planned_kill;
+  longint planned_fail;
+
   // checks carried to the next cycle
   bit read_check;
   logic [ApbDataWidth-1:0] read_expected;
@@ -238,6 +258,8 @@ module tb_rbd;
   int n_req_held;
   int n_page_bits_clamped;
   int n_fail_while_filling;
+  int n_release_fail_held;
+  int n_release_kill_held;
 
   function automatic void fail(string text);
     errors++;
@@ -393,7 +415,12 @@ module tb_rbd;
     answers.delete();
     transfers.delete();
     lookups.delete();
+    held.delete();
     transfer_active = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      slot_busy_before[s] = 1'b0;
+      inflow_open[s] = 1'b0;
+    end
     read_check = 1'b0;
     lookup_check = 1'b0;
     lookup_pending = 1'b0;
@@ -466,7 +493,15 @@ module tb_rbd;
             rng.range(0, record_attempt_last[r]);
       end
     end
-    if (rng.chance(0.1)) begin
+    if (directed) begin
+      // the highest peer fails, so the others are issued before the failure
+      if (directed_fail) begin
+        int m = count - 1;
+        while (member_lost[r][m]) m--;
+        record_expect[r]   = ExpectExhausted;
+        member_fails[r][m] = record_attempt_last[r] + 1;
+      end
+    end else if (rng.chance(0.1)) begin
       int m;
       do m = rng.range(0, count - 1); while (member_lost[r][m]);
       record_expect[r] = ExpectErased;
@@ -563,6 +598,8 @@ module tb_rbd;
   // monitor between the edges: the handshakes seen here happen at the next edge
   always @(negedge clk) begin
     if (rst_n) begin
+      check_release();
+      observe_directed();
       check_outputs();
       observe_accept();
       observe_registers();
@@ -660,6 +697,31 @@ module tb_rbd;
           rebuilt_if.header.peer.valid || rebuilt_if.header.iterations != 0)
         fail("rebuilt header fields");
     end
+  endtask
+
+  // A transfer of the owner that began while its slot was held keeps the slot to
+  // its last beat, a first beat in the cycle of the release included.
+  task automatic check_release();
+    for (int s = 0; s < Slots; s++) begin
+      bit busy = regs_if.slot_busy[s];
+      bit beat = accumulate_if.valid && int'(accumulate_if.slot) == s &&
+          int'(accumulate_if.tag) == slot_tag[s] && int'(accumulate_if.gen) == slot_gen[s];
+      if ((inflow_open[s] || (slot_busy_before[s] && beat)) && !busy)
+        fail($sformatf("slot %0d free during a transfer of tag %0d", s, slot_tag[s]));
+      inflow_open[s] = (inflow_open[s] || (busy && beat)) &&
+          !(accumulate_if.valid && accumulate_if.last);
+      slot_busy_before[s] = busy;
+    end
+  endtask
+
+  task automatic observe_directed();
+    if (!directed_moving || !accumulate_if.valid || !accumulate_if.last) return;
+    directed_moving = 1'b0;
+    if (!directed_hold) return;
+    if (!regs_if.slot_busy[transfer_now.slot])
+      fail("slot free before the last beat of a transfer that began while it was held");
+    if (directed_fail) n_release_fail_held++;
+    else n_release_kill_held++;
   endtask
 
   task automatic observe_accept();
@@ -865,6 +927,8 @@ module tb_rbd;
       reserve_queue.pop_front();
       record_state[r] = RecordOwned;
       record_slot[r] = slot;
+      slot_tag[slot] = record_tag[r];
+      slot_gen[slot] = record_gen[r];
       record_owned_since[r] = cycle + 1;
       record_killed[r] = 1'b0;
       granted_before = 1'b1;
@@ -944,21 +1008,30 @@ module tb_rbd;
       return;
     end
 
+    // directed case: kill and first beat once only the held word is left
+    if (directed && !directed_fail && planned_kill < 0 && held.size() != 0 &&
+        !transfer_active && transfers.size() == 0 && answers.size() == 0 &&
+        record_state[directed_record] == RecordOwned &&
+        record_outstanding[directed_record] == 1) begin
+      planned_kill = cycle + 6;
+      planned_start = planned_kill + directed_offset;
+      directed_hold = directed_offset <= 2;
+      directed_formed = 1'b1;
+    end
+
     // output unit: one transfer at a time, one beat a cycle
+    if (!transfer_active && held.size() != 0 && cycle == planned_start) begin
+      transfer_t t = held.pop_front();
+      int r = t.record;
+      t.stale = record_state[r] != RecordOwned || record_killed[r];
+      start_transfer(t);
+      directed_moving = 1'b1;
+    end
     if (!transfer_active) begin
       foreach (transfers[i]) begin
         if (transfers[i].due <= cycle) begin
-          transfer_now = transfers[i];
+          start_transfer(transfers[i]);
           transfers.delete(i);
-          transfer_active = 1'b1;
-          transfer_beat = 0;
-          kill_beat = -1;
-          if (transfer_now.bogus) transfer_word = random_word();
-          else transfer_word = words[transfer_now.record][transfer_now.member];
-          if (transfer_now.stale) n_stale_transfers++;
-          if (transfer_now.bogus) n_bogus_transfers++;
-          if (!transfer_now.stale && !transfer_now.bogus && rng.chance(p_mid_kill))
-            kill_beat = rng.range(0, Beats - 1);
           break;
         end
       end
@@ -982,6 +1055,11 @@ module tb_rbd;
     end else begin
       accumulate_if.data = StreamWidth'(rng.next());
       accumulate_if.tag  = tag_t'(rng.next());
+    end
+
+    if (directed && cycle == planned_kill && record_state[directed_record] == RecordOwned) begin
+      kill_now = 1'b1;
+      kill_record = directed_record;
     end
 
     // random kills of requests, of rebuilt words, and of tags that hold nothing
@@ -1024,7 +1102,9 @@ module tb_rbd;
         t.stale = answers[i].stale;
         t.bogus = 1'b0;
         t.due = cycle;
-        transfers.push_back(t);
+        if (directed && t.record == directed_record && held.size() == 0 && !t.stale)
+          held.push_back(t);
+        else transfers.push_back(t);
         answers.delete(i);
         break;
       end
@@ -1081,7 +1161,10 @@ module tb_rbd;
     end
 
     // new read command
-    if (!quiet && rng.chance(p_request) && active_records() < Records) begin
+    if (directed_request) begin
+      new_request();
+      directed_request = 1'b0;
+    end else if (!quiet && rng.chance(p_request) && active_records() < Records) begin
       new_request();
     end
 
@@ -1090,6 +1173,17 @@ module tb_rbd;
 
     // readies and lookups
     peer_if.req_ready = rng.chance(p_req_ready);
+    if (directed && directed_fail && peer_if.req_valid && peer_if.req_fail) begin
+      if (planned_fail < 0 && held.size() != 0) begin
+        planned_fail = cycle + 4;
+        planned_start = planned_fail + 1 + directed_offset;
+        directed_hold = directed_offset <= 0;
+        directed_formed = 1'b1;
+      end else if (planned_fail < 0 && !clean_pending(directed_record)) begin
+        planned_fail = cycle;
+      end
+      peer_if.req_ready = cycle == planned_fail;
+    end
     rebuilt_if.header_ready = rng.chance(p_header_ready) && !kill_if.valid;
     rebuilt_if.data_ready = rng.chance(p_data_ready);
     peer_if.lookup_slot = rebuild_slot_t'(rng.next());
@@ -1112,6 +1206,32 @@ module tb_rbd;
     // idle flag of the context manager
     config_if.idle = active_records() == 0 && kill_if.busy == '0;
   endtask
+
+  task automatic start_transfer(transfer_t t);
+    transfer_now = t;
+    transfer_active = 1'b1;
+    transfer_beat = 0;
+    kill_beat = -1;
+    if (t.bogus) transfer_word = random_word();
+    else transfer_word = words[t.record][t.member];
+    if (t.stale) n_stale_transfers++;
+    if (t.bogus) n_bogus_transfers++;
+    if (!t.stale && !t.bogus && rng.chance(p_mid_kill)) kill_beat = rng.range(0, Beats - 1);
+
+    // an ended request whose slot is still held keeps it through this transfer
+    if (!t.bogus && record_state[t.record] == RecordEnded && record_tag[t.record] == t.tag &&
+        record_gen[t.record] == t.gen && slot_busy_before[t.slot] && slot_tag[t.slot] == t.tag &&
+        slot_gen[t.slot] == t.gen && record_deadline[t.record] < cycle + Beats + 8)
+      record_deadline[t.record] = cycle + Beats + 8;
+  endtask
+
+  function automatic bit clean_pending(int r);
+    foreach (answers[i]) begin
+      if (answers[i].record == r && answers[i].kind == AnswerClean && !answers[i].stale)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic new_request();
     int r = -1;
@@ -1151,6 +1271,11 @@ module tb_rbd;
     stripe = rng.chance(0.6) ? rng.range(0, 2) : rng.range(0, Stripes - 1);
     if (Z > 128 && stripe == 2 && rng.chance(0.5)) stripe = rng.range(0, 1);
     if (record_aim[r] == AimLostTwo) stripe = rng.range(3, 4);
+    if (directed) begin
+      record_aim[r] = AimGood;
+      stripe = 1;
+      directed_record = r;
+    end
     record_stripe[r] = stripe;
     count = desc_count[stripe];
     count = count < 1 ? 1 : count > 32 ? 32 : count;
@@ -1279,6 +1404,39 @@ module tb_rbd;
     end
   endtask
 
+  // One rebuild on a stripe of three members with one peer word held back. In
+  // the failure case the req_fail is taken four cycles after it is offered,
+  // and the held word's first beat comes offset cycles after the next cycle,
+  // the first in which the slot can go. In the kill case the kill comes once
+  // only the held word is missing, and the first beat comes offset cycles
+  // after it. The output unit sends the first beat of a transfer it started
+  // before a kill up to two cycles after the kill, so offsets up to 2 hold the
+  // slot there.
+  task automatic release_case(bit by_kill, int offset);
+    int waited = 0;
+    string cause = by_kill ? "kill" : "failure";
+    phase = $sformatf("release after a %s, first beat at %0d", cause, offset);
+    directed_fail = !by_kill;
+    directed_offset = offset;
+    directed_record = -1;
+    directed_formed = 1'b0;
+    directed_hold = 1'b0;
+    directed_moving = 1'b0;
+    planned_start = -1;
+    planned_kill = -1;
+    planned_fail = -1;
+    held.delete();
+    directed_request = 1'b1;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 100 * Beats + 1000) fail("directed case did not finish");
+    end while (directed_request || active_records() != 0 || held.size() != 0 || transfer_active ||
+               transfers.size() != 0);
+    repeat (4) @(negedge clk);
+    if (!directed_formed) fail("directed case found no held word");
+  endtask
+
   task automatic run_phase(string name, int requests_needed);
     int start = start_seen;
     phase = name;
@@ -1368,6 +1526,26 @@ module tb_rbd;
     p_reset = 0.0;
     wait_idle(400 * Beats);
 
+    // a transfer whose first beat falls around the release of its slot
+    p_write = 0.0;
+    p_stale = 0.0;
+    p_bogus = 0.0;
+    p_failure = 0.0;
+    p_kill = 0.0;
+    p_mid_kill = 0.0;
+    p_req_ready = 1.0;
+    answer_delay_max = 30;
+    set_config(0, 0, 0);
+    quiet = 1'b1;
+    directed = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      for (int offset = -3; offset <= 3; offset++) begin
+        release_case(1'b0, offset);
+        release_case(1'b1, offset);
+      end
+    end
+    directed = 1'b0;
+
     phase = "coverage";
     if (mismatch_seen < mismatch_due || mismatch_seen > mismatch_due + mismatch_optional)
       fail($sformatf(
@@ -1409,6 +1587,8 @@ module tb_rbd;
     need("held peer requests", n_req_held, 50);
     need("page bits above 24", n_page_bits_clamped, 1);
     need("failures with a transfer under way", n_fail_while_filling, 1);
+    need("failures held by a transfer from the release cycle back", n_release_fail_held, 8);
+    need("kills held by a transfer started before them", n_release_kill_held, 12);
     $display("rbd_unit Z=%0d: %0d/%0d/%0d/%0d rebuilt (2, 3, 32, other members), %0d mismatches,",
              Z, n_success[0], n_success[1], n_success[2], n_success[3], mismatch_seen);
     $display("  %0d erased, %0d out of retries, %0d kills in transfers, %0d in streams, %0d resets",

@@ -122,6 +122,12 @@ module tvn_rbd
       .fetch_block(fetch_block)
   );
 
+  // bits of a register write above the member word
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_wdata;
+  assign unused_wdata = ^regs.wdata[ApbDataWidth-1:DieWidth+PageAddrWidth];
+  // verilator lint_on UNUSEDSIGNAL
+
   for (genvar s = 0; s < RebuildSlotCount; s++) begin : g_slot
     tvn_rbd_slot u_slot (
         .clk(clk),
@@ -165,6 +171,11 @@ module tvn_rbd
         .accepting(accepting[s]),
         .done_valid(done_valid && done_slot == rebuild_slot_t'(s)),
         .done_member(done_member),
+        .port_valid(accumulate.valid),
+        .port_here(accumulate.slot == rebuild_slot_t'(s)),
+        .port_tag(accumulate.tag),
+        .port_gen(accumulate.gen),
+        .port_last(accumulate.last),
         .header_taken(header_taken[s]),
         .stream_done(stream_done[s]),
         .lookup_member(peer.lookup_member),

@@ -409,9 +409,12 @@ module tvn_rbd_accum
     assign stream_read = read_issue && stream_slot == rebuild_slot_t'(s);
     assign write_here = write_valid && write_slot == rebuild_slot_t'(s);
 
+    // macros at every Z, because at Z = 64 the two accumulators alone would
+    // be 8,192 flops
     tvn_ram_1r1w #(
         .Width(StreamWidth),
-        .Depth(Beats)
+        .Depth(Beats),
+        .ForceMacro(1'b1)
     ) u_accumulator (
         .clk(clk),
         .read_en(accumulate_read || stream_read),

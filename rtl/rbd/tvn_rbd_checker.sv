@@ -24,6 +24,9 @@ module tvn_rbd_checker
     input logic [RetryEntryWidth-1:0] req_attempt,
 
     input logic accumulate_valid,
+    input tag_t accumulate_tag,
+    input gen_t accumulate_gen,
+    input rebuild_slot_t accumulate_slot,
     input logic accumulate_last,
 
     input logic header_valid,
@@ -62,7 +65,7 @@ module tvn_rbd_checker
     input logic [RebuildSlotCount-1:0][1:0] lost_count,
     input logic [RebuildSlotCount-1:0] walk_done,
     input logic [RebuildSlotCount-1:0][RetryEntryWidth-1:0] attempt_last,
-    input logic [RebuildSlotCount-1:0] fail_done,
+    input logic [RebuildSlotCount-1:0] fail_taken,
     input logic [RebuildSlotCount-1:0] header_taken,
     input logic [RebuildSlotCount-1:0] stream_done,
     input logic done_valid,
@@ -89,6 +92,7 @@ module tvn_rbd_checker
   localparam logic [2:0] SlotOffer = 3'd4;
   localparam logic [2:0] SlotStream = 3'd5;
   localparam logic [2:0] SlotDrain = 3'd6;
+  localparam logic [2:0] SlotRelease = 3'd7;
 
   logic [TagCount-1:0] expected_busy;
   logic [StripeCount-1:0] expected_stripe_busy;
@@ -100,6 +104,8 @@ module tvn_rbd_checker
   logic [RebuildSlotCount-1:0][1:0] grants_seen;
   logic [RebuildSlotCount-1:0][1:0] releases_seen;
   logic [RebuildSlotCount-1:0][1:0] grants_open;
+  logic [RebuildSlotCount-1:0] owner_beat;
+  logic [RebuildSlotCount-1:0] transfer_open;
   logic request_killed;
   logic request_owner;
   logic request_member_issued;
@@ -125,8 +131,10 @@ module tvn_rbd_checker
 
   for (genvar s = 0; s < RebuildSlotCount; s++) begin : g_flat
     assign reserve_same_tag[s] = owned[s] && owner_tag[s] == reserve_tag;
-    assign release_cause[s] = kill_hit[s] || (state[s] == SlotFail && fail_done[s]) ||
-        stream_done[s] || state[s] == SlotDrain;
+    assign release_cause[s] = kill_hit[s] || (state[s] == SlotFail && fail_taken[s]) ||
+        stream_done[s] || state[s] == SlotDrain || state[s] == SlotRelease;
+    assign owner_beat[s] = accumulate_valid && accumulate_slot == rebuild_slot_t'(s) &&
+        accumulate_tag == owner_tag[s] && accumulate_gen == owner_gen[s];
     assign issued_counts_agree[s] = 32'(outstanding[s]) == $countones(member_issued[s]);
   end
 
@@ -160,6 +168,18 @@ module tvn_rbd_checker
   assign done_state = state[done_slot];
   assign header_killed = kill_valid && kill_tag == header.tag && kill_gen == header.gen;
   assign stream_state = state[stream_slot];
+
+  // transfers that began into a slot held by their own request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      transfer_open <= '0;
+    end else begin
+      for (int s = 0; s < RebuildSlotCount; s++) begin
+        transfer_open[s] <= (transfer_open[s] || (owned[s] && owner_beat[s])) &&
+            !(accumulate_valid && accumulate_last);
+      end
+    end
+  end
 
   // beats of the accumulate port and columns of the rebuilt word
   always_ff @(posedge clk) begin
@@ -222,17 +242,33 @@ module tvn_rbd_checker
     released_once_per_grant :
     assert property (@(posedge clk) disable iff (!rst_n) grants_open[s] == 2'(owned[s]));
 
+    // the output unit may still send a transfer that it started before the kill
+    kill_drains :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kill_hit[s] && (state[s] == SlotRun || state[s] == SlotFail) |=>
+        owned[s] && state[s] == SlotDrain ##1 state[s] == SlotRelease);
+
     kill_releases :
-    assert property (@(posedge clk) disable iff (!rst_n) owned[s] && kill_hit[s] |=>
-        !owned[s] || state[s] == SlotDrain);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kill_hit[s] && (state[s] == SlotEntry || state[s] == SlotOffer) |=>
+        state[s] == SlotRelease);
 
     release_outside_transfer :
+    assert property (@(posedge clk) disable iff (!rst_n) filling[s] || accepting[s] |-> owned[s]);
+
+    // A first beat in the release cycle holds the slot as well.
+    release_outside_port_transfer :
     assert property (@(posedge clk) disable iff (!rst_n)
-        owned[s] && (filling[s] || accepting[s]) |=> owned[s]);
+        transfer_open[s] || (owned_before[s] && owner_beat[s]) |-> owned[s]);
+
+    released_in_release_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owned_before[s] && !owned[s] |-> state[s] == SlotRelease);
 
     filling_while_collecting :
     assert property (@(posedge clk) disable iff (!rst_n)
-        filling[s] |-> state[s] == SlotRun || state[s] == SlotFail || state[s] == SlotDrain);
+        filling[s] |-> state[s] == SlotRun || state[s] == SlotFail || state[s] == SlotDrain ||
+        state[s] == SlotRelease);
 
     write_while_filling :
     assert property (@(posedge clk) disable iff (!rst_n) write_here[s] |-> filling[s]);

@@ -50,6 +50,12 @@ module tvn_rbd_slot
     input logic done_valid,
     input member_t done_member,
 
+    input logic port_valid,
+    input logic port_here,
+    input tag_t port_tag,
+    input gen_t port_gen,
+    input logic port_last,
+
     input logic header_taken,
     input logic stream_done,
 
@@ -80,7 +86,8 @@ module tvn_rbd_slot
     SlotFail,
     SlotOffer,
     SlotStream,
-    SlotDrain
+    SlotDrain,
+    SlotRelease
   } slot_state_e;
 
   typedef enum logic [2:0] {
@@ -119,7 +126,7 @@ module tvn_rbd_slot
   logic [OutstandingWidth-1:0] outstanding;
   logic [MemberCountWidth-1:0] accumulated;
   logic fail_offered;
-  logic fail_done;
+  logic inflow_open;
 
   logic [MemberCountWidth-1:0] entry_count;
   logic [PageBitsWidth-1:0] entry_page_bits;
@@ -136,6 +143,8 @@ module tvn_rbd_slot
   logic outcome_fail;
   logic done_hit;
   logic complete;
+  logic inflow_beat;
+  logic moving;
   logic [MembersMax-1:0] issuable;
   logic [BitSearchIndexWidth:0] lowest;
   member_t pick;
@@ -151,8 +160,8 @@ module tvn_rbd_slot
   assign entry_mismatch = entry_count < MemberCountWidth'(MembersMin) ||
       entry_count > MemberCountWidth'(MembersMax) || !sample_equal || descriptor_write[stripe];
 
-  assign kill_hit = kill_valid && state != SlotFree && state != SlotStream &&
-      owner_tag == kill_tag && owner_gen == kill_gen;
+  assign kill_hit = kill_valid && owner_tag == kill_tag && owner_gen == kill_gen &&
+      (state == SlotEntry || state == SlotRun || state == SlotFail || state == SlotOffer);
 
   // member walk, one descriptor word per fetch
   assign fetch_request = state == SlotRun && fetch_next != members && !stop_mismatch;
@@ -205,6 +214,23 @@ module tvn_rbd_slot
   assign candidate_page_addr = member_page_addr[pick];
   assign candidate_attempt = member_attempt[pick];
 
+  // owner's transfers on the accumulate port, accepted or not
+  assign inflow_beat = port_valid && port_here && port_tag == owner_tag && port_gen == owner_gen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || grant) begin
+      inflow_open <= 1'b0;
+    end else begin
+      inflow_open <= (inflow_open || inflow_beat) && !(port_valid && port_last);
+    end
+  end
+
+  // A release waits while a word of the owner still moves into the slot. A
+  // first beat counts in its own cycle, because the output unit gives no
+  // notice of a transfer it has started, so in Release the busy outputs
+  // follow the port within the cycle.
+  assign moving = filling || inflow_open || inflow_beat;
+
   // slot state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,28 +241,35 @@ module tvn_rbd_slot
           if (grant) state <= SlotEntry;
         end
         SlotEntry: begin
-          if (kill_hit) state <= SlotFree;
+          if (kill_hit) state <= SlotRelease;
           else if (entry_mismatch) state <= SlotFail;
           else state <= SlotRun;
         end
         SlotRun: begin
-          if (kill_hit) state <= filling || accepting ? SlotDrain : SlotFree;
+          if (kill_hit) state <= SlotDrain;
           else if (stop_mismatch || outcome_fail) state <= SlotFail;
           else if (complete) state <= SlotOffer;
         end
         SlotFail: begin
-          if (kill_hit) state <= filling ? SlotDrain : SlotFree;
-          else if (fail_done && !filling) state <= SlotFree;
+          if (kill_hit) state <= SlotDrain;
+          else if (fail_taken) state <= SlotRelease;
         end
         SlotOffer: begin
-          if (kill_hit) state <= SlotFree;
+          if (kill_hit) state <= SlotRelease;
           else if (header_taken) state <= SlotStream;
         end
         SlotStream: begin
-          if (stream_done) state <= SlotFree;
+          if (stream_done) state <= SlotRelease;
         end
+        // A transfer that the output unit started in the cycle before the
+        // kill sends its first beat two cycles after it, so the slot is held
+        // one cycle before Release looks at the port.
         SlotDrain: begin
-          if (!filling) state <= SlotFree;
+          state <= SlotRelease;
+        end
+        SlotRelease: begin
+          if (grant) state <= SlotEntry;
+          else if (!moving) state <= SlotFree;
         end
         default: state <= SlotFree;
       endcase
@@ -272,19 +305,17 @@ module tvn_rbd_slot
   // walk, counts and the failure request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fetch_next <= '0;
-      lost_count <= '0;
-      outstanding <= '0;
-      accumulated <= '0;
+      fetch_next   <= '0;
+      lost_count   <= '0;
+      outstanding  <= '0;
+      accumulated  <= '0;
       fail_offered <= 1'b0;
-      fail_done <= 1'b0;
     end else if (grant) begin
-      fetch_next <= '0;
-      lost_count <= '0;
-      outstanding <= '0;
-      accumulated <= '0;
+      fetch_next   <= '0;
+      lost_count   <= '0;
+      outstanding  <= '0;
+      accumulated  <= '0;
       fail_offered <= 1'b0;
-      fail_done <= 1'b0;
     end else begin
       if (fetch_grant) begin
         fetch_next <= fetch_next + 1'b1;
@@ -299,9 +330,6 @@ module tvn_rbd_slot
       end
       if (candidate_load && candidate_fail) begin
         fail_offered <= 1'b1;
-      end
-      if (fail_taken) begin
-        fail_done <= 1'b1;
       end
     end
   end
@@ -352,7 +380,7 @@ module tvn_rbd_slot
   assign lookup_die = member_die[lookup_member];
   assign lookup_page_addr = member_page_addr[lookup_member];
 
-  assign owned = state != SlotFree;
+  assign owned = state != SlotFree && (state != SlotRelease || moving);
   assign running = state == SlotRun;
   assign offer = state == SlotOffer;
   assign even = !accumulated[0];
