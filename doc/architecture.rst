@@ -1721,9 +1721,14 @@ two events of the unit. The work is split over three submodules.
      - Input register of the accumulate port, the read-XOR-write pipeline,
        one accumulator per slot, and the readout of the rebuilt word.
 
-A slot goes through the states below. A kill of the owner acts in every
-state but Stream. It frees the slot at once, or through Drain when a
-transfer into the slot has been accepted.
+A slot goes through the states below. A kill of the owner acts in Entry,
+Run, Fail and Offer. Every release passes through Release, where the slot
+stays in use while a word of its owner still moves into it (an accepted
+transfer not yet written, an open transfer of the owner on the accumulate
+port, or a first beat in that cycle), so in Release the busy outputs follow
+the port within the cycle. A kill in Run or Fail passes through Drain first,
+because a transfer that the output unit started in the cycle before the kill
+sends its first beat two cycles after it.
 
 .. list-table::
    :header-rows: 1
@@ -1736,22 +1741,26 @@ transfer into the slot has been accepted.
      - Entry at a grant
    * - Entry
      - member count and sample checks on the registered request
-     - Run, or Fail with a stripe mismatch
+     - Run, Fail with a stripe mismatch, or Release at a kill
    * - Run
      - member walk, peer requests, answers and transfers
-     - Offer when every peer is accumulated and one member was lost, Fail
+     - Offer when every peer is accumulated and one member was lost, Fail,
+       or Drain at a kill
    * - Fail
      - ``req_fail`` on offer
-     - Free once it is taken and no transfer is in progress
+     - Release once it is taken, or Drain at a kill
    * - Offer
      - rebuilt header on offer
-     - Stream when the header is taken
+     - Stream when the header is taken, or Release at a kill
    * - Stream
      - the 64 columns
-     - Free after the last column is taken, kill or not
+     - Release after the last column is taken, kill or not
    * - Drain
-     - waits for the accepted transfer to be written
-     - Free
+     - holds the slot for one cycle
+     - Release
+   * - Release
+     - holds the slot while a word of the owner moves in
+     - Free, or Entry at a grant
 
 The Entry check runs in the cycle after the grant, on the count of the
 descriptor as it stands after the writes of the grant cycle, so a write
@@ -1787,8 +1796,8 @@ Storage
      - 384 and 512 bits
      - flops
 
-At Z = 64 an accumulator is 32 x 128 bits and stays in flops, and the
-readout needs no gather or column register.
+At Z = 64 an accumulator is 32 x 128 bits on three ``fakeregfile_32x46``,
+and the readout needs no gather or column register.
 
 Member issue
 ^^^^^^^^^^^^
