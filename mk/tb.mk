@@ -27,9 +27,15 @@ TB_Z64_TESTS := clean erased hard retry uncorrectable budget_zero cancel timeout
 	meet_soft_wait meet_reset meet_id_reuse meet_reserved \
 	spec_counter_delay spec_cancel_delay spec_wait_tier spec_unknown_errors spec_id_lookup \
 	start_wait stress_reset_pulse soft_priority sweep_wait \
-	write write_soft write_backpressure write_length write_reset random_write
+	write write_soft write_backpressure write_length write_reset random_write \
+	rebuild rebuild_members rebuild_erased rebuild_retries rebuild_mismatch rebuild_registers \
+	rebuild_history rebuild_disabled
 TB_Z512_TESTS := end_to_end throughput latency_short write_throughput
 TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_registers meet_stats meet_reset
+
+# rebuild meetings
+TB_Z64_TESTS += rebuild_slots rebuild_kill rebuild_reset rebuild_grant rebuild_order \
+	random_rebuild start_wait_rebuild sweep_wait_rebuild
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))
@@ -108,6 +114,25 @@ TB_SEED_write_length := 93
 TB_SEED_write_reset := 94
 TB_SEED_random_write := 95
 TB_SEED_write_throughput := 96
+
+TB_SEED_rebuild := 110
+TB_SEED_rebuild_members := 111
+TB_SEED_rebuild_erased := 112
+TB_SEED_rebuild_retries := 113
+TB_SEED_rebuild_mismatch := 114
+TB_SEED_rebuild_registers := 115
+TB_SEED_rebuild_history := 116
+TB_SEED_rebuild_disabled := 117
+
+TB_SEED_rebuild_slots := 130
+TB_SEED_rebuild_kill := 131
+TB_SEED_rebuild_reset := 132
+TB_SEED_rebuild_grant := 133
+TB_SEED_rebuild_order := 134
+TB_SEED_random_rebuild := 135
+TB_SEED_start_wait_rebuild := 136
+TB_SEED_sweep_wait_rebuild := 137
+TB_SEED_rebuild_latency := 138
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

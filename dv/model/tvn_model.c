@@ -225,6 +225,23 @@ int tvn_write_packet(const uint8_t *header_bits, const uint8_t *data_bits, int b
   return (int)(tag | (uint32_t)(length_error ? TVN_WRITE_LENGTH_ERROR : TVN_WRITE_SENT) << 8);
 }
 
+void tvn_rebuild(const uint8_t *peers, int count, int peer_count, uint8_t *word) {
+  int k = tvn_k();
+  uint8_t *zero = (uint8_t *)calloc((size_t)k, 1);
+  uint32_t zero_crc;
+
+  memset(word, 0, (size_t)k);
+  for (int p = 0; p < count; p++)
+    for (int i = 0; i < k; i++) word[i] ^= peers[(size_t)p * (size_t)k + (size_t)i] & 1u;
+
+  /* an even number of CRCs leaves out the constant term of the CRC */
+  zero_crc = tvn_crc32(zero, k - TVN_CRC_BITS);
+  if (peer_count % 2 == 0)
+    for (int i = 0; i < TVN_CRC_BITS; i++)
+      word[k - TVN_CRC_BITS + i] ^= (uint8_t)(zero_crc >> (31 - i) & 1u);
+  free(zero);
+}
+
 int tvn_llr_map(uint32_t table, int value) {
   int nibble = (int)(table >> (4 * (value & 7)) & 0xFu);
   int llr = nibble >= 8 ? nibble - 16 : nibble;

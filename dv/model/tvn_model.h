@@ -24,7 +24,8 @@ enum {
   TVN_BF_PASS_CAP = 8,
   TVN_BF_DELAY = 4,
   TVN_BF_SOLVE_WEIGHT = 8,
-  TVN_BEAT_BITS = 128
+  TVN_BEAT_BITS = 128,
+  TVN_REBUILD_WORDS_MAX = 32
 };
 
 /* write completion status */
@@ -56,6 +57,13 @@ void tvn_make_codeword(uint32_t die, uint32_t page_addr, uint32_t cw_index, uint
  */
 int tvn_write_packet(const uint8_t *header_bits, const uint8_t *data_bits, int beats,
                      uint8_t *program_bits, uint8_t *program_user);
+
+/*
+ * Parity rebuild. word is the XOR of count information words of K bits placed
+ * one after another in peers, with the CRC-32 of K - 32 zero user bits XORed
+ * into its last 32 bits when peer_count, the stripe's number of peers, is even.
+ */
+void tvn_rebuild(const uint8_t *peers, int count, int peer_count, uint8_t *word);
 
 /* hard-read figures */
 int tvn_syndrome(const uint8_t *codeword, uint8_t *syndrome);

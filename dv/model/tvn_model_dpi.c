@@ -14,6 +14,7 @@ static int8_t llr_in[TVN_COLS * TVN_MAX_Z];
 static uint8_t header_in[TVN_BEAT_BITS];
 static uint8_t program_out[TVN_BEAT_BITS + TVN_COLS * TVN_MAX_Z];
 static uint8_t user_out[TVN_PROGRAM_USER_BITS * (1 + TVN_COLS * TVN_MAX_Z / TVN_BEAT_BITS)];
+static uint8_t peers_in[TVN_REBUILD_WORDS_MAX * TVN_INFO_COLS * TVN_MAX_Z];
 
 static void require(int ready, const char *what) {
   if (ready) return;
@@ -123,6 +124,16 @@ int tvn_model_write_packet(const svOpenArrayHandle header, const svOpenArrayHand
   write_array(program_bits, program_out, program_beats * TVN_BEAT_BITS);
   write_array(program_user, user_out, program_beats * TVN_PROGRAM_USER_BITS);
   return word;
+}
+
+/* peers holds count information words one after another */
+void tvn_model_rebuild(const svOpenArrayHandle peers, int count, int peer_count,
+                       const svOpenArrayHandle word) {
+  initialized();
+  require(count >= 0 && count <= TVN_REBUILD_WORDS_MAX, "tvn_model_rebuild: word count out of range");
+  read_array(peers, (int8_t *)peers_in, count * tvn_k(), "peers");
+  tvn_rebuild(peers_in, count, peer_count, bits_out);
+  write_array(word, bits_out, tvn_k());
 }
 
 int tvn_model_syndrome_weight(const svOpenArrayHandle codeword) {

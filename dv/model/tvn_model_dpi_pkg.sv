@@ -45,6 +45,16 @@ package tvn_model_dpi_pkg;
     output byte program_user[]
   );
 
+  // parity rebuild: the XOR of count information words placed one after another
+  // in peers (at most 32), with the CRC of K - 32 zero user bits XORed into the
+  // last 32 bits when peer_count is even
+  import "DPI-C" function void tvn_model_rebuild(
+    input byte peers[],
+    input int count,
+    input int peer_count,
+    output byte word[]
+  );
+
   // hard-read figures
   import "DPI-C" function int tvn_model_syndrome_weight(input byte codeword[]);
   import "DPI-C" function int tvn_model_zero_count(input byte codeword[]);

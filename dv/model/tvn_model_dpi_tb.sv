@@ -25,6 +25,9 @@ module tvn_model_dpi_tb;
     static byte llr[N];
     static byte decision[N];
     static byte hard[N];
+    static byte members[3][K];
+    static byte peers[2*K];
+    static byte rebuilt[K];
 
     static function automatic int differences(input byte left[N], input byte right[N]);
       int count = 0;
@@ -88,6 +91,32 @@ module tvn_model_dpi_tb;
       ok = tvn_model_bf_decode(hard, 8, decision, passes);
       expect_equal("bf success", ok, 1);
       expect_equal("bf decision", differences(decision, codeword), 0);
+
+      // three members, the third holding the XOR of the others' user bits, and the
+      // first rebuilt from the other two
+      tvn_model_make_codeword(1, 'h100, 0, 32'd11, members[0], codeword);
+      tvn_model_make_codeword(2, 'h100, 0, 32'd12, members[1], codeword);
+      for (int i = 0; i < K - 32; i++) begin
+        members[2][i] = members[0][i] ^ members[1][i];
+        user[i] = members[2][i];
+      end
+      crc = tvn_model_crc32(user);
+      for (int i = 0; i < 32; i++) members[2][K-32+i] = byte'(crc[31-i]);
+      for (int i = 0; i < K; i++) begin
+        peers[i] = members[1][i];
+        peers[K+i] = members[2][i];
+      end
+      tvn_model_rebuild(peers, 2, 2, rebuilt);
+      mismatches = 0;
+      foreach (rebuilt[i]) mismatches += int'(rebuilt[i] != members[0][i]);
+      expect_equal("rebuilt word", mismatches, 0);
+      tvn_model_rebuild(peers, 1, 2, rebuilt);
+      foreach (user[i]) user[i] = rebuilt[i];
+      crc = tvn_model_crc32(user);
+      mismatches = 0;
+      for (int i = 0; i < 32; i++) mismatches += int'(rebuilt[K-32+i] != byte'(crc[31-i]));
+      expect_equal("rebuild without a peer fails its crc", int'(mismatches > 0), 1);
+
       $display("Z = %0d: min-sum %0d iterations, bit flipping %0d passes", Z, iterations, passes);
     endtask
   endclass

@@ -8,7 +8,9 @@ enum {
   MAX_N = TVN_COLS * TVN_MAX_Z,
   BEAT = TVN_BEAT_BITS,
   MAX_PROGRAM = BEAT + MAX_N,
-  MAX_DATA = MAX_N + 8 * BEAT
+  MAX_DATA = MAX_N + 8 * BEAT,
+  STRIPE_MAX = 32,
+  MAX_K = TVN_INFO_COLS * TVN_MAX_Z
 };
 
 static int checks;
@@ -25,6 +27,9 @@ static uint8_t padded[MAX_DATA];
 static uint8_t program[MAX_PROGRAM];
 static uint8_t reference[MAX_PROGRAM];
 static uint8_t program_user[TVN_PROGRAM_USER_BITS * (1 + MAX_N / BEAT)];
+static uint8_t members[STRIPE_MAX][MAX_K];
+static uint8_t peers[(STRIPE_MAX + 1) * MAX_K];
+static uint8_t rebuilt[MAX_K];
 
 /* write header fields */
 enum { FIELDS = 5 };
@@ -410,6 +415,79 @@ static void test_write_packet(int z) {
   expect(same, "write packet codeword equals make_codeword", z);
 }
 
+static int crc_holds(const uint8_t *word, int k) {
+  uint32_t crc = tvn_crc32(word, k - 32);
+  for (int i = 0; i < 32; i++)
+    if (word[k - 32 + i] != (crc >> (31 - i) & 1u)) return 0;
+  return 1;
+}
+
+/* peers of the lost member in member order, with one left out or one given twice */
+static int gather_peers(int count, int lost, int dropped, int doubled) {
+  int k = tvn_k();
+  int words = 0;
+  for (int m = 0; m < count; m++) {
+    if (m == lost || m == dropped) continue;
+    memcpy(peers + (size_t)words++ * (size_t)k, members[m], (size_t)k);
+    if (m == doubled) memcpy(peers + (size_t)words++ * (size_t)k, members[m], (size_t)k);
+  }
+  return words;
+}
+
+static void test_rebuild(int z, int trials_per_count) {
+  int k;
+  int exact = 1;
+  int crc_ok = 1;
+  int dropped_fails = 1;
+  int doubled_fails = 1;
+  int stripes = 0;
+
+  tvn_init(z);
+  k = tvn_k();
+  for (int count = 2; count <= STRIPE_MAX; count++)
+    for (int trial = 0; trial < trials_per_count; trial++) {
+      int parity = (int)(rng_next() % (uint32_t)count);
+      int lost = (int)(rng_next() % (uint32_t)count);
+      int other;
+      int words;
+      uint32_t crc;
+
+      /* user bits of every member but the parity member, which holds their XOR */
+      memset(members[parity], 0, (size_t)k);
+      for (int m = 0; m < count; m++) {
+        if (m == parity) continue;
+        for (int i = 0; i < k - 32; i++) {
+          members[m][i] = (uint8_t)(rng_next() & 1);
+          members[parity][i] ^= members[m][i];
+        }
+      }
+      for (int m = 0; m < count; m++) {
+        crc = tvn_crc32(members[m], k - 32);
+        for (int i = 0; i < 32; i++) members[m][k - 32 + i] = (uint8_t)(crc >> (31 - i) & 1u);
+      }
+
+      words = gather_peers(count, lost, -1, -1);
+      tvn_rebuild(peers, words, count - 1, rebuilt);
+      exact &= memcmp(rebuilt, members[lost], (size_t)k) == 0;
+      crc_ok &= crc_holds(rebuilt, k);
+
+      other = (int)(rng_next() % (uint32_t)count);
+      if (other == lost) other = (other + 1) % count;
+      words = gather_peers(count, lost, other, -1);
+      tvn_rebuild(peers, words, count - 1, rebuilt);
+      dropped_fails &= !crc_holds(rebuilt, k);
+      words = gather_peers(count, lost, -1, other);
+      tvn_rebuild(peers, words, count - 1, rebuilt);
+      doubled_fails &= !crc_holds(rebuilt, k);
+      stripes++;
+    }
+  expect(stripes == (STRIPE_MAX - 1) * trials_per_count, "stripes of 2 to 32 members", z);
+  expect(exact, "rebuilt word equals the lost member's information word", z);
+  expect(crc_ok, "rebuilt word passes its CRC", z);
+  expect(dropped_fails, "rebuild without one peer fails its CRC", z);
+  expect(doubled_fails, "rebuild with one peer twice fails its CRC", z);
+}
+
 int main(void) {
   test_crc();
   test_llr_map();
@@ -421,6 +499,7 @@ int main(void) {
     test_saturation(z);
     test_min_sum_random(z, z == 64 ? 12 : 60, z == 64 ? 40 : 10);
     test_bit_flip(z);
+    test_rebuild(z, z == 64 ? 8 : 2);
   }
   printf("model checks: %d, failures: %d\n", checks, errors);
   printf("%s model_unit\n", errors == 0 ? "PASS" : "FAIL");

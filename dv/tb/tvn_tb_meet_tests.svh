@@ -73,7 +73,7 @@ endtask
 task automatic meet_settle();
   drain();
   for (int i = 0; i < CountKinds; i++) apb_write(RegCounters + 4 * i, 32'hFFFF_FFFF);
-  apb_write(RegIrqStatus, 32'h7F);
+  apb_write(RegIrqStatus, 32'h3FF);
   sb.clear_counts();
   meet_expect_counts("counters after their clear");
   meet_expect_irq(0, "interrupt status after its clear");
@@ -111,7 +111,7 @@ task automatic meet_apb(bit write, int addr, int unsigned data, output int unsig
   psel = 1'b1;
   penable = 1'b0;
   pwrite = write;
-  paddr = 12'(addr);
+  paddr = 13'(addr);
   pwdata = data;
   @(negedge clk);
   penable = 1'b1;
@@ -609,7 +609,7 @@ task automatic test_meet_bursts();
     if (read != null) meet_replay(read, 1, kinds[kind]);
     wait_done(request);
     forced_errors.delete();
-    expect_that(request.status == StatusUncorrectable && request.tier == TierFail &&
+    expect_that(request.status == StatusUncorrectable && request.tier == UncorrectableTier &&
                 request.reads_used == 1, $sformatf(
                 "a %s is a failed attempt that ends a request with no retry (status %0d tier %0d)",
                 kinds[kind], request.status, request.tier));
@@ -903,13 +903,15 @@ endtask
 // registers
 
 // idle registers: offset, reset value and writable bits
-localparam int MeetIdleCount = 7;
-localparam int MeetIdleAddr[MeetIdleCount] = '{'h020, 'h024, 'h028, 'h02C, 'h030, 'h034, 'h038};
+localparam int MeetIdleCount = 8;
+localparam int MeetIdleAddr[MeetIdleCount] = '{
+    'h020, 'h024, 'h028, 'h02C, 'h030, 'h034, 'h038, 'h068
+};
 localparam int unsigned MeetIdleReset[MeetIdleCount] = '{
-    32'h100, 32'h3, 32'h141410, 32'h4444444, 32'h404, 32'h200409, 32'h8
+    32'h100, 32'h3, 32'h141410, 32'h4444444, 32'h404, 32'h200409, 32'h8, 32'h400
 };
 localparam int unsigned MeetIdleMask[MeetIdleCount] = '{
-    32'hFFFF, 32'h3, 32'h3F3F3F, 32'hFFFFFFF, 32'hF0F, 32'hFFFF0F0F, 32'hF
+    32'hFFFF, 32'h3, 32'h3F3F3F, 32'hFFFFFFF, 32'hF0F, 32'hFFFF0F0F, 32'hF, 32'hF01
 };
 
 function automatic int unsigned meet_build_word();
@@ -926,6 +928,10 @@ task automatic meet_expect_reset_values(string what);
   for (int i = 0; i < MeetIdleCount; i++)
     meet_expect_reg(MeetIdleAddr[i], MeetIdleReset[i], what);
   for (int i = 0; i < CountKinds; i++) meet_expect_reg(RegCounters + 4 * i, 0, what);
+  meet_expect_reg(RegRebuildPageBits, 0, what);
+  meet_expect_reg(RegRebuildStatus, 0, what);
+  for (int i = 0; i < RebuildCountKinds; i++) meet_expect_reg(RegRebuildCounters + 4 * i, 0, what);
+  for (int d = 0; d < StripeCount; d++) meet_expect_reg(RegStripeMembers + 4 * d, 0, what);
   for (int word = 0; word < 8 * PageTypeCount; word++)
     meet_expect_reg(RegRetryTable + 4 * word, {4{8'(((word % 8) / 2 + 1) * 4 * ((word % 2) == 0 ? -1 : 1))}},
                     what);
@@ -945,8 +951,8 @@ task automatic test_meet_registers();
   int waits;
   longint waited;
   bit idle;
-  int unmapped[14] = '{'h018, 'h01C, 'h03C, 'h068, 'h06C, 'h0FC, 'h100, 'h1FC, 'h2E0, 'h3FC, 'h6A0,
-                       'h7FC, 'hA00, 'hFFC};
+  int unmapped[16] = '{'h018, 'h01C, 'h03C, 'h088, 'h0BC, 'h100, 'h1FC, 'h2E0, 'h3FC, 'h6A0,
+                       'h7FC, 'hA00, 'hFFC, 'h1800, 'h1C00, 'h1FFC};
   int unsigned patterns[3] = '{32'hA5A5_A5A5, 32'h5A5A_5A5A, 32'h0};
 
   meet_expect_reset_values("reset value");
@@ -967,7 +973,19 @@ task automatic test_meet_registers();
                       "an idle register after a write");
     end
     apb_write(RegIrqEnable, patterns[p]);
-    meet_expect_reg(RegIrqEnable, patterns[p] & 32'hFF, "IRQ_ENABLE after a write");
+    meet_expect_reg(RegIrqEnable, patterns[p] & 32'h3FF, "IRQ_ENABLE after a write");
+    apb_write(RegRebuildPageBits, patterns[p]);
+    meet_expect_reg(RegRebuildPageBits, patterns[p] & 32'h1F, "REBUILD_PAGE_BITS after a write");
+    for (int d = p; d < StripeCount; d += 4) begin
+      apb_write(RegStripeMembers + 4 * d, patterns[p]);
+      // the shadow takes the write on the edge that ends the access, after this task resumes
+      @(posedge clk);
+      meet_expect_reg(RegStripeMembers + 4 * d, {24'(cfg.stripe_writes[d]), 2'b00, patterns[p][5:0]},
+                      "STRIPE_MEMBERS after a write");
+      apb_write(RegStripeMember + 'h80 * d + 4 * (31 - p), patterns[p] ^ d);
+      meet_expect_reg(RegStripeMember + 'h80 * d + 4 * (31 - p), (patterns[p] ^ d) & 32'h1FFF_FFFF,
+                      "a STRIPE_MEMBER word after a write");
+    end
     for (int word = p; word < 8 * PageTypeCount; word += 5) begin
       apb_write(RegRetryTable + 4 * word, patterns[p] ^ word);
       meet_expect_reg(RegRetryTable + 4 * word, patterns[p] ^ word, "a retry-table word after a write");
@@ -1016,10 +1034,17 @@ task automatic test_meet_registers();
   meet_expect_reg(RegLlrTable + 4 * 50, cfg.llr_table[2][0][2], "an LLR word after a refused write");
   configure(RegIrqEnable, 32'h7F);
   meet_expect_reg(RegIrqEnable, 32'h7F, "IRQ_ENABLE written while busy");
+  apb_write(RegRebuildPageBits, 32'h6);
+  meet_expect_reg(RegRebuildPageBits, 32'h6, "REBUILD_PAGE_BITS written while busy with no rebuild");
+  apb_write(RegStripeMembers + 4 * 5, 32'h2);
+  meet_expect_reg(RegStripeMembers + 4 * 5, {24'd2, 8'h02},
+                  "STRIPE_MEMBERS written while busy with no rebuild");
+  meet_expect_reg(RegStripeMembers + 4 * 6, {24'd1, 8'h00},
+                  "another descriptor after a REBUILD_PAGE_BITS write");
   send_beat(cancel_command(30));
   wait_cycles(20);
   apb_write(RegCounters + 4 * CountIdleCancel, 32'hFFFF_FFFF);
-  apb_write(RegIrqStatus, 32'h7F);
+  apb_write(RegIrqStatus, 32'h3FF);
   apb_write(RegStats + 4 * StatsStatus, 32'hFFFF_FFFF);
   sb.clear_counts();
   meet_expect_counts("a counter cleared while busy");
@@ -1254,7 +1279,7 @@ task automatic meet_reset(int length, tvn_tb_request command, bit write, int add
   rst_n = 1'b1;
   psel = 1'b1;
   pwrite = write;
-  paddr = 12'(addr);
+  paddr = 13'(addr);
   pwdata = data;
   #0.5;
   ready_at_release = cmd_tready && pready;
@@ -1351,11 +1376,13 @@ task automatic test_meet_reset();
 
   // alone: each register read in the first cycle after a reset of an idle block whose
   // registers, counters and interrupt status were all moved off their reset values
-  for (int round = 0; round < 4 + MeetIdleCount; round++) begin
+  for (int round = 0; round < 6 + MeetIdleCount; round++) begin
     int addr;
     int unsigned expected;
     for (int i = 0; i < MeetIdleCount; i++) configure(MeetIdleAddr[i], ~MeetIdleReset[i]);
     configure(RegIrqEnable, 32'h7F);
+    apb_write(RegRebuildPageBits, 32'h9);
+    apb_write(RegStripeMembers + 4 * (round % StripeCount), 32'h3);
     configure(RegLlrTable + 4 * 77, 32'h1357_9BDF);
     configure(RegRetryTable + 4 * 33, 32'h0102_0304);
     send_beat(cancel_command(round));
@@ -1369,9 +1396,11 @@ task automatic test_meet_reset();
       1: begin addr = RegIrqEnable; expected = 0; end
       2: begin addr = RegCounters + 4 * CountBadOpcode; expected = 0; end
       3: begin addr = RegStats + 4 * (StatsDie + fresh.die); expected = 0; end
+      4: begin addr = RegRebuildPageBits; expected = 0; end
+      5: begin addr = RegStripeMembers + 4 * round; expected = 0; end
       default: begin
-        addr = MeetIdleAddr[round-4];
-        expected = MeetIdleReset[round-4];
+        addr = MeetIdleAddr[round-6];
+        expected = MeetIdleReset[round-6];
       end
     endcase
     meet_reset(1 + round % 8, null, 0, addr, 0, value, slave_error, ready);

@@ -139,6 +139,12 @@ class tvn_tb_nand;
     pages[page_key(page.die, page.page_addr, page.cw_index)] = page;
   endfunction
 
+  // charge lost after programming, drawn again for every cell of the page
+  function void age(tvn_tb_page page, real retention);
+    page.retention = retention;
+    store_cells(page);
+  endfunction
+
   // moves cells to the centre of the nearest state that reads the other bit, so every read
   // near the nominal levels gets them wrong
   function void strong_errors(tvn_tb_page page, int count);

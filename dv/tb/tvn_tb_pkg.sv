@@ -8,6 +8,13 @@ package tvn_tb_pkg;
   localparam int PageTypeCount = 7;
   localparam int MaxBits = 72 * 512;
 
+  // tiers 5 and 6 as the interface specification numbers them
+  localparam int RebuildTier = 5;
+  localparam int UncorrectableTier = 6;
+  localparam int StripeCount = 16;
+  localparam int StripeMembersMax = 32;
+  localparam int PeerReadsInFlightMax = 8;
+
   // the simulator passes only fixed-size arrays to open-array imports, so every model call
   // goes through these buffers
   byte dpi_in[MaxBits];
@@ -16,6 +23,7 @@ package tvn_tb_pkg;
   byte dpi_header[128];
   byte dpi_program[MaxBits+128];
   byte dpi_user[2*(MaxBits/128+1)];
+  byte dpi_peers[StripeMembersMax*64*512];
   localparam int ReadLevelCount = 15;
 
   function automatic int state_count(int page_type);
@@ -207,9 +215,20 @@ package tvn_tb_pkg;
     return word;
   endfunction
 
+  // XOR of the peers' information words, with the CRC of zero user data folded in for
+  // an even peer count
+  function automatic void model_rebuild(bits_t peers[$], int peer_count, int k,
+                                        output bits_t word);
+    foreach (peers[p]) foreach (peers[p][i]) dpi_peers[p*k+i] = peers[p][i];
+    tvn_model_rebuild(dpi_peers, peers.size(), peer_count, dpi_info);
+    word = new[k];
+    foreach (word[i]) word[i] = dpi_info[i];
+  endfunction
+
   `include "tvn_tb_rng.svh"
   `include "tvn_tb_config.svh"
   `include "tvn_tb_nand.svh"
   `include "tvn_tb_request.svh"
   `include "tvn_tb_scoreboard.svh"
+  `include "tvn_tb_stripe.svh"
 endpackage

@@ -41,6 +41,7 @@ class tvn_tb_attempt;
 endclass
 
 typedef class tvn_tb_request;
+typedef class tvn_tb_peer;
 
 class tvn_tb_read;
   int read_id;
@@ -63,6 +64,49 @@ class tvn_tb_read;
   bit hold;
   bit sent;
   tvn_tb_attempt attempt;
+  // the peer a read of a rebuild is for, null for a request's own reads
+  tvn_tb_peer peer;
+endclass
+
+typedef enum int {
+  RebuildPending,
+  RebuildOk,
+  RebuildPeerErased,
+  RebuildPeerFailed,
+  RebuildMismatch,
+  RebuildCrcFail
+} rebuild_result_e;
+
+// a member other than the lost one, seen through a request for its own page
+class tvn_tb_peer;
+  int member;
+  tvn_tb_request view;
+  tvn_tb_read reads[$];
+  bit passed;
+  bit failed;
+  bits_t info;
+endclass
+
+class tvn_tb_rebuild;
+  int descriptor;
+  int members;
+  int retries;
+  int lost[$];
+  tvn_tb_peer peers[$];
+  int first_reads;
+  bit entry_mismatch;
+  rebuild_result_e result = RebuildPending;
+  longint end_cycle = -1;
+  bits_t word;
+
+  function bit ended();
+    return result != RebuildPending;
+  endfunction
+
+  function bit peer_failed();
+    foreach (peers[p]) if (peers[p].failed) return 1;
+    return 0;
+  endfunction
 endclass
 
 class tvn_tb_request;
@@ -115,6 +159,15 @@ class tvn_tb_request;
   tvn_tb_attempt decodes[$];
   bit stats_counted;
 
+  // parity rebuild
+  bit stripe_enable;
+  int stripe_index;
+  int stripe_sample = -1;
+  bit stripe_raced;
+  bit rebuild_allowed;
+  tvn_tb_rebuild rebuild;
+  tvn_tb_read peer_reads[$];
+
   function bit [127:0] command();
     bit [127:0] beat;
     beat = '0;
@@ -127,6 +180,8 @@ class tvn_tb_request;
     beat[65:64] = 2'(cw_index);
     beat[77:72] = 6'(retry_budget);
     beat[95:80] = 16'(budget_code);
+    beat[96] = stripe_enable;
+    beat[103:100] = 4'(stripe_index);
     return beat;
   endfunction
 

@@ -10,6 +10,16 @@ typedef enum int {
   CountKinds
 } count_e;
 
+// rebuild counters from 0x074 on
+typedef enum int {
+  CountRebuildStart,
+  CountRebuildDone,
+  CountRebuildFail,
+  CountStripeMismatch,
+  CountRebuildCrc,
+  RebuildCountKinds
+} rebuild_count_e;
+
 // statistics window, word index = (byte address - 0x800) / 4
 localparam int StatsWords = 128;
 localparam int StatsTier = 0;
@@ -57,6 +67,8 @@ class tvn_tb_scoreboard;
   // expected counter values as a range, because a kill racing a burst may or may not count it
   int count_low[CountKinds];
   int count_high[CountKinds];
+  int rebuild_low[RebuildCountKinds];
+  int rebuild_high[RebuildCountKinds];
   int stats_low[StatsWords];
   int stats_high[StatsWords];
   int event_seen[7];
@@ -72,8 +84,11 @@ class tvn_tb_scoreboard;
   longint history_latest[32];
 
   int completions[8];
-  int tier_ok[6];
-  int tier_entered[6];
+  int tier_ok[7];
+  int tier_entered[7];
+  int rebuilds_ok;
+  int rebuilds_failed;
+  int peer_reads;
   int attempts[AttemptMerged+1];
   int max_iterations;
   int bit_flip_ok;
@@ -94,8 +109,21 @@ class tvn_tb_scoreboard;
     this.bit_flip_built = bit_flip_built;
     this.stats_built = stats_built;
     clear_counts();
+    clear_rebuild_counts();
     clear_stats();
     clear_history();
+  endfunction
+
+  function void clear_rebuild_counts();
+    foreach (rebuild_low[i]) begin
+      rebuild_low[i]  = 0;
+      rebuild_high[i] = 0;
+    end
+  endfunction
+
+  function void bump_rebuild(rebuild_count_e kind, bit certain);
+    if (certain) rebuild_low[kind]++;
+    rebuild_high[kind]++;
   endfunction
 
   function void clear_counts();
@@ -161,6 +189,7 @@ class tvn_tb_scoreboard;
       all[i].status = -1;
     end
     clear_counts();
+    clear_rebuild_counts();
     clear_stats();
     clear_history();
   endfunction
@@ -174,6 +203,11 @@ class tvn_tb_scoreboard;
     request.tier_index = 0;
     request.tier_size = 1;
     request.outcome_tier = -1;
+    request.rebuild_allowed = request.stripe_enable && cfg.rebuild_enabled();
+    if (request.stripe_enable) begin
+      request.stripe_sample = int'(cfg.stripe_writes[request.stripe_index]);
+      request.stripe_raced = cfg.stripe_write_cycle[request.stripe_index] == cycle;
+    end
     busy[request.tag] = request;
     by_page[page_key(request.die, request.page_addr, request.cw_index)] = request;
     all.push_back(request);
@@ -237,8 +271,8 @@ class tvn_tb_scoreboard;
   function int next_tier(tvn_tb_request request, int from);
     int remaining;
     remaining = reads_allowed(request) - request.reads.size();
-    for (int t = from + 1; t < TierFail; t++) if (tier_fits(request, t, remaining)) return t;
-    return TierFail;
+    for (int t = from + 1; t < RebuildTier; t++) if (tier_fits(request, t, remaining)) return t;
+    return RebuildTier;
   endfunction
 
   function void enter_tier(tvn_tb_request request, int tier);
@@ -430,9 +464,376 @@ class tvn_tb_scoreboard;
     return text;
   endfunction
 
+  // parity rebuild
+
+  // no ladder tier is left, so the request rebuilds or ends uncorrectable
+  function bit ladder_ended(tvn_tb_request request);
+    return !request.loose && request.outcome == null && request.tier_failed &&
+        next_tier(request, request.tier_now) == RebuildTier;
+  endfunction
+
+  function tvn_tb_request peer_view(tvn_tb_request request, int die, int page_addr);
+    tvn_tb_request view;
+    view = new();
+    view.serial = request.serial;
+    view.tag = request.tag;
+    view.die = die;
+    view.page_addr = page_addr;
+    view.cw_index = request.cw_index;
+    view.page_type = request.page_type;
+    view.wl_group = request.wl_group;
+    view.accept_cycle = request.accept_cycle;
+    view.page = flash.exists(die, page_addr, request.cw_index) ?
+        flash.lookup(die, page_addr, request.cw_index) : null;
+    return view;
+  endfunction
+
+  // members and peers of the request's descriptor as the registers hold it now
+  function tvn_tb_rebuild plan_rebuild(tvn_tb_request request);
+    tvn_tb_rebuild rebuild;
+    tvn_tb_peer peer;
+    int d;
+    rebuild = new();
+    d = request.stripe_index;
+    rebuild.descriptor = d;
+    rebuild.members = int'(cfg.stripe_members[d]);
+    rebuild.retries = cfg.peer_retry_count(request.page_type);
+    rebuild.entry_mismatch = !cfg.stripe_valid(d) ||
+        int'(cfg.stripe_writes[d]) != request.stripe_sample;
+    if (!cfg.stripe_valid(d)) return rebuild;
+    for (int m = 0; m < rebuild.members; m++) begin
+      if (cfg.member_lost(d, m, request.die, request.page_addr)) begin
+        rebuild.lost.push_back(m);
+        continue;
+      end
+      peer = new();
+      peer.member = m;
+      peer.view = peer_view(request, cfg.member_die(d, m), cfg.member_page(d, m, request.page_addr));
+      rebuild.peers.push_back(peer);
+    end
+    return rebuild;
+  endfunction
+
+  function tvn_tb_peer peer_for(tvn_tb_rebuild rebuild, tvn_tb_read read);
+    foreach (rebuild.peers[p])
+    if (rebuild.peers[p].view.die == read.die && rebuild.peers[p].view.page_addr == read.page_addr &&
+        rebuild.peers[p].view.cw_index == read.cw_index)
+      return rebuild.peers[p];
+    return null;
+  endfunction
+
+  // A read of a page that is no running ladder's own goes to a rebuild that names the
+  // page as a peer, preferably one whose peer is waiting for a read. Two rebuilds of one
+  // stripe read the same pages, which then give the same bits whichever is charged.
+  function tvn_tb_request peer_owner(tvn_tb_read read, output tvn_tb_rebuild found_rebuild);
+    tvn_tb_request found;
+    tvn_tb_request request;
+    tvn_tb_rebuild rebuild;
+    tvn_tb_peer peer;
+    int best;
+    int score;
+    found = null;
+    found_rebuild = null;
+    best = 0;
+    foreach (all[i]) begin
+      request = all[i];
+      if (request.loose || !request.rebuild_allowed) continue;
+      if (request.rebuild == null && (request.done || !ladder_ended(request))) continue;
+      if (request.done && !(request.status inside {StatusTimeout, StatusCancelled})) continue;
+      rebuild = request.rebuild != null ? request.rebuild : plan_rebuild(request);
+      peer = peer_for(rebuild, read);
+      if (peer == null) continue;
+      score = 1;
+      if (!request.done && !rebuild.ended() && !peer.passed && !peer.failed &&
+          (peer.reads.size() == 0 || peer.reads[$].attempt != null))
+        score = 2;
+      if (score > best) begin
+        best = score;
+        found = request;
+        found_rebuild = rebuild;
+      end
+    end
+    return found;
+  endfunction
+
+  function longint formed_after(tvn_tb_request request);
+    longint cycle;
+    if (request.peer_reads.size() > 0) return request.peer_reads[$].present_cycle;
+    cycle = request.accept_cycle;
+    foreach (request.reads[i]) if (request.reads[i].last_cycle > cycle) cycle = request.reads[i].last_cycle;
+    return cycle;
+  endfunction
+
+  function int peers_in_flight(tvn_tb_request request);
+    int count;
+    count = 0;
+    foreach (request.peer_reads[i])
+    if (request.peer_reads[i].last_cycle < 0 && !request.peer_reads[i].discarded) count++;
+    return count;
+  endfunction
+
+  // first reads in member order at the peer die's history, then one retry-table entry after
+  // each failed attempt, at most 1 + R reads a peer and 8 outstanding
+  function void on_peer_command(tvn_tb_request request, tvn_tb_rebuild rebuild,
+                                tvn_tb_read read);
+    tvn_tb_peer peer;
+    tvn_tb_read previous;
+    int expected[ReadLevelCount];
+    int page_offsets[PageLevelsMax];
+    if (request.rebuild == null) begin
+      request.rebuild = rebuild;
+      tier_entered[RebuildTier]++;
+    end
+    peer = peer_for(rebuild, read);
+    read.request = request;
+    read.peer = peer;
+    read.tier = RebuildTier;
+    read.tier_index = peer.reads.size();
+    read.index = request.reads.size() + request.peer_reads.size();
+    peer_reads++;
+
+    if (request.done && request.status inside {StatusOk, StatusErased, StatusUncorrectable})
+      error($sformatf("%s sent a read of member %0d after it completed", request.name(),
+                      peer.member));
+    if (rebuild.entry_mismatch && !request.stripe_raced)
+      error($sformatf(
+            "%s read member %0d, but descriptor %0d %s since acceptance, a mismatch at entry",
+            request.name(),
+            peer.member,
+            rebuild.descriptor,
+            cfg.stripe_valid(rebuild.descriptor) ? "was written" : "is not valid"
+            ));
+    if (read.page_type != request.page_type)
+      error($sformatf("%s read member %0d at page type %0d", request.name(), peer.member,
+                      read.page_type));
+    if (peers_in_flight(request) >= PeerReadsInFlightMax)
+      error($sformatf("%s sent a ninth peer read while eight were outstanding", request.name()));
+
+    if (read.tier_index == 0) begin
+      if (rebuild.first_reads >= rebuild.peers.size() || rebuild.peers[rebuild.first_reads] != peer)
+        error($sformatf(
+              "%s read member %0d first, out of member order (%0d first reads sent before)",
+              request.name(),
+              peer.member,
+              rebuild.first_reads
+              ));
+      rebuild.first_reads++;
+      // The history as it stands when the read is formed, which lies between the request's
+      // previous flash command or last own burst and this command. A write landing in
+      // between may or may not be seen.
+      peer.view.accept_cycle = formed_after(request);
+      if (!history_matches(peer.view, read.offsets, read.present_cycle)) begin
+        page_offsets_of(request.page_type, offset_history[peer.view.die][$].offsets,
+                        page_offsets);
+        level_offsets(request.page_type, page_offsets, expected);
+        error($sformatf(
+              "%s first read of member %0d at offsets %s in cycle %0d, expected die %0d history %s (written %0d to %0d, read formed after %0d)",
+              request.name(), peer.member, offsets_text(read.offsets), read.present_cycle,
+              peer.view.die, offsets_text(expected), offset_history[peer.view.die][$].earliest,
+              offset_history[peer.view.die][$].latest, peer.view.accept_cycle));
+      end
+    end else begin
+      previous = peer.reads[$];
+      if (previous.attempt == null)
+        error($sformatf("%s sent read %0d of member %0d before read %0d returned", request.name(),
+                        read.tier_index + 1, peer.member, read.tier_index));
+      else if (previous.attempt.terminal())
+        error($sformatf("%s sent read %0d of member %0d after its read %0d ended with %s",
+                        request.name(), read.tier_index + 1, peer.member, read.tier_index,
+                        previous.attempt.kind.name()));
+      if (read.tier_index > rebuild.retries)
+        error($sformatf("%s sent read %0d of member %0d, at most 1 + %0d allowed", request.name(),
+                        read.tier_index + 1, peer.member, rebuild.retries));
+      cfg.retry_offsets(request.page_type, read.tier_index > 8 ? 7 : read.tier_index - 1,
+                        expected);
+      if (!same_offsets(expected, read.offsets))
+        error($sformatf("%s read %0d of member %0d at offsets %s, expected retry entry %0d %s",
+                        request.name(), read.tier_index + 1, peer.member,
+                        offsets_text(read.offsets), read.tier_index - 1, offsets_text(expected)));
+    end
+    peer.reads.push_back(read);
+    request.peer_reads.push_back(read);
+  endfunction
+
+  function void end_rebuild(tvn_tb_request request, rebuild_result_e result, longint cycle);
+    request.rebuild.result = result;
+    request.rebuild.end_cycle = cycle;
+    foreach (request.peer_reads[i])
+    if (request.peer_reads[i].last_cycle < 0) request.peer_reads[i].discarded = 1;
+  endfunction
+
+  // once every peer has passed, the lost count and then the rebuilt word's CRC decide
+  function void rebuild_word(tvn_tb_request request, longint cycle);
+    tvn_tb_rebuild rebuild;
+    bits_t words[$];
+    rebuild = request.rebuild;
+    foreach (rebuild.peers[p]) if (!rebuild.peers[p].passed) return;
+    if (rebuild.lost.size() != 1) begin
+      end_rebuild(request, RebuildMismatch, cycle);
+      return;
+    end
+    foreach (rebuild.peers[p]) words.push_back(rebuild.peers[p].info);
+    model_rebuild(words, rebuild.peers.size(), cfg.k, rebuild.word);
+    end_rebuild(request, crc_passes(rebuild.word) ? RebuildOk : RebuildCrcFail, cycle);
+  endfunction
+
+  // each peer burst is a hard read of the peer's own page
+  function void on_peer_burst(tvn_tb_read read, tvn_tb_read sent, bits_t bits, bit fault,
+                              int length_delta, longint cycle);
+    tvn_tb_request request;
+    tvn_tb_rebuild rebuild;
+    tvn_tb_peer peer;
+    bit current;
+    bit active;
+    request = read.request;
+    rebuild = request.rebuild;
+    peer = read.peer;
+    if (sent != read) request.loose = 1;
+    if (request.loose) decodes_unknown = 1;
+    current = !read.discarded && !rebuild.ended() && !request.done && !peer.passed && !peer.failed;
+    if (!current) begin
+      read.discarded = 1;
+      decodes_unknown = 1;
+    end
+    active = counts_exact && current && request.cancel_cycle < 0 &&
+        cycle < request.accept_cycle + cfg.fire_delay(request.budget_code);
+
+    read.attempt = evaluate(peer.view, bits, fault, length_delta != 0);
+    read.attempt.trigger_cycle = cycle;
+    read.attempt.tier = RebuildTier;
+    read.attempt.tier_index = read.tier_index;
+    attempts[read.attempt.kind]++;
+    if (length_delta != 0) bump(CountBadLength, active);
+    if (fault) bump(CountReadFault, active);
+    if (read.attempt.kind == AttemptCrcFail) begin
+      bump(CountMiscorrection, active);
+      read.attempt.miscorrection_counted = active;
+    end
+    if (!current || request.loose) return;
+    if (read.attempt.bf_ran || read.attempt.ms_ran) request.decodes.push_back(read.attempt);
+
+    if (read.attempt.success()) begin
+      peer.passed = 1;
+      peer.info = read.attempt.data;
+      rebuild_word(request, cycle);
+    end else if (read.attempt.kind == AttemptErased) begin
+      peer.failed = 1;
+      end_rebuild(request, RebuildPeerErased, cycle);
+    end else if (peer.reads.size() >= 1 + rebuild.retries) begin
+      peer.failed = 1;
+      end_rebuild(request, RebuildPeerFailed, cycle);
+    end
+  endfunction
+
+  function int total_reads(tvn_tb_request request);
+    int total;
+    total = request.reads.size() + request.peer_reads.size();
+    return total > 127 ? 127 : total;
+  endfunction
+
+  // a peer read allocated in the cycle a rebuild's failure is decided may go uncounted
+  function bit reads_used_ok(tvn_tb_request request);
+    tvn_tb_rebuild rebuild;
+    rebuild = request.rebuild;
+    if (request.reads_used == total_reads(request)) return 1;
+    return rebuild != null && rebuild.ended() && rebuild.result != RebuildOk &&
+        request.peer_reads.size() > 0 && request.peer_reads[$].present_cycle >= rebuild.end_cycle &&
+        request.reads_used + 1 == total_reads(request) && total_reads(request) < 127;
+  endfunction
+
+  // outcome of a request whose ladder ended with rebuild allowed and completed OK or
+  // uncorrectable, and the rebuild counters it moves
+  function void check_rebuild(tvn_tb_request request);
+    tvn_tb_rebuild rebuild;
+    if (request.rebuild == null) request.rebuild = plan_rebuild(request);
+    rebuild = request.rebuild;
+    if (!rebuild.ended() && !rebuild.entry_mismatch) rebuild_word(request, request.complete_cycle);
+    bump_rebuild(CountRebuildStart, 1);
+
+    if (request.status == StatusOk) begin
+      if (request.tier != RebuildTier)
+        error($sformatf("%s OK at tier %0d after its ladder ended, expected %0d", request.name(),
+                        request.tier, RebuildTier));
+      if (rebuild.result != RebuildOk)
+        error($sformatf("%s rebuilt OK, the reference rebuild ended %s (%s)", request.name(),
+                        rebuild.result.name(), rebuild_history(request)));
+      else if (request.beats == cfg.k / 128 && !same_bits(request.data, rebuild.word))
+        error($sformatf("%s data differs from the XOR of its peers", request.name()));
+      if (request.iterations != 0 || request.corrected != 0)
+        error($sformatf("%s rebuilt with iterations %0d corrected %0d, expected zero",
+                        request.name(), request.iterations, request.corrected));
+      bump_rebuild(CountRebuildDone, 1);
+      tier_ok[RebuildTier]++;
+      rebuilds_ok++;
+      return;
+    end
+
+    rebuilds_failed++;
+    bump_rebuild(CountRebuildFail, 1);
+    // a peer CRC failure is certain to be counted only when a retry of that peer followed
+    foreach (request.peer_reads[i])
+    if (request.peer_reads[i].attempt != null &&
+        request.peer_reads[i].attempt.miscorrection_counted &&
+        request.peer_reads[i].peer.reads.size() <= request.peer_reads[i].tier_index + 1 &&
+        request.peer_reads[i].last_cycle != request.rebuild.end_cycle) begin
+      count_low[CountMiscorrection]--;
+      request.peer_reads[i].attempt.miscorrection_counted = 0;
+    end
+    if (request.stripe_raced && request.peer_reads.size() == 0) begin
+      bump_rebuild(CountStripeMismatch, 0);
+      if (rebuild.result == RebuildCrcFail) bump_rebuild(CountRebuildCrc, 0);
+      return;
+    end
+    if (rebuild.entry_mismatch && !request.stripe_raced) begin
+      bump_rebuild(CountStripeMismatch, 1);
+      return;
+    end
+    case (rebuild.result)
+      RebuildOk:
+      error($sformatf("%s uncorrectable, the reference rebuild passed its CRC (%s)",
+                      request.name(), rebuild_history(request)));
+      RebuildCrcFail: bump_rebuild(CountRebuildCrc, 1);
+      RebuildMismatch: bump_rebuild(CountStripeMismatch, 1);
+      RebuildPeerErased, RebuildPeerFailed:
+      if (rebuild.lost.size() != 1) bump_rebuild(CountStripeMismatch, 0);
+      default: begin
+        if (rebuild.lost.size() == 1)
+          error($sformatf("%s uncorrectable before its rebuild ended (%s)", request.name(),
+                          rebuild_history(request)));
+        else bump_rebuild(CountStripeMismatch, 1);
+      end
+    endcase
+  endfunction
+
+  function string rebuild_history(tvn_tb_request request);
+    string text;
+    tvn_tb_rebuild rebuild;
+    rebuild = request.rebuild;
+    if (rebuild == null) return "no rebuild";
+    text = $sformatf("descriptor %0d, %0d members, %0d lost, R %0d, %s", rebuild.descriptor,
+                     rebuild.members, rebuild.lost.size(), rebuild.retries, rebuild.result.name());
+    if (rebuild.entry_mismatch) text = {text, ", mismatch at entry"};
+    foreach (rebuild.peers[p]) begin
+      text = {text, $sformatf(", member %0d die %0d page 0x%0h:", rebuild.peers[p].member,
+                              rebuild.peers[p].view.die, rebuild.peers[p].view.page_addr)};
+      foreach (rebuild.peers[p].reads[r])
+      text = {
+        text,
+        $sformatf(
+            " %s",
+            rebuild.peers[p].reads[r].attempt == null ? "pending" :
+                rebuild.peers[p].reads[r].attempt.kind.name()
+        )
+      };
+    end
+    return text;
+  endfunction
+
   // the reference ladder places every flash command in its tier and checks its offsets
   function void on_flash_command(tvn_tb_read read);
     tvn_tb_request request;
+    tvn_tb_request rebuilding;
+    tvn_tb_rebuild rebuild;
     tvn_tb_read previous;
     int expected[ReadLevelCount];
     int page_offsets[PageLevelsMax];
@@ -444,6 +845,13 @@ class tvn_tb_scoreboard;
     if (owner.exists(read.read_id))
       error($sformatf("read ID %0d sent again before its burst returned", read.read_id));
     owner[read.read_id] = read;
+    if (!by_page.exists(key) || by_page[key].done || ladder_ended(by_page[key])) begin
+      rebuilding = peer_owner(read, rebuild);
+      if (rebuilding != null) begin
+        on_peer_command(rebuilding, rebuild, read);
+        return;
+      end
+    end
     if (!by_page.exists(key)) begin
       error($sformatf(
             "flash command for die %0d page 0x%0h cw %0d, which no request names",
@@ -509,7 +917,7 @@ class tvn_tb_scoreboard;
           error($sformatf("%s sent read %0d before tier %0d had failed", request.name(),
                           read.index + 1, request.tier_now));
         tier = next_tier(request, request.tier_now);
-        if (tier == TierFail)
+        if (tier == RebuildTier)
           error($sformatf("%s sent read %0d after its ladder ran out", request.name(),
                           read.index + 1));
         else enter_tier(request, tier);
@@ -688,6 +1096,10 @@ class tvn_tb_scoreboard;
     read.last_cycle = cycle;
     request = read.request;
     if (request == null) return;
+    if (read.peer != null) begin
+      on_peer_burst(read, sent, bits, fault, length_delta, cycle);
+      return;
+    end
     if (sent != read) request.loose = 1;
     if (request.loose) decodes_unknown = 1;
     current = !read.discarded && read.tier == request.tier_now && !request.tier_failed &&
@@ -838,16 +1250,21 @@ class tvn_tb_scoreboard;
     bit exact;
     exact = certain && request.status inside {StatusOk, StatusErased, StatusUncorrectable} &&
         !request.loose;
-    if (request.tier >= 0 && request.tier < 6) bump_stats(StatsTier + request.tier, certain);
+    if (request.tier >= 0 && request.tier <= UncorrectableTier)
+      bump_stats(StatsTier + request.tier, certain);
     if (request.status >= 0 && request.status < 5) bump_stats(StatsStatus + request.status, certain);
     bump_stats(StatsDie + request.die, certain);
+    // a failed rebuild may drop a peer decode still running when it ends
     foreach (request.decodes[i]) begin
+      bit decode_exact;
+      decode_exact = exact && (request.decodes[i].tier != RebuildTier ||
+                               request.status == StatusOk);
       if (request.decodes[i].bf_ran)
         count_decode(request, request.decodes[i], 0, StatsPasses + request.decodes[i].bf_passes,
-                     exact);
+                     decode_exact);
       if (request.decodes[i].ms_ran)
         count_decode(request, request.decodes[i], 1,
-                     StatsIterations + request.decodes[i].ms_iterations, exact);
+                     StatsIterations + request.decodes[i].ms_iterations, decode_exact);
     end
     request.stats_counted = 1;
   endfunction
@@ -856,8 +1273,10 @@ class tvn_tb_scoreboard;
   // burst can prevent, so it stays certain only when a later read shows the check was made.
   function void uncount_miscorrections(tvn_tb_request request);
     tvn_tb_attempt attempt;
-    foreach (request.reads[i]) begin
-      attempt = request.reads[i].attempt;
+    tvn_tb_read reads[$];
+    reads = {request.reads, request.peer_reads};
+    foreach (reads[i]) begin
+      attempt = reads[i].attempt;
       if (attempt != null && attempt.miscorrection_counted &&
           killed_decode_counted(request, attempt, 0) != 1) begin
         count_low[CountMiscorrection]--;
@@ -875,7 +1294,12 @@ class tvn_tb_scoreboard;
 
   function int allowed_tier_high(tvn_tb_request request);
     if (!request.tier_failed) return request.tier_now;
-    return next_tier(request, request.tier_now);
+    if (next_tier(request, request.tier_now) != RebuildTier)
+      return next_tier(request, request.tier_now);
+    if (!request.rebuild_allowed) return UncorrectableTier;
+    if (request.rebuild != null && request.rebuild.ended() && request.rebuild.result != RebuildOk)
+      return UncorrectableTier;
+    return RebuildTier;
   endfunction
 
   function tvn_tb_request check_completion(bit [63:0] word, longint presented, longint cycle,
@@ -935,7 +1359,8 @@ class tvn_tb_scoreboard;
     if (request.status != StatusOk && request.beats != 0)
       error($sformatf(
             "%s status %0d after %0d data beats", request.name(), request.status, request.beats));
-    if (request.reads_used > reads_allowed(request) && !request.loose)
+    if (request.reads_used > reads_allowed(request) && request.peer_reads.size() == 0 &&
+        !request.loose)
       error($sformatf(
             "%s reports %0d reads, %0d allowed", request.name(), request.reads_used, reads_allowed(
             request)));
@@ -959,17 +1384,20 @@ class tvn_tb_scoreboard;
 
     fire = request.accept_cycle + cfg.fire_delay(request.budget_code);
     if (request.status inside {StatusOk, StatusErased, StatusUncorrectable}) begin
-      if (request.reads_used < request.reads.size())
+      if (request.reads_used < total_reads(request) && !reads_used_ok(request))
         error($sformatf(
               "%s reports %0d reads, %0d were sent",
               request.name(),
               request.reads_used,
-              request.reads.size()
+              total_reads(request)
               ));
       decisive = -1;
       foreach (request.reads[i])
       if (!request.reads[i].discarded && request.reads[i].last_cycle > decisive)
         decisive = request.reads[i].last_cycle;
+      foreach (request.peer_reads[i])
+      if (!request.peer_reads[i].discarded && request.peer_reads[i].last_cycle > decisive)
+        decisive = request.peer_reads[i].last_cycle;
       if (request.cancel_cycle >= 0 && request.cancel_cycle <= decisive)
         error($sformatf(
               "%s status %0d although cancelled before its last burst ended",
@@ -986,7 +1414,8 @@ class tvn_tb_scoreboard;
 
     case (request.status)
       StatusOk: begin
-        if (outcome == null || !outcome.success())
+        if (request.rebuild_allowed && ladder_ended(request)) check_rebuild(request);
+        else if (outcome == null || !outcome.success())
           error($sformatf("%s OK, the reference ladder has no successful decode (%s)",
                           request.name(), history(request)));
         else begin
@@ -1012,7 +1441,8 @@ class tvn_tb_scoreboard;
             if (!same_bits(request.data, outcome.data))
               error($sformatf("%s data differs from the model decode", request.name()));
           end
-          if (request.outcome_tier >= TierRetry) write_history(request, presented);
+          if (request.outcome_tier >= TierRetry && request.outcome_tier <= TierSoft3)
+            write_history(request, presented);
         end
       end
       StatusErased: begin
@@ -1026,13 +1456,14 @@ class tvn_tb_scoreboard;
       end
       StatusUncorrectable: begin
         if (outcome != null || !request.tier_failed ||
-            next_tier(request, request.tier_now) != TierFail)
+            next_tier(request, request.tier_now) != RebuildTier)
           error($sformatf("%s uncorrectable, the reference ladder is at tier %0d%s (%s)",
                           request.name(), request.tier_now,
                           outcome != null ? " with a result" :
                           (request.tier_failed ? " and goes on" : " and waits"), history(request)));
-        if (request.tier != TierFail)
+        if (request.tier != UncorrectableTier)
           error($sformatf("%s uncorrectable at tier %0d", request.name(), request.tier));
+        if (request.rebuild_allowed && ladder_ended(request)) check_rebuild(request);
       end
       StatusTimeout, StatusCancelled: begin
         if (request.status == StatusTimeout && presented < fire)
@@ -1059,6 +1490,11 @@ class tvn_tb_scoreboard;
                                               request.cancel_cycle : fire) &&
             request.reads[i].tier > low)
           low = request.reads[i].tier;
+        foreach (request.peer_reads[i])
+        if (request.peer_reads[i].present_cycle < (request.status == StatusCancelled ?
+                                                   request.cancel_cycle : fire))
+          low = RebuildTier;
+        if (request.rebuild_allowed && ladder_ended(request)) count_killed_rebuild(request);
         if (request.tier < low || request.tier > allowed_tier_high(request))
           error($sformatf(
                 "%s tier %0d with %0d reads, the reference ladder allows %0d to %0d (%s)",
@@ -1128,7 +1564,19 @@ class tvn_tb_scoreboard;
     int count;
     count = 0;
     foreach (request.reads[i]) if (request.reads[i].present_cycle < cycle) count++;
-    return count;
+    foreach (request.peer_reads[i]) if (request.peer_reads[i].present_cycle < cycle) count++;
+    return count > 127 ? 127 : count;
+  endfunction
+
+  // a kill during a rebuild is no failed rebuild: the slot is certain once a peer read
+  // went out, and a mismatch or CRC failure may have been counted before the kill took effect
+  function void count_killed_rebuild(tvn_tb_request request);
+    tvn_tb_rebuild rebuild;
+    rebuild = request.rebuild;
+    bump_rebuild(CountRebuildStart, request.peer_reads.size() > 0);
+    if (rebuild == null || rebuild.entry_mismatch || rebuild.lost.size() != 1)
+      bump_rebuild(CountStripeMismatch, 0);
+    if (rebuild != null && rebuild.result == RebuildCrcFail) bump_rebuild(CountRebuildCrc, 0);
   endfunction
 
   function void final_check();
@@ -1141,25 +1589,25 @@ class tvn_tb_scoreboard;
       if (all[i].status inside {StatusTimeout, StatusCancelled}) begin
         kill = all[i].status == StatusCancelled ? all[i].cancel_cycle :
             all[i].accept_cycle + cfg.fire_delay(all[i].budget_code);
-        if (all[i].reads_used > all[i].reads.size() ||
+        if (all[i].reads_used > total_reads(all[i]) ||
             all[i].reads_used < reads_before(all[i], kill))
           error($sformatf(
                 "%s reported %0d reads, %0d were sent, %0d of them before its kill",
                 all[i].name(),
                 all[i].reads_used,
-                all[i].reads.size(),
+                total_reads(all[i]),
                 reads_before(
                     all[i], kill
                 )
                 ));
         continue;
       end
-      if (all[i].reads.size() != all[i].reads_used)
+      if (!reads_used_ok(all[i]))
         error($sformatf(
               "%s reported %0d reads, %0d were sent",
               all[i].name(),
               all[i].reads_used,
-              all[i].reads.size()
+              total_reads(all[i])
               ));
     end
   endfunction
@@ -1175,6 +1623,17 @@ class tvn_tb_scoreboard;
             ));
   endfunction
 
+  function void check_rebuild_count(rebuild_count_e kind, int value);
+    if (value < rebuild_low[kind] || value > rebuild_high[kind])
+      error($sformatf(
+            "counter %s reads %0d, expected %0d to %0d",
+            kind.name(),
+            value,
+            rebuild_low[kind],
+            rebuild_high[kind]
+            ));
+  endfunction
+
   function string stats_name(int word);
     if (word < StatsStatus) return $sformatf("tier %0d completions", word - StatsTier);
     if (word < StatsPasses) return $sformatf("status %0d completions", word - StatsStatus);
@@ -1184,7 +1643,7 @@ class tvn_tb_scoreboard;
   endfunction
 
   function bit stats_listed(int word);
-    return (word >= StatsTier && word < StatsTier + 6) ||
+    return (word >= StatsTier && word <= StatsTier + UncorrectableTier) ||
         (word >= StatsStatus && word < StatsStatus + 5) ||
         (word >= StatsPasses && word < StatsPasses + 9) ||
         (word >= StatsIterations && word < StatsIterations + 21) ||
@@ -1218,7 +1677,8 @@ class tvn_tb_scoreboard;
           "%0d cancelled, ok at tier 0/1/2/3/4 %0d/%0d/%0d/%0d/%0d, max iterations %0d, ",
           "raw BER %0.2e, attempts fault/length/erased/bypass/decoded/failed/crc/swept/merged ",
           "%0d/%0d/%0d/%0d/%0d/%0d/%0d/%0d/%0d, bit-flip ok/solved/failed %0d/%0d/%0d, ",
-          "soft decodes %0d, tiers entered %0d/%0d/%0d/%0d/%0d, leftover reads %0d"
+          "soft decodes %0d, tiers entered %0d/%0d/%0d/%0d/%0d/%0d, leftover reads %0d, ",
+          "rebuilds ok/failed %0d/%0d, peer reads %0d"
         },
         all.size(),
         completions[0],
@@ -1251,7 +1711,11 @@ class tvn_tb_scoreboard;
         tier_entered[2],
         tier_entered[3],
         tier_entered[4],
-        leftovers
+        tier_entered[5],
+        leftovers,
+        rebuilds_ok,
+        rebuilds_failed,
+        peer_reads
     );
   endfunction
 endclass
@@ -1274,6 +1738,7 @@ class tvn_tb_write;
   int length_delta;
   cells_e cells;
   real raw_ber;
+  real retention;
   bit [127:0] header;
   bit [127:0] beats[$];
 

@@ -122,7 +122,7 @@ module tvn_tb_selftest;
         sb.planned_offsets(request, request.tier_now, request.tier_index, page_offsets);
       else begin
         tier = sb.next_tier(request, request.tier_now);
-        if (tier == TierFail) break;
+        if (tier == RebuildTier) break;
         if (request.valley_valid) request.soft_centre = request.valley;
         else request.soft_centre = request.centre;
         sb.planned_offsets(request, tier, 0, page_offsets);
@@ -144,7 +144,7 @@ module tvn_tb_selftest;
     word[30:24] = 7'(request.reads.size());
     if (outcome == null) begin
       word[10:8]  = StatusUncorrectable;
-      word[14:12] = TierFail;
+      word[14:12] = UncorrectableTier;
     end else begin
       word[10:8]  = outcome.kind == AttemptErased ? StatusErased : StatusOk;
       word[14:12] = 3'(request.outcome_tier);
@@ -165,6 +165,145 @@ module tvn_tb_selftest;
 
   function automatic string outcome_text(tvn_tb_request request);
     return $sformatf("status %0d tier %0d reads %0d", request.status, request.tier, request.reads_used);
+  endfunction
+
+  // A stripe of clean pages on dies 0 to count - 1, the first member holding the parity, and
+  // a request for one member whose every read faults, replayed as a block would run it.
+  // The mode breaks one thing: 1 uncorrectable, 2 wrong data, 3 reads_used short, 4 peers
+  // out of order, 5 request outside the stripe, 6 the same reported OK, 7 an erased peer.
+  int rebuild_cycle = 100000;
+  int rebuild_tag = 0;
+  function automatic int rebuild_replay(int count, int lost, int mode);
+    tvn_tb_rng rng;
+    tvn_tb_request request;
+    tvn_tb_read read;
+    bits_t info[$];
+    bits_t user;
+    bits_t scrambled;
+    bits_t codeword;
+    int order[$];
+    int offsets[ReadLevelCount];
+    int errors_before;
+    int reads;
+    bit [31:0] crc;
+    bit [63:0] word;
+    bit [127:0] beat;
+    bit ok;
+
+    errors_before = sb.errors;
+    rng = new(count * 131 + mode);
+    cfg.apb_written('h068, 32'h401, rebuild_cycle);
+    cfg.apb_written('h06C, 8, rebuild_cycle);
+    user = new[K];
+    foreach (user[i]) user[i] = 0;
+    for (int m = 0; m < count; m++) begin
+      bits_t bits;
+      bits = new[K];
+      for (int i = 0; i < K - 32; i++) begin
+        bits[i] = m == 0 ? 0 : byte'(rng.below(2));
+        user[i] ^= bits[i];
+      end
+      info.push_back(bits);
+    end
+    for (int i = 0; i < K - 32; i++) info[0][i] = user[i];
+    for (int m = 0; m < count; m++) begin
+      int page_addr;
+      crc = crc32(info[m], K - 32);
+      for (int i = 0; i < 32; i++) info[m][K-32+i] = byte'(crc[31-i]);
+      page_addr = (('h3000 + m) << 8) | 'h42;
+      scrambled = info[m];
+      scramble(seed_of(m, page_addr, 1), scrambled);
+      model_encode(scrambled, N, codeword);
+      if (mode == 7 && m == (lost + 1) % count)
+        void'(flash.write_page(m, page_addr, 1, 2, CellsErased, 1.0e-3));
+      else void'(flash.program_page(m, page_addr, 1, 2, codeword, info[m], CellsClean));
+      cfg.apb_written('h1000 + 'h80 * 5 + 4 * m, {3'd0, 5'(m), 24'((('h3000 + m) << 8) | m)},
+                      rebuild_cycle);
+    end
+    cfg.apb_written('h0C0 + 4 * 5, count, rebuild_cycle);
+
+    request = new();
+    request.tag = rebuild_tag;
+    rebuild_tag = (rebuild_tag + 1) % 32;
+    request.die = mode inside {5, 6} ? 31 : lost;
+    request.page_addr = (('h3000 + lost) << 8) | 'h42;
+    request.cw_index = 1;
+    request.page_type = 2;
+    request.budget_code = 16'hFFFF;
+    request.stripe_enable = 1;
+    request.stripe_index = 5;
+    if (mode inside {5, 6}) begin
+      scrambled = info[lost];
+      scramble(seed_of(31, request.page_addr, 1), scrambled);
+      model_encode(scrambled, N, codeword);
+      request.page = flash.program_page(31, request.page_addr, 1, 2, codeword, info[lost],
+                                        CellsClean);
+    end else request.page = flash.lookup(lost, request.page_addr, 1);
+    rebuild_cycle += 10;
+    sb.on_accept(request, rebuild_cycle, 0);
+
+    foreach (offsets[i]) offsets[i] = 0;
+    reads = 0;
+    read = new();
+    read.read_id = 0;
+    read.die = request.die;
+    read.page_addr = request.page_addr;
+    read.cw_index = 1;
+    read.page_type = 2;
+    read.offsets = offsets;
+    read.present_cycle = rebuild_cycle;
+    sb.on_flash_command(read);
+    sb.on_burst(0, read, flash.read(request.page, 2, offsets), 1, 0, rebuild_cycle + 5);
+    reads++;
+
+    for (int m = 0; m < count; m++) if (m != lost || mode inside {5, 6}) order.push_back(m);
+    if (mode == 4 && order.size() > 1) begin
+      order[0] = order[1];
+      order[1] = order[0] == 0 ? 1 : 0;
+      if (order[1] == lost) order[1] = order[0] == 0 ? 2 : 0;
+    end
+    foreach (order[i]) begin
+      rebuild_cycle += 10;
+      read = new();
+      read.read_id = 1 + i % 8;
+      read.die = order[i];
+      read.page_addr = (('h3000 + order[i]) << 8) | 'h42;
+      read.cw_index = 1;
+      read.page_type = 2;
+      read.offsets = offsets;
+      read.present_cycle = rebuild_cycle;
+      sb.on_flash_command(read);
+      sb.on_burst(read.read_id, read, flash.read(flash.lookup(order[i], read.page_addr, 1), 2,
+                                                 offsets), 0, 0, rebuild_cycle + 5);
+      reads++;
+      if (mode == 7 && order[i] == (lost + 1) % count) break;
+    end
+
+    ok = mode inside {0, 2, 3, 4, 6};
+    word = '0;
+    word[4:0] = 5'(request.tag);
+    word[10:8] = ok ? StatusOk : StatusUncorrectable;
+    word[14:12] = ok ? RebuildTier : UncorrectableTier;
+    word[30:24] = 7'(mode == 3 ? reads - 1 : reads);
+    if (ok)
+      for (int b = 0; b < K / 128; b++) begin
+        for (int i = 0; i < 128; i++) beat[i] = info[lost][128*b+i][0];
+        if (mode == 2 && b == 3) beat[17] = ~beat[17];
+        sb.on_output(request.tag, beat, b == K / 128 - 1, rebuild_cycle + 20 + b);
+      end
+    rebuild_cycle += 100;
+    sb.on_completion(word, rebuild_cycle, rebuild_cycle, 0);
+    rebuild_cycle += 10;
+    return sb.errors - errors_before;
+  endfunction
+
+  function automatic bit rebuild_counts(int start, int done, int failed, int mismatch);
+    int values[RebuildCountKinds] = '{start, done, failed, mismatch, 0};
+    int errors_before;
+    errors_before = sb.errors;
+    foreach (values[i]) sb.check_rebuild_count(rebuild_count_e'(i), values[i]);
+    sb.clear_rebuild_counts();
+    return sb.errors == errors_before;
   endfunction
 
   task automatic calibrate();
@@ -429,6 +568,36 @@ module tvn_tb_selftest;
     end
     check(sb.errors == 0, "the scoreboard accepts the ladders it predicts");
     sb.errors = 0;
+
+    // rebuilds the scoreboard predicts, and wrong outcomes it catches
+    sb.clear_history();
+    sb.clear_rebuild_counts();
+    begin
+      int counts[4] = '{2, 3, 16, 32};
+      foreach (counts[i]) begin
+        check(rebuild_replay(counts[i], counts[i] - 1, 0) == 0, $sformatf(
+              "a rebuild of %0d members passes", counts[i]));
+        check(rebuild_counts(1, 1, 0, 0), $sformatf(
+              "a rebuild of %0d members counts a start and a done", counts[i]));
+      end
+    end
+    sb.max_errors = 0;
+    check(rebuild_replay(5, 2, 1) > 0, "an uncorrectable rebuild of a clean stripe is caught");
+    sb.clear_rebuild_counts();
+    check(rebuild_replay(5, 2, 2) > 0, "rebuilt data with a flipped bit is caught");
+    sb.clear_rebuild_counts();
+    check(rebuild_replay(5, 2, 3) > 0, "reads_used without a peer read is caught");
+    sb.clear_rebuild_counts();
+    check(rebuild_replay(5, 2, 4) > 0, "peer reads out of member order are caught");
+    sb.clear_rebuild_counts();
+    check(rebuild_replay(5, 2, 5) == 0, "a request outside its stripe ends in a mismatch");
+    check(rebuild_counts(1, 0, 1, 1), "a mismatch counts a start, a failure and a mismatch");
+    check(rebuild_replay(5, 2, 6) > 0, "a request outside its stripe reported OK is caught");
+    sb.clear_rebuild_counts();
+    check(rebuild_replay(6, 3, 7) == 0, "an erased peer ends the rebuild uncorrectable");
+    check(rebuild_counts(1, 0, 1, 0), "an erased peer counts a start and a failure");
+    sb.errors = 0;
+    sb.max_errors = 10;
 
     if ($test$plusargs("calibrate")) calibrate();
     $display("selftest: Z=%0d, %0d checks, %0d failed", Z, checks, failures);

@@ -254,7 +254,7 @@ task automatic test_valley_flat();
       expect_that(sb.same_offsets(valley_read.offsets, flat.reads[0].offsets),
                   "the flat page is read at the centre");
   end
-  expect_that(flat.status == StatusUncorrectable && flat.tier == TierFail,
+  expect_that(flat.status == StatusUncorrectable && flat.tier == UncorrectableTier,
               "the flat page goes on up the ladder to uncorrectable");
 
   // two bins of equal minimum count around page level 1, the lower one taken
@@ -279,7 +279,7 @@ task automatic test_valley_flat();
                   "the page with two minima is read at %s, the lower minimum",
                   sb.offsets_text(expected)));
   end
-  expect_that(minima.done && minima.tier == TierFail, "the page with two minima goes on up the ladder");
+  expect_that(minima.done && minima.tier == UncorrectableTier, "the page with two minima goes on up the ladder");
 
   // a bin exactly SWEEP_MARGIN below both neighbours does not qualify, one cell fewer does
   for (int below = 0; below < 2; below++) begin
@@ -885,7 +885,7 @@ task automatic release_with_access(tvn_tb_request fresh);
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= 1'b0;
-  paddr <= 12'(RegStats + 4 * StatsStatus);
+  paddr <= 13'(RegStats + 4 * StatsStatus);
   @(posedge clk);
   expect_that(pready, "PREADY is high in the first cycle after reset");
   penable <= 1'b1;
@@ -984,7 +984,7 @@ task automatic clear_race(int offset, output int unsigned value, output int unsi
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= 1'b1;
-  paddr <= 12'(RegStats + 4 * word);
+  paddr <= 13'(RegStats + 4 * word);
   pwdata <= 32'hFFFF_FFFF;
   @(posedge clk);
   penable <= 1'b1;

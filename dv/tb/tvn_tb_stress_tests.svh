@@ -399,7 +399,7 @@ task automatic stress_apb_sampled(bit write, int addr, int unsigned data, output
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= write;
-  paddr <= 12'(addr);
+  paddr <= 13'(addr);
   pwdata <= data;
   @(posedge clk);
   penable <= 1'b1;
@@ -608,7 +608,7 @@ task automatic stress_apb_traffic();
                     "0x%03h reads 0x%08h during traffic, expected 0x%08h", addr, value, expected));
       end
       default: begin
-        stress_apb_sampled(0, percent(50) ? 'h0F0 : 'hA00 + 4 * int'(rng.below(128)), 0, value,
+        stress_apb_sampled(0, percent(50) ? 'h0B0 : 'hA00 + 4 * int'(rng.below(128)), 0, value,
                            slave_error, busy_low, busy_high);
         expect_that(slave_error && value == 0, "an unmapped read during traffic ends in PSLVERR");
       end
@@ -1051,7 +1051,7 @@ task automatic stress_reset_pulse();
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= write;
-  paddr <= 12'(addr);
+  paddr <= 13'(addr);
   pwdata <= value;
   @(posedge clk);
   expect_that(pready, "PREADY is high in the first cycle after reset");

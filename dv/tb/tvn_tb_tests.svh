@@ -250,10 +250,10 @@ endtask
 // wait states of an access, two on a table or statistics read
 function automatic int apb_waits(bit write, int addr);
   int word;
-  word = addr & 'hFFC;
+  word = addr & 'h1FFC;
   if (write) return 0;
   if ((word >= RegRetryTable && word <= 'h2DC) || (word >= RegLlrTable && word <= 'h69C) ||
-      (word >= RegStats && word <= 'h9FC))
+      (word >= RegStats && word <= 'h9FC) || (word >= RegStripeMember && word <= 'h17FC))
     return 2;
   return 0;
 endfunction
@@ -265,7 +265,7 @@ task automatic apb_access(bit write, int addr, int unsigned data, output int uns
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= write;
-  paddr <= 12'(addr);
+  paddr <= 13'(addr);
   pwdata <= data;
   @(posedge clk);
   penable <= 1'b1;
@@ -317,7 +317,7 @@ task automatic apb_waits_measure(bit write, int addr, output int waits);
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= write;
-  paddr <= 12'(addr);
+  paddr <= 13'(addr);
   pwdata <= 0;
   @(posedge clk);
   penable <= 1'b1;
@@ -345,7 +345,7 @@ task automatic configure(int addr, int unsigned value);
     RegMsConfig: cfg.ms_config = value & 32'h3;
     RegIterLimits: cfg.iter_limits = value & 32'h3F3F3F;
     RegRetryEntries: cfg.retry_entries = value & 32'hFFF_FFFF;
-    RegIrqEnable: cfg.irq_enable = value & 32'hFF;
+    RegIrqEnable: cfg.irq_enable = value & 32'h3FF;
     RegSoftSteps: cfg.soft_steps = value & 32'hF0F;
     RegSweepConfig: cfg.sweep_config = value & 32'hFFFF_0F0F;
     RegBfConfig: cfg.bf_config = value & 32'hF;
@@ -364,6 +364,10 @@ task automatic check_counters();
   for (int i = 0; i < CountKinds; i++) begin
     apb_read(RegCounters + 4 * i, value);
     sb.check_count(count_e'(i), int'(value));
+  end
+  for (int i = 0; i < RebuildCountKinds; i++) begin
+    apb_read(RegRebuildCounters + 4 * i, value);
+    sb.check_rebuild_count(rebuild_count_e'(i), int'(value));
   end
   check_stats();
 endtask
@@ -406,6 +410,9 @@ task automatic finish();
     sb.error($sformatf("STATUS 0x%08h %0d cycles after drain, expected idle with no busy tag",
                        status, waited));
   end else $display("tb %s: idle %0d cycles after the drain", test_name, waited);
+  apb_read(RegRebuildStatus, status);
+  expect_that(status == 0, $sformatf("REBUILD_STATUS 0x%0h once idle, expected no slot in use",
+                                     status));
   check_counters();
   $display("tb %s: Z=%0d seed=%0d cycles=%0d", test_name, Z, seed, cycle);
   for (int i = 0; i < CountKinds; i++) begin
@@ -921,7 +928,7 @@ task automatic test_reset();
   psel <= 1'b1;
   penable <= 1'b0;
   pwrite <= 1'b0;
-  paddr <= 12'(RegId);
+  paddr <= 13'(RegId);
   @(posedge clk);
   expect_that(pready, "PREADY is high in the first cycle after reset");
   penable <= 1'b1;
@@ -1002,7 +1009,7 @@ task automatic test_registers();
   int unsigned value;
   int unsigned build;
   tvn_tb_request request;
-  int unmapped[8] = '{'h018, 'h03C, 'h068, 'h0FC, 'h100, 'h2E0, 'h6A0, 'hFFC};
+  int unmapped[10] = '{'h018, 'h03C, 'h088, 'h0BC, 'h100, 'h2E0, 'h6A0, 'hFFC, 'h1800, 'h1FFC};
   int waits;
 
   build = {16'(Z), 13'd0, EnableStats, EnableTracker, EnableBitFlip};
@@ -1021,6 +1028,11 @@ task automatic test_registers();
   check_register(RegWriteStatus, 32'h1);
   check_register(RegWriteSentCount, 0);
   check_register(RegWriteLengthCount, 0);
+  check_register(RegRebuildConfig, 32'h400);
+  check_register(RegRebuildPageBits, 0);
+  check_register(RegRebuildStatus, 0);
+  for (int i = 0; i < RebuildCountKinds; i++) check_register(RegRebuildCounters + 4 * i, 0);
+  for (int d = 0; d < StripeCount; d++) check_register(RegStripeMembers + 4 * d, 0);
   for (int i = 0; i < CountKinds; i++) check_register(RegCounters + 4 * i, 0);
   check_stats();
   for (int p = 0; p < PageTypeCount; p++)
@@ -1041,7 +1053,26 @@ task automatic test_registers();
   apb_write(RegRetryEntries, '1);
   check_register(RegRetryEntries, 32'hFFFFFFF);
   apb_write(RegIrqEnable, '1);
-  check_register(RegIrqEnable, 32'hFF);
+  check_register(RegIrqEnable, 32'h3FF);
+  apb_write(RegRebuildConfig, '1);
+  check_register(RegRebuildConfig, 32'hF01);
+  apb_write(RegRebuildConfig, 32'h400);
+  apb_write(RegRebuildPageBits, '1);
+  check_register(RegRebuildPageBits, 32'h1F);
+  apb_write(RegRebuildStatus, '1);
+  check_register(RegRebuildStatus, 0);
+  apb_write(RegRebuildCounters + 4 * CountStripeMismatch, '1);
+  check_register(RegRebuildCounters + 4 * CountStripeMismatch, 0);
+  check_register(RegStripeMembers + 4 * 9, {24'd1, 8'h00});
+  apb_write(RegStripeMembers + 4 * 3, '1);
+  check_register(RegStripeMembers + 4 * 3, {24'd2, 8'h3F});
+  apb_write(RegStripeMember + 'h80 * 3 + 4 * 31, '1);
+  check_register(RegStripeMember + 'h80 * 3 + 4 * 31, 32'h1FFF_FFFF);
+  check_register(RegStripeMembers + 4 * 3, {24'd3, 8'h3F});
+  apb_write(RegStripeMember + 'h80 * 15, 32'hA5A5_A5A5);
+  check_register(RegStripeMember + 'h80 * 15, 32'h05A5_A5A5);
+  check_register(RegStripeMembers + 4 * 15, {24'd2, 8'h00});
+  check_register(RegStripeMembers + 4 * 3, {24'd3, 8'h3F});
   apb_write(RegSoftSteps, '1);
   check_register(RegSoftSteps, 32'hF0F);
   apb_write(RegSweepConfig, '1);
@@ -1068,6 +1099,12 @@ task automatic test_registers();
   apb_waits_measure(0, RegStats + 4 * 40, waits);
   expect_that(waits == 2, $sformatf(
               "a statistics read holds PREADY low %0d cycles, expected 2", waits));
+  apb_waits_measure(0, RegStripeMember + 'h80 * 7 + 4 * 9, waits);
+  expect_that(waits == 2, $sformatf(
+              "a STRIPE_MEMBER read holds PREADY low %0d cycles, expected 2", waits));
+  apb_waits_measure(0, RegStripeMembers + 4 * 7, waits);
+  expect_that(waits == 0, $sformatf(
+              "a STRIPE_MEMBERS read holds PREADY low %0d cycles, expected 0", waits));
   apb_waits_measure(0, RegSoftSteps, waits);
   expect_that(waits == 0, $sformatf(
               "a SOFT_STEPS read holds PREADY low %0d cycles, expected 0", waits));
@@ -1099,6 +1136,8 @@ task automatic test_registers();
   apb_write(RegSoftSteps, 32'h1, 1);
   apb_write(RegSweepConfig, 32'h1, 1);
   apb_write(RegBfConfig, 32'h1, 1);
+  apb_write(RegRebuildConfig, 32'h1, 1);
+  check_register(RegRebuildConfig, 32'h400);
   check_register(RegSoftSteps, 32'h404);
   check_register(RegSweepConfig, 32'h200409);
   check_register(RegBfConfig, 32'h8);
@@ -1224,6 +1263,23 @@ int started_index = -1;
 
 `define TVN_TB_TEST(name, index) \
   initial begin \
+    wait (started_index == index); \
+    test_``name(); \
+    finish(); \
+  end
+
+// tests added by name, numbered after the list below as they register at time zero
+string named_tests[$];
+
+function automatic int register_test(string name);
+  named_tests.push_back(name);
+  return 63 + named_tests.size();
+endfunction
+
+`define TVN_TB_NAMED_TEST(name) \
+  initial begin \
+    int index; \
+    index = register_test(`"name`"); \
     wait (started_index == index); \
     test_``name(); \
     finish(); \
@@ -1375,6 +1431,9 @@ task automatic run_test();
   reset_dut();
   foreach (TestNames[i]) begin
     if (TestNames[i] == test_name) index = i;
+  end
+  foreach (named_tests[i]) begin
+    if (named_tests[i] == test_name) index = 64 + i;
   end
   if (index < 0) begin
     sb.error({"unknown test ", test_name});

@@ -57,7 +57,7 @@ module tvn_tb_top;
   logic psel;
   logic penable;
   logic pwrite;
-  logic [11:0] paddr;
+  logic [12:0] paddr;
   logic [31:0] pwdata;
   logic pready;
   logic [31:0] prdata;
@@ -137,6 +137,12 @@ module tvn_tb_top;
   localparam int RegCounters = 'h040;
   localparam int RegWriteSentCount = 'h060;
   localparam int RegWriteLengthCount = 'h064;
+  localparam int RegRebuildConfig = 'h068;
+  localparam int RegRebuildPageBits = 'h06C;
+  localparam int RegRebuildStatus = 'h070;
+  localparam int RegRebuildCounters = 'h074;
+  localparam int RegStripeMembers = 'h0C0;
+  localparam int RegStripeMember = 'h1000;
   localparam int RegRetryTable = 'h200;
   localparam int RegLlrTable = 'h400;
   localparam int RegStats = 'h800;
@@ -183,6 +189,8 @@ module tvn_tb_top;
   bit rule_fault[$];
   bit rule_garbage[$];
   int rule_beats[$];
+  // read faults by page, the bursts still to fault or -1 for every burst
+  int page_faults[longint];
 
   // command driver
   bit [127:0] cmd_beats[$];
@@ -312,6 +320,12 @@ module tvn_tb_top;
       foreach (burst_bits[i]) burst_bits[i] = byte'(rng.below(2));
     end
     forced = forced_errors.size() > 0 ? forced_errors.pop_front() : 0;
+    if (page_faults.exists(page_key(candidate.die, candidate.page_addr, candidate.cw_index))) begin
+      forced = 1;
+      if (page_faults[page_key(candidate.die, candidate.page_addr, candidate.cw_index)] > 0 &&
+          --page_faults[page_key(candidate.die, candidate.page_addr, candidate.cw_index)] == 0)
+        page_faults.delete(page_key(candidate.die, candidate.page_addr, candidate.cw_index));
+    end
     if (rule_for(candidate) >= 0) begin
       if (rule_fault[rule_for(candidate)]) forced = 1;
       if (rule_garbage[rule_for(candidate)]) foreach (burst_bits[i]) burst_bits[i] ^= 1;
@@ -567,6 +581,7 @@ module tvn_tb_top;
     bits_t info;
     cells_e cells;
     real raw_ber;
+    real retention;
     program_active = 0;
     die = int'(program_header[20:16]);
     page_addr = int'(program_header[55:32]);
@@ -579,18 +594,20 @@ module tvn_tb_top;
     // the descrambled codeword otherwise
     cells   = CellsNormal;
     raw_ber = program_ber;
+    retention = 0.0;
     if (program_packet != null && program_packet.die == die &&
         program_packet.page_addr == page_addr && program_packet.cw_index == cw_index) begin
       info = program_packet.info;
       cells = program_packet.cells;
       raw_ber = program_packet.raw_ber;
+      retention = program_packet.retention;
     end else begin
       info = new[K];
       foreach (info[i]) info[i] = program_codeword[i];
       scramble(seed_of(die, page_addr, cw_index), info);
     end
     void'(flash.program_page(
-        die, page_addr, cw_index, page_type, program_codeword, info, cells, raw_ber
+        die, page_addr, cw_index, page_type, program_codeword, info, cells, raw_ber, retention
     ));
     programmed_pages++;
     if (program_packet != null) begin
@@ -653,6 +670,9 @@ module tvn_tb_top;
       if (!cmd_tready) sb.error("cmd_tready is low out of reset");
       if (!out_tready || !cpl_tready) stalls++;
       if (psel && penable && pready && pwrite) apb_write_cycle = cycle;
+      // descriptors follow every write the block takes, whoever drives the bus
+      if (psel && penable && pready && pwrite && !pslverr)
+        cfg.apb_written(int'(paddr), pwdata, cycle);
       command_step();
       flash_command_step();
       flash_data_step();
@@ -721,6 +741,8 @@ module tvn_tb_top;
   `include "tvn_tb_spec_tests.svh"
   `include "tvn_tb_write_tests.svh"
   `include "tvn_tb_write_perf_tests.svh"
+  `include "tvn_tb_rebuild_tests.svh"
+  `include "tvn_tb_rebuild_meet_tests.svh"
 
   initial begin
     rst_n = 1'b0;
