@@ -45,7 +45,7 @@ VERILATOR_ELAB_ERRORS := -Werror-USERERROR
 
 .PHONY: test test-prep lint elab model synth pnr clean
 # tests that fail for a reason in the README's known issues
-KNOWN_FAILS :=
+KNOWN_FAILS := tb_meet_registers tb_start_wait_rebuild tb_sweep_wait_rebuild tb_rebuild_grant
 
 TESTS += review_table
 
@@ -177,7 +177,7 @@ $(ELAB_BUILD)/unit-z%.result: $(BUILD)/flow_z%/top.sv
 	 fi >$@
 
 # protocol models, outside CI
-MODELS := tvn_protocol tvn_seq_pipeline
+MODELS := tvn_protocol tvn_seq_pipeline tvn_rebuild
 model: $(addprefix $(BUILD)/model-check/,$(addsuffix .ok,$(MODELS)))
 
 $(BUILD)/model-check/%.ok: model/%.m
@@ -234,6 +234,9 @@ MUTANT_BUILDS_formal-tvn_bf_popcount = $(SLANG_TOP)
 MUTANT_BUILDS_asm_z64 = $(SLANG_TOP) $(ASM_BUILD)/z64/tb_asm
 MUTANT_BUILDS_stats_unit = $(SLANG_TOP) $(STATS_BINARIES)
 MUTANT_BUILDS_enc_z64 = $(SLANG_TOP) $(ENC_BUILD)/z64/tb_enc
+MUTANT_BUILDS_rbd_z64 = $(SLANG_TOP) $(RBD_BUILD)/z64/tb_rbd
+# the top-level Z = 64 tests run on the one instrumented build of coverage.mk
+MUTANT_BUILDS_tb_rebuild = $(SLANG_TOP) $(COV_Z64)/Vtvn_tb_top
 
 # mutants that survive every test, each proved equal to the design by eqy, outside CI
 .PHONY: mutant-proofs

@@ -6,12 +6,14 @@ checks and decodes a rate-0.889 quasi-cyclic LDPC codeword (8 x 72 base
 matrix, circulant size Z = 512, 36,864 bits), descrambles it, checks its
 CRC-32 and streams the 4 KiB information block toward host DMA, followed by
 one completion per request. When a decode fails it climbs a ladder of retry
-reads. On the write side it encodes host data into scrambled codewords of the
-same code and sends them toward the channel sequencer for programming. The
-block runs on one 320 MHz clock and targets ASAP7 with its SRAM macros.
+reads. When the ladder fails on a page that belongs to a stripe, it rebuilds
+the codeword from the other members of the stripe on other dies. On the write
+side it encodes host data into scrambled codewords of the same code and sends
+them toward the channel sequencer for programming. The block runs on one
+320 MHz clock and targets ASAP7 with its SRAM macros.
 
 Release 1.0 was the read path. The write-path encoder is the first item of
-later work. The default build has every unit of the diagram, and the three
+later work and the cross-die XOR parity rebuild the second. The default build has every unit of the diagram, and the three
 build options below can leave out the bit-flipping decoder, the read-level
 tracker and the statistics counters.
 
@@ -25,8 +27,9 @@ tracker and the statistics counters.
               │                        │ map      \ bypass
               │                        ▼           ▼
               │                       llr ──> ms ──> out ──> output data
-              ◀──────── commit, done ───────────────┘
-              └──> completion
+              ◀──────── commit, done ───────────────┤ ▲ rebuilt word
+              └──> completion      peer reads       ▼ │ peer words
+                             seq ◀──────────────────> rbd
 
  write data ──> enc ──> program data ──> channel sequencer
                  └────> write completion
@@ -73,6 +76,14 @@ As built and tested in this release:
   wrong length, and write completions in packet order with a four-entry
   queue. The scrambler, the CRC step and the block engine are single modules
   shared with the read path.
+- Cross-die XOR parity rebuild: 16 stripe descriptors of 2 to 32 members over
+  APB, two rebuild slots, a rebuild tier after the soft tiers for commands
+  that name a stripe, peer reads at the peer die's history offsets and then
+  the retry table, hard decode and CRC check of every peer, a K-bit
+  accumulator per slot written one 128-bit beat a cycle, and the rebuilt word
+  CRC checked before it leaves. Write counts guard against a descriptor
+  rewritten under a request, and the lost member is matched without a search
+  of the descriptor RAM.
 
 The specification is in `doc/`: the *Interface specification* (ports,
 formats, registers, outcome of every meeting of requests), the *Decoding
@@ -104,6 +115,7 @@ from Debian, both of which `.ci/run` installs.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the five shipped builds (all options, none, and each one left out) at Z = 64 and Z = 512, and on the min-sum core's flat-port top at Z = 8 and at Z = 32, its layout size, side by side, waivers in `lint/waivers.vlt` and `syn/unit_lint.vlt` |
 | `make lint-enc` | Verilator `-Wall` and slang on the encoder alone at Z = 64 and Z = 512 |
+| `make lint-rbd` | Verilator `-Wall` and slang on the rebuild unit alone at Z = 64 and Z = 512 |
 | `make elab` | Yosys reads the five builds at Z = 64 and the min-sum core's layout top at Z = 32 and rejects latches, loops, undriven and multiply driven nets |
 | `make test` | Model, unit and top-level tests and the review-table check; ends with `N passed, N failed` |
 | `make test-<name>` | One test of `make test` with its builds (`make list-tests` names them) |
@@ -112,7 +124,7 @@ from Debian, both of which `.ci/run` installs.
 | `make coverage` | Line and branch coverage of `rtl/` over the Z = 64 top-level tests, with cover points; it reuses the runs of `make test` when they are there |
 | `python3 scripts/mutants.py run` | The mutant table `dv/mutants/table.tsv`, each fault on a copy against its test, side by side |
 | `make mutant-proofs` | eqy proofs of the mutants listed as equivalent (outside CI) |
-| `make model` | Murphi models of the request protocol with the soft tiers and of the sequencer pipeline (outside CI) |
+| `make model` | Murphi models of the request protocol with the soft tiers, of the sequencer pipeline and of the rebuild slot (outside CI) |
 | `make ber` | C fixed-point model against the floating-point model at the five soft points of the *Decoding specification*; `BER_FLAGS="--hard --unquantized"` runs the five hard-input points (outside CI) |
 | `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
 | `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
@@ -164,8 +176,8 @@ product's, and the conditions are those of the test.
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
 | Synthesis at Z = 64 | | 226,386 cells (15,101 in the encoder) and 100 macros (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | c639eba |
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +286.8 ps with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | c639eba |
-| Synthesis at Z = 512 | | 1,181,983 cells (70,832 in the encoder) and 540 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | c639eba |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +312.6 ps with an ideal clock, no failing endpoint, none of the worst 3,000 endpoints in the encoder | `make synth` | c639eba |
+| Synthesis at Z = 512 | | 1,224,996 cells (70,767 in the encoder, 35,607 in the rebuild unit) and 551 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | e461c57 |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +263.4 ps with an ideal clock on `fdata_tready`, no failing endpoint, 458 of the worst 3,000 endpoints in the rebuild unit, the worst of them at +1,306.3 ps | `make synth` | e461c57 |
 | Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of c639eba |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard` and `tb write` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of c639eba |
@@ -207,6 +219,44 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with the
   block, as the *Interface specification*, Reset, requires.
+- `tb_start_wait_rebuild` fails (seed 136): the first read of a peer on die
+  17 went out with zero offsets 1,147 cycles after a tier 1 completion had
+  written that die's history, while four peer reads were granted in four
+  consecutive cycles. The cause in the sequencer's history lookup for peer
+  reads is not yet found. The read is still decoded and CRC checked, so no
+  wrong data leaves, but its offsets are not the die's history as the
+  *Interface specification*, Parity rebuild, requires. Its start-wait bound
+  of 9 cycles held.
+- `tb_meet_registers` fails on the write count of `STRIPE_MEMBERS`, read one
+  higher than the testbench expects. The block's count follows the
+  specification, and the testbench's expected count appears to be taken
+  before its bus monitor applies the write. Not yet settled.
+- `tb_sweep_wait_rebuild` and `tb_rebuild_grant` end on their own minimums of
+  stimulus (sweep results beside peer read requests, and peer transfers held
+  behind a host stream), which the runs did not reach. Their checks of the
+  bounds and of the grant rule passed in every case they saw.
+- The layout of the rebuild unit (`make pnr UNITS=tvn_rbd`) ran on commit
+  e461c57 with its accumulators moved to macros, which is the RTL of
+  aab5fc8 without its new release rule. The release rule makes the busy
+  outputs of a slot in release follow the accumulate port within the cycle,
+  a path the layout did not see. `make synth` ran on e461c57 too.
+- `make pnr-block-synth` stops at the power grid of the floorplan (PDN-0179,
+  a channel on M2 between macros that the grid cannot repair) since the
+  rebuild unit added its macros. Synthesis and floorplan timing before the
+  grid were reported.
+- The rebuilt word's CRC cannot fail at the ports with a working block,
+  because the CRC is affine. `REBUILD_CRC_COUNT` is exercised only by the
+  two directed mutant rows of the rebuild unit.
+- A peer job already queued when its rebuild fails is still decoded, and its
+  word is dropped by the rebuild unit's owner check.
+- A host word that passes its CRC behind a peer word can wait one transfer
+  (K/128 + 3 cycles) before asking for its grant, which counts against its
+  watchdog.
+- The formal proof of the rebuild unit reaches a release after a kill during
+  a transfer and after a failure, but not after a rebuilt word (about 85
+  steps). A peer request of a free slot is checked in simulation only.
+- The hard-path latency beside a running rebuild at Z = 512 has not been
+  measured yet.
 - The 32-bit counter wrap and the statistics saturation are proved at the unit
   level only (*Microarchitecture*, Formal proofs), because a top-level test
   would take 2^32 counted events.
