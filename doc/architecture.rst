@@ -2405,6 +2405,22 @@ both sizes, from a tracker flop (``figure_weight``) into the write data of the
 sweep-figure macro. The floorplan of the whole block at Z = 64 runs to the end
 of its power grid.
 
+The table and the figures above are of commit c639eba. With the rebuild unit
+both sizes were synthesized again with the same flow. ``make synth`` at
+Z = 512 (commit e461c57, 53 minutes, 6.0 GB) gives 1,224,996 cells and 551
+macros, 35,607 of the cells in the rebuild unit, whose descriptor table takes
+two ``fakeram7_256x32`` and whose accumulators take eight
+``fakeregfile_128x64``. The worst setup slack is +263.4 ps on the same
+``fdata_tready`` path, and the worst of the 458 rebuild-unit endpoints among
+the worst 3,000 has +1,306.3 ps. ``make pnr-block-synth`` at Z = 64 (commit
+33d9e23, 21 minutes, 1.6 GB) gives 266,270 cells and 109 macros, 32,536 of
+the cells in the rebuild unit and 31,153 in the sequencer, which is over its
+budget of 30,000 because of the rebuild tier (the pending peer reads, the
+eighth event source and the rebuild reservation). Its floorplan timing has +361.3 ps of setup
+slack and -52.3 ps of hold before clock-tree synthesis, and its power grid
+step now stops with PDN-0179 on a channel between macros that it cannot
+repair. The rebuild unit was added after the budgets were set and has none.
+
 Each kept register copy is an instance of ``tvn_keep_copy``, because Yosys
 merges bits of one register that take the same input even when the register is
 kept. The row select of a RAM wrapper without registered inputs stays in the
@@ -2428,6 +2444,15 @@ hold passes after global routing, which would not have started in any of them.
 The write-path encoder ran at commit c639eba with the flow configuration as it
 is now, those hold passes included. Cells exclude fill, tap and tie cells. The run time is the wall time of all
 steps, and the memory is that of the largest step.
+
+The rebuild unit (``tvn_rbd``, 32,516 cells and eight macros after synthesis
+at Z = 64) has no row. Its one layout ran on commit e461c57 with the
+accumulators already on register-file macros, the RTL of aab5fc8 without its
+release rule. It passed clock-tree synthesis with +840.4 ps of setup and
++20.0 ps of hold, and global routing with +828.8 ps and +20.5 ps, and was
+stopped by the machine's memory limit at 70 % of the third pass of detailed
+routing, with 729 violations left and 13.9 GB in use, after 82 minutes. A
+second layout has not been run.
 
 .. list-table::
    :header-rows: 1

@@ -174,11 +174,12 @@ product's, and the conditions are those of the test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4 in the C model (*Decoding specification*, Measured figures) | `make bf_figures` | 4e38b0e |
 | Min-sum iteration length | | 314 cycles, 41 of them idle (*Microarchitecture*, Min-sum core) | `make test-ms_schedule` | fc34f08 |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
-| Synthesis at Z = 64 | | 226,386 cells (15,101 in the encoder) and 100 macros (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | c639eba |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +286.8 ps with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | c639eba |
+| Synthesis at Z = 64 | | 266,270 cells (14,350 in the encoder, 32,536 in the rebuild unit) and 109 macros, the power grid of the floorplan failing (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | 33d9e23 |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +361.3 ps at the floorplan with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | 33d9e23 |
 | Synthesis at Z = 512 | | 1,224,996 cells (70,767 in the encoder, 35,607 in the rebuild unit) and 551 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | e461c57 |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +263.4 ps with an ideal clock on `fdata_tready`, no failing endpoint, 458 of the worst 3,000 endpoints in the rebuild unit, the worst of them at +1,306.3 ps | `make synth` | e461c57 |
 | Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
+| Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | not reached: after global routing +828.8 ps setup and +20.5 ps hold, detailed routing stopped by the memory limit at 729 violations (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=4` | e461c57 with the accumulators on macros |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of c639eba |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard` and `tb write` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of c639eba |
 | Line and branch coverage of `rtl/` | 90 % | 96.3 % of lines and 97.6 % of branches over the 60 Z = 64 top-level tests with 10 exclusion rules (91.4 % and 96.2 % without), 100 % of lines and branches of `rtl/enc`, every cover point hit | `make coverage` | 3df9faa |
@@ -210,8 +211,11 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   so the channel model checks and drops those packets without storing cells,
   to keep the runs short. The long run `make test-tb_latency_z512` has not
   been repeated with write traffic.
-- The encoder has no cell budget, because it was added after the budgets
-  were set.
+- The encoder and the rebuild unit have no cell budget, because they were
+  added after the budgets were set.
+- The sequencer has 31,153 cells at Z = 64, over its budget of 30,000, since
+  it gained the rebuild tier (the pending peer reads, the eighth event source
+  and the rebuild reservation).
 - The encoder alone (`make lint-enc`) is not part of `make lint`, which lints
   it inside every shipped build of `tvn_top`.
 - A budget of G + 1 cycles cannot be tested, because budgets come in units of
@@ -235,8 +239,10 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   stimulus (sweep results beside peer read requests, and peer transfers held
   behind a host stream), which the runs did not reach. Their checks of the
   bounds and of the grant rule passed in every case they saw.
-- The layout of the rebuild unit (`make pnr UNITS=tvn_rbd`) ran on commit
-  e461c57 with its accumulators moved to macros, which is the RTL of
+- The layout of the rebuild unit (`make pnr UNITS=tvn_rbd`) did not finish:
+  its detailed routing was stopped by the machine's memory limit (13.9 GB)
+  with 729 violations left, so the unit has no routed result yet. It ran on
+  commit e461c57 with its accumulators moved to macros, which is the RTL of
   aab5fc8 without its new release rule. The release rule makes the busy
   outputs of a slot in release follow the accumulate port within the cycle,
   a path the layout did not see. `make synth` ran on e461c57 too.
