@@ -2986,6 +2986,36 @@ data beat taken before the last beat has left, a changed header tag, a phase
 reset to data, a completion queue of three entries and no completion for an
 aborted packet.
 
+The rebuild unit proof runs ``tvn_rbd`` at Z = 8 with its own ports free
+apart from the handshake rules of its interfaces. The descriptor RAM is
+replaced by a model whose read data is free, so the proof holds for any
+table contents. It closes by k-induction at depth 6 on Bitwuzla.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - One owner
+     - A slot is granted only while it is free and stays owned until its
+       release. A reservation for a tag that already owns a slot is assumed
+       away, as the sequencer never makes one.
+   * - Release once
+     - Every grant is followed by exactly one release.
+   * - No release in a transfer
+     - A slot is never released while a word of its owner is moving in
+       through the accumulate port, a first beat in the release cycle
+       included.
+   * - Writes into owned slots
+     - The accumulator of a slot is written only while the slot is owned.
+   * - Busy while owned
+     - The busy bits are exactly the tags of the owned slots.
+
+The cover task reaches a release after a kill during a transfer, a release
+after a failure, and a failure whose release waited for a transfer, all in
+slot 0 and within 16 steps. A release after a rebuilt word needs about 85
+steps and is not covered.
+
 On a copy of the tree, the statistics proof fails at step 1 when the
 counters wrap instead of saturating or the groups ignore the clear, and at
 step 2 on ``carry_committed`` when the carry engine never issues. The register
