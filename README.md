@@ -185,7 +185,7 @@ product's, and the conditions are those of the test.
 | Line and branch coverage of `rtl/` | 90 % | 97.0 % of lines and 97.7 % of branches over the Z = 64 top-level tests with 13 exclusion rules (91.8 % and 96.5 % without), 98.1 % of lines and 98.6 % of branches of `rtl/rbd`, every cover point hit | `make coverage` | cfb7bc3 |
 | Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | cfb7bc3 |
 | Mutants | every row killed or proved, at most two waived | 44 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m52 and m55 waived with their reasons (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | cfb7bc3 and the retirement of m24 |
-| CI wall time | half an hour on eight cores | 2,177 s on eight cores shared with a layout and a gate-level build, 118 tests, every stage passed but the mutant stage, which failed on m24 (its line gone) and passed alone after its retirement (*Microarchitecture*, Continuous integration) | `bash .ci/run` | cfb7bc3 |
+| CI wall time | half an hour on eight cores | 2,177 s on eight cores shared with a layout and a gate-level build, 118 tests, every stage passed but the mutant stage, which failed only on m24 (its line gone, since retired; the mutant stage has not been rerun after the retirement) (*Microarchitecture*, Continuous integration) | `bash .ci/run` | cfb7bc3 |
 | CI wall time on two cores | two hours | not run since the rebuild; 3,877 s, 101 tests, before it | `bash .ci/run` | 3df9faa |
 
 ## Known issues
