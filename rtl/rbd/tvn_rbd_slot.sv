@@ -75,7 +75,6 @@ module tvn_rbd_slot
     output logic [MembersMax-1:0] member_issued
 );
 
-  localparam int unsigned RetryLimit = 8;
   localparam int unsigned OutstandingWidth = $clog2(ReadsInFlightMax + 1);
   localparam int unsigned LostWidth = 2;
 
@@ -101,7 +100,7 @@ module tvn_rbd_slot
 
   function automatic logic [RetryEntryWidth-1:0] clamp_retries(
       input logic [RetryEntryWidth-1:0] value);
-    return value > RetryEntryWidth'(RetryLimit) ? RetryEntryWidth'(RetryLimit) : value;
+    return value > RetryEntryWidth'(RetryEntriesMax) ? RetryEntryWidth'(RetryEntriesMax) : value;
   endfunction
 
   // request and descriptor
@@ -132,6 +131,7 @@ module tvn_rbd_slot
   logic [PageBitsWidth-1:0] entry_page_bits;
   logic [PageAddrWidth-1:0] entry_mask;
   logic [RetryEntryWidth-1:0] entry_entries;
+  logic [RetryEntryWidth-1:0] entry_retries;
   logic entry_mismatch;
   logic fetch_result;
   logic fetch_lost;
@@ -157,6 +157,7 @@ module tvn_rbd_slot
   assign entry_entries = request_page_type < PageTypeWidth'(7) ? clamp_retries(
       retry_entries[request_page_type]
   ) : '0;
+  assign entry_retries = clamp_retries(peer_retries);
   assign entry_mismatch = entry_count < MemberCountWidth'(MembersMin) ||
       entry_count > MemberCountWidth'(MembersMax) || !sample_equal || descriptor_write[stripe];
 
@@ -294,11 +295,7 @@ module tvn_rbd_slot
     if (state == SlotEntry) begin
       members <= entry_count;
       block_mask <= entry_mask;
-      attempt_last <= clamp_retries(
-          peer_retries
-      ) < entry_entries ? clamp_retries(
-          peer_retries
-      ) : entry_entries;
+      attempt_last <= entry_retries < entry_entries ? entry_retries : entry_entries;
     end
   end
 
