@@ -36,6 +36,7 @@ TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_regis
 # rebuild meetings
 TB_Z64_TESTS += rebuild_slots rebuild_kill rebuild_reset rebuild_grant rebuild_order \
 	random_rebuild start_wait_rebuild sweep_wait_rebuild
+TB_Z512_TESTS += rebuild_latency
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))

@@ -70,9 +70,6 @@ longint grant_longest;
 int grant_after_transfer;
 int transfer_after_stream;
 int transfer_overlap;
-int transfer_broken;
-int release_early;
-int release_late;
 int start_beside_peer;
 int sweep_beside_peer;
 
@@ -88,7 +85,6 @@ function automatic void slot_release(int slot, longint now);
   if (rebuild_kills[i].tag == freed.tag && rebuild_kills[i].gen == freed.gen &&
       rebuild_kills[i].cycle >= slot_owner[slot].cycle) begin
     if (!rebuild_kills[i].rebuilt && now - rebuild_kills[i].cycle > RebuildReleaseBound) begin
-      release_late++;
       sb.error($sformatf(
                "slot %0d of tag %0d released in cycle %0d, %0d cycles after its kill, bound %0d",
                slot, freed.tag, now, now - rebuild_kills[i].cycle, RebuildReleaseBound));
@@ -127,23 +123,27 @@ always @(negedge clk)
       end else if (transfer_now.tag != int'(dut.accumulate.tag) ||
                    transfer_now.gen != int'(dut.accumulate.gen) ||
                    transfer_now.slot != int'(dut.accumulate.slot)) begin
-        transfer_broken++;
         sb.error($sformatf("accumulate transfer of tag %0d changed its owner in cycle %0d",
                            transfer_now.tag, now));
       end
       transfer_now.beats++;
       last_transfer_beat = now;
-      if (commit_asked || dut.commit.req_valid || (grant_open && !dut.commit.done_valid)) begin
+
+      // A commit request may come with the last beat, because the stream stage is free from
+      // the next cycle. Seen at Z = 512 only.
+      if ((grant_open && !dut.commit.done_valid) ||
+          ((commit_asked || dut.commit.req_valid) && !dut.accumulate.last)) begin
         transfer_overlap++;
         if (transfer_overlap <= 4)
           sb.error($sformatf(
-                   "accumulate beat of tag %0d in cycle %0d while a host word asks for or holds its output grant",
-                   transfer_now.tag, now));
+                   {"accumulate beat %0d of tag %0d in cycle %0d beside a host word (request %0d, ",
+                    "answer pending %0d, grant of tag %0d in cycle %0d open %0d)"},
+                   transfer_now.beats, transfer_now.tag, now, dut.commit.req_valid, commit_asked,
+                   grant_tag, grant_cycle, grant_open));
       end
       if (dut.accumulate.last) begin
         transfer_now.last = now;
         if (transfer_now.beats != OutBeats) begin
-          transfer_broken++;
           sb.error($sformatf("accumulate transfer of tag %0d ended after %0d beats, expected %0d",
                              transfer_now.tag, transfer_now.beats, OutBeats));
         end
@@ -151,7 +151,6 @@ always @(negedge clk)
         transfer_open = 0;
       end
     end else if (transfer_open) begin
-      transfer_broken++;
       sb.error($sformatf("accumulate transfer of tag %0d stopped after %0d beats in cycle %0d",
                          transfer_now.tag, transfer_now.beats, now));
       transfer_open = 0;
@@ -188,7 +187,6 @@ always @(negedge clk)
         if (moving && !dut.accumulate.last && int'(dut.accumulate.slot) == s &&
             int'(dut.accumulate.tag) == slot_owner[s].tag &&
             int'(dut.accumulate.gen) == slot_owner[s].gen) begin
-          release_early++;
           sb.error($sformatf("slot %0d of tag %0d released in cycle %0d inside a transfer into it",
                              s, slot_owner[s].tag, now));
         end
@@ -766,12 +764,14 @@ localparam int GrantMeetMin = 10;
 localparam real GrantPeerBer[3] = '{1.0e-3, 2.5e-3, 3.5e-3};
 localparam real GrantHostBer[3] = '{1.0e-3, 2.5e-3, 3.5e-3};
 
-// rebuilds on the last tags, one running per stripe, until driver_stop is set
+// Rebuilds on the last tags, one running per stripe, until driver_stop is set. Peer reads
+// below short_attempts are one-beat bursts that fail at once, and with full_peers every
+// other peer read is a whole burst whatever the channel knobs say.
 int driver_sent;
 bit driver_stop;
 
 task automatic meet_rebuild_driver(tvn_tb_stripe stripes[$], int lost[$], int first_tag,
-                                   int total, bit full_peers);
+                                   int total, bit full_peers, int short_attempts = 0);
   tvn_tb_request running[$];
   tvn_tb_request request;
   driver_sent = 0;
@@ -783,8 +783,9 @@ task automatic meet_rebuild_driver(tvn_tb_stripe stripes[$], int lost[$], int fi
       if (running[i] != null && !running[i].done) continue;
       if (!tag_free(first_tag + i)) continue;
       request = rebuild_request(stripes[i], lost[i], first_tag + i);
-      if (full_peers)
-        for (int e = 0; e <= 8; e++) add_rule(request, RebuildTier, e, 0, 0, 0, BurstBeats);
+      for (int e = 0; e <= 8; e++)
+      if (e < short_attempts) add_rule(request, RebuildTier, e, 0, 0, 0, 1);
+      else if (full_peers) add_rule(request, RebuildTier, e, 0, 0, 0, BurstBeats);
       running[i] = request;
       send(request);
       driver_sent++;
@@ -1015,14 +1016,26 @@ localparam int WaitRebuildTags = 2;
 localparam int WaitRebuilds = 24;
 localparam int WaitPeerMin = 20;
 localparam int SweepRebuildMembers = 9;
+
+// Page type 1 has eight table entries under the retry entries of tb_sweep_wait, so with
+// PEER_RETRIES 8 a peer fails its first eight reads on one-beat bursts and passes at the
+// ninth, which keeps peer read requests coming.
+localparam int SweepRebuildPageType = 1;
+localparam int SweepShortAttempts = 8;
+localparam int SweepPeerMin = 4;
 localparam int SweepCloseLength = 64;
 
-task automatic meet_wait_stripes(int first_descriptor, int count, output tvn_tb_stripe stripes[$],
-                                 output int lost[$]);
+task automatic meet_wait_stripes(int first_descriptor, int count, int page_type,
+                                 output tvn_tb_stripe stripes[$], output int lost[$]);
   tvn_tb_stripe stripe;
   int lost_member;
   for (int d = 0; d < WaitRebuildTags; d++) begin
-    meet_stripe(first_descriptor + d, count, stripe, lost_member);
+    stripe = stripe_plan(first_descriptor + d, count, 8, page_type);
+    foreach (stripe.cells[m]) stripe.cells[m] = CellsClean;
+    stripe_write(stripe);
+    stripe_program(stripe);
+    lost_member = int'(rng.below(count));
+    stripe_lose(stripe, lost_member);
     stripes.push_back(stripe);
     lost.push_back(lost_member);
   end
@@ -1036,7 +1049,7 @@ task automatic test_start_wait_rebuild();
   int rebuilt;
 
   meet_rebuild_begin(32'h401);
-  meet_wait_stripes(0, 5, stripes, lost);
+  meet_wait_stripes(0, 5, -1, stripes, lost);
   read_time = StartWaitReadTime;
   short_rate = 100;
   short_beats = 1;
@@ -1113,8 +1126,8 @@ task automatic test_sweep_wait_rebuild();
   tvn_tb_read closed_sweep;
   longint close_end;
 
-  meet_rebuild_begin(32'h401);
-  meet_wait_stripes(2, SweepRebuildMembers, stripes, lost);
+  meet_rebuild_begin(32'h801);
+  meet_wait_stripes(2, SweepRebuildMembers, SweepRebuildPageType, stripes, lost);
   read_time = 8;
   read_jitter = 24;
   configure(RegRetryEntries, SweepWaitEntries);
@@ -1123,7 +1136,7 @@ task automatic test_sweep_wait_rebuild();
   sweep_watch = 1;
   driver_stop = 0;
   fork
-    meet_rebuild_driver(stripes, lost, 32 - WaitRebuildTags, WaitRebuilds, 0);
+    meet_rebuild_driver(stripes, lost, 32 - WaitRebuildTags, WaitRebuilds, 0, SweepShortAttempts);
   join_none
 
   // The traffic of tb_sweep_wait, the last tags kept for the rebuilds. The flash command
@@ -1192,9 +1205,9 @@ task automatic test_sweep_wait_rebuild();
               sweep_count, sb.tier_ok[TierValley], valley_sent));
   expect_that(rebuilt == driver_sent && driver_sent >= WaitRebuilds / 2, $sformatf(
               "the rebuilds beside the valley searches complete OK (%0d of %0d)", rebuilt, driver_sent));
-  expect_that(sweep_beside_peer + start_beside_peer >= WaitPeerMin, $sformatf(
-              "at least %0d sweep result or start cycles meet a peer read request (%0d)",
-              WaitPeerMin, sweep_beside_peer + start_beside_peer));
+  expect_that(sweep_beside_peer >= SweepPeerMin && start_beside_peer >= WaitPeerMin, $sformatf(
+              "at least %0d sweep result cycles and %0d start cycles meet a peer read request (%0d and %0d)",
+              SweepPeerMin, WaitPeerMin, sweep_beside_peer, start_beside_peer));
   foreach (sb.all[i])
     expect_that(sb.all[i].status != StatusTimeout, $sformatf("%s does not time out",
                                                              sb.all[i].name()));
