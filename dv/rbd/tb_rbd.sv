@@ -197,6 +197,12 @@ module tb_rbd;
   longint planned_kill;
   longint planned_fail;
 
+  // peer requests of both slots side by side
+  bit turn = 1'b0;
+  bit turn_watch = 1'b0;
+  int turn_requests = 0;
+  int turn_slots[$];
+
   // checks carried to the next cycle
   bit read_check;
   logic [ApbDataWidth-1:0] read_expected;
@@ -310,6 +316,12 @@ module tb_rbd;
   function automatic int active_records();
     int count = 0;
     for (int r = 0; r < Records; r++) if (record_state[r] != RecordIdle) count++;
+    return count;
+  endfunction
+
+  function automatic int owned_records();
+    int count = 0;
+    for (int r = 0; r < Records; r++) if (record_state[r] == RecordOwned) count++;
     return count;
   endfunction
 
@@ -501,12 +513,12 @@ module tb_rbd;
         record_expect[r]   = ExpectExhausted;
         member_fails[r][m] = record_attempt_last[r] + 1;
       end
-    end else if (rng.chance(0.1)) begin
+    end else if (!turn && rng.chance(0.1)) begin
       int m;
       do m = rng.range(0, count - 1); while (member_lost[r][m]);
       record_expect[r] = ExpectErased;
       member_erase_at[r][m] = member_fails[r][m];
-    end else if (rng.chance(0.1)) begin
+    end else if (!turn && rng.chance(0.1)) begin
       int m;
       do m = rng.range(0, count - 1); while (member_lost[r][m]);
       record_expect[r]   = ExpectExhausted;
@@ -770,6 +782,7 @@ module tb_rbd;
     answer_t answer;
     if (peer_if.req_valid && !peer_if.req_ready) n_req_held++;
     if (!(peer_if.req_valid && peer_if.req_ready)) return;
+    if (turn_watch) turn_slots.push_back(int'(peer_if.req_slot));
     r = owner_record(int'(peer_if.req_slot));
     if (r < 0 || record_state[r] != RecordOwned || record_tag[r] != int'(peer_if.req_tag) ||
         record_gen[r] != int'(peer_if.req_gen))
@@ -1164,6 +1177,10 @@ module tb_rbd;
     if (directed_request) begin
       new_request();
       directed_request = 1'b0;
+    end else if (turn_requests > 0) begin
+      int active = active_records();
+      new_request();
+      if (active_records() > active) turn_requests--;
     end else if (!quiet && rng.chance(p_request) && active_records() < Records) begin
       new_request();
     end
@@ -1275,6 +1292,10 @@ module tb_rbd;
       record_aim[r] = AimGood;
       stripe = 1;
       directed_record = r;
+    end
+    if (turn) begin
+      record_aim[r] = AimGood;
+      stripe = 2;
     end
     record_stripe[r] = stripe;
     count = desc_count[stripe];
@@ -1437,6 +1458,45 @@ module tb_rbd;
     if (!directed_formed) fail("directed case found no held word");
   endtask
 
+  // Two rebuilds of 32 members, with the peer requests held until both member
+  // walks are done. Both slots then have a request in every cycle of the
+  // first 16, so the request register must take them in turn.
+  task automatic turn_case();
+    int waited = 0;
+    phase = "peer requests of both slots";
+    quiet = 1'b1;
+    turn = 1'b1;
+    p_req_ready = 0.0;
+    turn_slots.delete();
+    turn_requests = 2;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) fail("two rebuilds did not both take a slot");
+    end while (turn_requests != 0 || active_records() != owned_records());
+    repeat (4 * Members + 40) @(negedge clk);
+    turn_watch = 1'b1;
+    p_req_ready = 1.0;
+    waited = 0;
+    while (turn_slots.size() < 2 * OutstandingMax) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200) fail("both slots did not issue 16 peer requests");
+    end
+    turn_watch = 1'b0;
+    for (int i = 1; i < turn_slots.size(); i++) begin
+      if (turn_slots[i] == turn_slots[i-1])
+        fail($sformatf(
+             "peer requests %0d and %0d both from slot %0d with both slots waiting",
+             i - 1,
+             i,
+             turn_slots[i]
+             ));
+    end
+    wait_idle(400 * Beats);
+    turn = 1'b0;
+  endtask
+
   task automatic run_phase(string name, int requests_needed);
     int start = start_seen;
     phase = name;
@@ -1545,6 +1605,7 @@ module tb_rbd;
       end
     end
     directed = 1'b0;
+    turn_case();
 
     phase = "coverage";
     if (mismatch_seen < mismatch_due || mismatch_seen > mismatch_due + mismatch_optional)
