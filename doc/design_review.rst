@@ -469,7 +469,7 @@ corrected to take the flash input of 288 beats a peer as the serial stage.
      - Medium
      - A peer transfer starts only when no host buffer has a grant request
        outstanding or granted.
-     - ``tb_rebuild_grant``, ``out_unit``
+     - ``tb_rebuild_grant``, ``out_unit``, ``tb_rebuild_latency_z512``
    * - R4
      - A page fails valley search and both soft tiers and is then rebuilt.
        Under the rule that a success above tier 0 writes its offsets, the

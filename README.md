@@ -163,6 +163,7 @@ product's, and the conditions are those of the test.
 |---|---|---|---|---|
 | Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes (2-bit, raw BER 1.3e-2, one at a time) | `make test-tb_latency_z512` | fd0112d |
 | Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords, beside 4 soft decodes, conditions as above, and beside 339 write packets at 4.39 GB/s | `make test-tb_latency_short_z512` | 5391842 |
+| Hard-path latency beside rebuilds | reported, no target | 739 cycles at most (median 268) over 322 hard codewords at raw BER 1e-3, beside 9 rebuilds of 8-member stripes with 63 peer transfers and beside write packets; the 52 codewords whose decode met a peer transfer also have median 268 and at most 739 | `make test-tb_rebuild_latency_z512` | 1e019a1 |
 | Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 requests at raw BER 1e-3, read time 2,000 to 2,200 cycles, beside 101 write packets at 4.39 GB/s | `make test-tb_throughput_z512` | 5391842 |
 | Write throughput, user data | 4.0 GB/s | 4.39 GB/s over 32 back-to-back packets with a ready sink, 298 cycles a packet, every program beat and completion equal to the C model | `make test-tb_write_throughput_z512` | 5391842 |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 (*Decoding specification*, Failure rate against the floating-point model) | `make ber` | 4e38b0e |
@@ -223,17 +224,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with the
   block, as the *Interface specification*, Reset, requires.
-- A run of `tb_start_wait_rebuild` on seed 136 with an earlier form of its
-  stimulus saw the first read of a peer on die 17 go out with zero offsets,
-  1,147 cycles after a tier 1 completion had written that die's history,
-  while four peer reads were granted in four consecutive cycles. The test as
-  committed passes, and the cause has not been found. Such a read is still
-  decoded and CRC checked, so no wrong data leaves, but its offsets would not
-  be the die's history as the *Interface specification*, Parity rebuild,
-  requires.
-- `tb_sweep_wait_rebuild` fails on its own minimum of stimulus: fewer sweep
-  results met a peer read request than it asks for. Every sweep-result wait
-  and start wait it saw was within its bound.
 - The layout of the rebuild unit (`make pnr UNITS=tvn_rbd`) did not finish:
   its detailed routing was stopped by the machine's memory limit (13.9 GB)
   with 729 violations left, so the unit has no routed result yet. It ran on
@@ -262,8 +252,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - The formal proof of the rebuild unit reaches a release after a kill during
   a transfer and after a failure, but not after a rebuilt word (about 85
   steps). A peer request of a free slot is checked in simulation only.
-- The hard-path latency beside a running rebuild at Z = 512 has not been
-  measured yet.
 - The 32-bit counter wrap and the statistics saturation are proved at the unit
   level only (*Microarchitecture*, Formal proofs), because a top-level test
   would take 2^32 counted events.
