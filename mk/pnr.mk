@@ -86,10 +86,13 @@ pnr-force:
 
 
 # the whole block at Z = 64 to synthesis and floorplan timing, too large to lay out
+# With the 2 um macro halo of the unit layouts the power grid stopped on a narrow M2
+# channel between macros that it could not repair (PDN-0179), so the block takes 4 um.
+PNR_BLOCK_HALO := 4 4
 .PHONY: pnr-block-synth
 pnr-block-synth:
 	nice $(MAKE) -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/flow_z$(PNR_Z) \
-		FLOW_VARIANT=z$(PNR_Z) Z=$(PNR_Z) NUM_CORES=$(PNR_CORES) synth floorplan
+		FLOW_VARIANT=z$(PNR_Z) Z=$(PNR_Z) NUM_CORES=$(PNR_CORES) MACRO_PLACE_HALO="$(PNR_BLOCK_HALO)" synth floorplan
 
 # min-sum core in parts, outside CI
 
