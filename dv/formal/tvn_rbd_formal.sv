@@ -282,6 +282,29 @@ module tvn_rbd_formal
     end
   end
 
+  // Of the peer request rules only the withdrawal at a kill is proved. That a
+  // request belongs to an owned slot is checked in simulation only, because the
+  // free accumulate port can complete a rebuild whose last peer request is
+  // still on offer.
+  logic request_killed_before;
+  tag_t request_tag_before;
+  gen_t request_gen_before;
+
+  always_ff @(posedge clk) begin
+    request_killed_before <= rst_n && peer.req_valid && kill_valid && kill_tag == peer.req_tag &&
+        kill_gen == peer.req_gen;
+    request_tag_before <= peer.req_tag;
+    request_gen_before <= peer.req_gen;
+  end
+
+  always_comb begin
+    if (rst_n && !in_reset) begin
+      request_dropped_at_kill :
+      assert (!request_killed_before || !peer.req_valid || peer.req_tag != request_tag_before ||
+          peer.req_gen != request_gen_before);
+    end
+  end
+
   // Invariants of the accumulate pipeline, which the induction needs because
   // the properties alone also hold in unreachable states that lead to a
   // failure. Each is asserted, so none narrows the proof.

@@ -325,6 +325,15 @@ module tvn_rbd_checker
       request_killed
   ));
 
+  // a killed request leaves before busy can fall and free its tag
+  request_dropped_at_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && request_killed |=> !(req_valid && req_tag == $past(
+      req_tag
+  ) && req_gen == $past(
+      req_gen
+  )));
+
   fail_from_failed_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req_fail |-> request_state == SlotFail);
