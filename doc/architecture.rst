@@ -881,8 +881,10 @@ at the kill. No peer request of a tag may then stay on offer once the tag's
 busy bit has fallen. Otherwise a new generation of the tag can take the slot
 while the old request is still on offer, and once the generation has wrapped
 the sequencer takes that request as the new owner's. ``tvn_rbd`` keeps this
-rule by withdrawing the request in the cycle after the kill, which is the
-cycle in which the slot is free and ``busy`` falls.
+rule by withdrawing the request in the cycle after the kill. ``busy`` falls
+in that cycle at the earliest, after a kill at entry or during the offer of
+the rebuilt word, and one cycle later after a kill while peers are read or
+while the slot has failed, because the slot then holds for a cycle.
 
 A failed rebuild releases its slot only after ``req_fail`` has been taken and
 no transfer into the slot is in progress. A release while ``req_fail`` is
@@ -3010,6 +3012,15 @@ table contents. It closes by k-induction at depth 6 on Bitwuzla.
      - The accumulator of a slot is written only while the slot is owned.
    * - Busy while owned
      - The busy bits are exactly the tags of the owned slots.
+   * - Request gone at a kill
+     - A peer request or ``req_fail`` of a killed owner is off the channel in
+       the cycle after the kill.
+
+That every peer request belongs to its slot's owner is asserted in
+simulation only. In the proof the free accumulate port can send the word of
+a member whose request is still on offer, so a slot can finish and be
+released under its own request, which the block cannot do because the
+output unit only sends words of reads that the sequencer has taken.
 
 The cover task reaches a release after a kill during a transfer, a release
 after a failure, and a failure whose release waited for a transfer, all in
