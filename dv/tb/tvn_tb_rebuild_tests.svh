@@ -249,6 +249,15 @@ task automatic rebuild_expect_counts(int start, int done, int failed, int mismat
   rebuild_check_counters();
 endtask
 
+// completions counted at tier 5 and tier 6 since the last reset
+task automatic rebuild_expect_tier_stats(int rebuilt, int failed, string what);
+  if (!EnableStats) return;
+  meet_expect_reg(RegStats + 4 * (StatsTier + RebuildTier), rebuilt,
+                  {what, ": tier 5 completions"});
+  meet_expect_reg(RegStats + 4 * (StatsTier + UncorrectableTier), failed,
+                  {what, ": tier 6 completions"});
+endtask
+
 task automatic rebuild_expect_irq(int unsigned bits, string what);
   int unsigned value;
   apb_read(RegIrqStatus, value);
@@ -352,6 +361,7 @@ task automatic test_rebuild();
   expect_that(request.reads.size() == 3, $sformatf(
               "the lost member sent %0d reads of its own, expected 3", request.reads.size()));
   rebuild_expect_counts(2, 2, 0, 0, 0, "peers with retries");
+  rebuild_expect_tier_stats(2, 0, "two rebuilds");
   rebuild_expect_irq(0, "two rebuilds");
   clear_page_faults();
 endtask
@@ -415,6 +425,7 @@ task automatic test_rebuild_erased();
               "the erased member is read once, %0d reads seen", peer_reads_of(request, erased)));
   expect_that(request.beats == 0, "no data after a failed rebuild");
   rebuild_expect_counts(1, 0, 1, 0, 0, "an erased peer");
+  rebuild_expect_tier_stats(0, 1, "an erased peer");
   rebuild_expect_irq(0, "an erased peer");
   clear_page_faults();
 
@@ -423,6 +434,7 @@ task automatic test_rebuild_erased();
   stripe_lose(stripe, lost);
   rebuild_once(stripe, lost, 0, "the rewritten stripe", request);
   rebuild_expect_counts(2, 1, 1, 0, 0, "a rebuild after the rewrite");
+  rebuild_expect_tier_stats(1, 1, "a rebuild after the rewrite");
   clear_page_faults();
 endtask
 
@@ -476,6 +488,7 @@ task automatic test_rebuild_retries();
   rebuild_retry_case(stripe, lost, 32'h901, 8, 8, "a pass at the last of 8 retries");
   rebuild_retry_case(stripe, lost, 32'h301, 2, 2, "a pass at the last of 2 entries");
   rebuild_expect_counts(6, 3, 3, 0, 0, "six rebuilds");
+  rebuild_expect_tier_stats(3, 3, "six rebuilds");
   rebuild_expect_irq(0, "peers out of retries");
 endtask
 
@@ -497,7 +510,9 @@ task automatic test_rebuild_mismatch();
   tvn_tb_request request;
   tvn_tb_page page;
   int lost;
+  int other;
   int unsigned value;
+  int unsigned other_value;
 
   configure(RegRebuildConfig, 32'h401);
   configure(RegIrqEnable, 32'h100);
@@ -550,11 +565,48 @@ task automatic test_rebuild_mismatch();
   page_bits_write(stripe.page_bits);
   wait_done(request);
   rebuild_mismatch_expect(request, 5, 0, "REBUILD_PAGE_BITS written after acceptance");
-  clear_rules();
 
-  // with the descriptor left alone the rebuild goes through
-  rebuild_once(stripe, lost, 0, "the descriptor at rest", request);
+  // the member count written with its own value, then a member word past the count
+  request = rebuild_request(stripe, lost);
+  add_rule(request, TierHard, 0, 3000);
+  send(request);
+  wait_accepted(request);
+  wait_cycles(50);
+  stripe_write_members(stripe.descriptor, stripe.count);
+  wait_done(request);
+  rebuild_mismatch_expect(request, 6, 0, "STRIPE_MEMBERS written after acceptance");
+  request = rebuild_request(stripe, lost);
+  add_rule(request, TierHard, 0, 3000);
+  send(request);
+  wait_accepted(request);
+  wait_cycles(50);
+  stripe_write_member(stripe.descriptor, StripeMembersMax - 1, 0);
+  wait_done(request);
+  rebuild_mismatch_expect(request, 7, 0, "a member word past the count written after acceptance");
+
+  // writes to another descriptor after acceptance leave this one's count alone, so the
+  // rebuild goes through
+  other = (stripe.descriptor + 1) % StripeCount;
+  apb_read(RegStripeMembers + 4 * stripe.descriptor, value);
+  apb_read(RegStripeMembers + 4 * other, other_value);
+  request = rebuild_request(stripe, lost);
+  add_rule(request, TierHard, 0, 3000);
+  send(request);
+  wait_accepted(request);
+  wait_cycles(50);
+  stripe_write_member(other, 0, stripe.member_word(lost));
+  stripe_write_members(other, 0);
+  meet_expect_reg(RegStripeMembers + 4 * stripe.descriptor, value,
+                  "STRIPE_MEMBERS after writes to another descriptor");
+  meet_expect_reg(RegStripeMembers + 4 * other, (other_value & 32'hFFFF_FF00) + 32'h200,
+                  "STRIPE_MEMBERS of the descriptor written");
+  wait_done(request, 2000000);
+  rebuild_expect(request, StatusOk, RebuildTier, "another descriptor written after acceptance");
+  rebuild_expect_peers(request, stripe, lost, "another descriptor written after acceptance");
+  rebuild_expect_counts(8, 1, 7, 7, 0, "seven mismatches and a rebuild");
+  rebuild_expect_tier_stats(1, 7, "seven mismatches and a rebuild");
   rebuild_expect_irq(0, "a rebuild after the mismatches");
+  clear_rules();
   rebuild_clear_counters();
 
   // the lost member listed twice, found once both have been looked at
@@ -737,12 +789,14 @@ task automatic test_rebuild_history();
   cfg.retry_offsets(stripe.page_type, entry, history);
   history_probe(stripe.die[lost], stripe.page_type, history, "the history of a retry success");
 
-  // own reads at the history and two retry entries, a peer passing at a retry entry
+  // Own reads at the history and one or two retry entries, and a peer passing at a retry
+  // entry. The last own read is placed at an entry other than the history's, so that a
+  // history write from it would change what the probe below reads.
   stripe_write(stripe);
   stripe_program(stripe);
   needed = age_for_retry(stripe, slow, cfg.peer_retry_count(stripe.page_type));
   stripe_lose(stripe, lost);
-  rebuild_once(stripe, lost, 2, "a rebuild over a written history", request);
+  rebuild_once(stripe, lost, entry == 1 ? 1 : 2, "a rebuild over a written history", request);
   expect_that(peer_reads_of(request, slow) == needed, $sformatf(
               "member %0d read %0d times, expected %0d", slow, peer_reads_of(request, slow),
               needed));
