@@ -99,10 +99,10 @@ endef
 
 test-sched_unit_z64: $(foreach v,sched_unit sched_unit_bf,$(SCHED_BUILD)/$(v)/tb_sched)
 	$(call sched_run,sched_unit,13)
-	$(call sched_run,sched_unit_bf,27)
+	$(call sched_run,sched_unit_bf,15)
 
 test-sched_unit: $(foreach v,sched_unit sched_unit_512 sched_unit_bf sched_unit_bf_512,$(SCHED_BUILD)/$(v)/tb_sched)
 	$(call sched_run,sched_unit,13)
 	$(call sched_run,sched_unit_512,14)
-	$(call sched_run,sched_unit_bf,27)
+	$(call sched_run,sched_unit_bf,15)
 	$(call sched_run,sched_unit_bf_512,16)

@@ -271,6 +271,13 @@ module tb_sched;
   int job_percent;
   int soft_percent;
   bit draining;
+  int submit_limit;
+
+  // directed pick case
+  bit slots_held;
+  bit failing_reads;
+  int aimed_kill;
+  logic [1:0] slot_free_before;
 
   task automatic fail(input string what);
     errors++;
@@ -296,6 +303,7 @@ module tb_sched;
     int unsigned threshold;
     int kind = $urandom_range(0, 99);
     int passes;
+    if (failing_reads) kind = 99;
     tvn_model_make_codeword($urandom % 32, $urandom % (1 << 24), $urandom % 4, $urandom, info,
                             clean);
     threshold = kind < 15 ? 0 : kind < 55 ? 4295000 : kind < 65 ? 2147500 : 85900000;
@@ -409,6 +417,10 @@ module tb_sched;
     if (s == 0 && !(core_state[1] == CoreFree && core_block[1] == 0) && chance(30)) hold_h = 1;
   endtask
 
+  function automatic bit taking_jobs();
+    return !draining && submitted < submit_limit;
+  endfunction
+
   // a live hard job waits in the queue that the scheduler loads from
   function automatic bit hard_job_eligible();
     foreach (hard_order[i]) begin
@@ -437,8 +449,7 @@ module tb_sched;
 
     // sequencer and syndrome unit
     if (!(hard_buf.alloc_valid && !hard_buf.alloc_ready)) begin
-      hard_buf.alloc_valid = !filling && !draining && submitted < Jobs &&
-          (chance(30) || after_reset);
+      hard_buf.alloc_valid = !filling && taking_jobs() && (chance(30) || after_reset);
     end
     hard_buf.write_valid = 0;
     hard_buf.syndrome_valid = 0;
@@ -479,6 +490,7 @@ module tb_sched;
         job.valid = 1;
         job.job = '0;
         job.job.op = roll < 12 ? JobRelease : roll < 45 ? JobBypass : JobHard;
+        if (failing_reads) job.job.op = JobHard;
         job.job.tag = tag_t'(tag);
         job.job.gen = next_gen[tag];
         job.job.hard_buf = hard_buf_t'(b);
@@ -489,7 +501,7 @@ module tb_sched;
         job.job.seed = $urandom;
         job.job.iter_limit = 6'($urandom_range(1, IterCap));
         if (job.job.op != JobRelease) job.job.peer = next_peer();
-      end else if (free_soft >= 0 && !draining && submitted < Jobs && chance(soft_percent)) begin
+      end else if (free_soft >= 0 && taking_jobs() && chance(soft_percent)) begin
         // the merged buffer of a soft tier, owned from its reserve on
         int tag;
         do tag = $urandom_range(0, TagCount - 1); while (tag_live[tag]);
@@ -530,10 +542,12 @@ module tb_sched;
       hold_h = 0;
       both_freed = core_state[0] == CoreFree && core_block[0] == 0;
     end
+    slot_free_before = ms_ctrl.slot_free;
     ms_ctrl.slot_free = {
       core_state[1] == CoreFree && core_block[1] == 0,
       core_state[0] == CoreFree && core_block[0] == 0 && !hold_h
     };
+    if (slots_held) ms_ctrl.slot_free = 2'b00;
     ms_ctrl.start_ready = ms_ctrl.slot_free[ms_ctrl.start_slot] && chance(ready_percent);
     if (!core_offer) begin
       for (int s = 1; s >= 0; s--) begin
@@ -573,7 +587,16 @@ module tb_sched;
       foreach (hard_order[i]) if (!jobs[hard_order[i]].killed) hard_live.push_back(hard_order[i]);
 
       // the oldest hard job killed in the cycle both slots come free, with hard and soft jobs behind it
-      if (both_freed && load_id < 0 && hard_live.size() >= 2 && soft_order.size() != 0 &&
+      if (aimed_kill >= 0) begin
+        kill_id = aimed_kill;
+        kill.valid = 1;
+        kill.tag = jobs[kill_id].job.tag;
+        kill.gen = jobs[kill_id].job.gen;
+        if (hard_live.size() >= 2 && hard_live[0] == kill_id && soft_order.size() != 0 &&
+            load_id < 0 && ms_ctrl.slot_free == 2'b11 && !slot_free_before[0]) begin
+          count_pick_kills++;
+        end
+      end else if (both_freed && load_id < 0 && hard_live.size() >= 2 && soft_order.size() != 0 &&
           kill_permille != 0 && chance(
               50
           )) begin
@@ -1173,6 +1196,74 @@ module tb_sched;
     draining = 0;
   endtask
 
+  // live hard jobs queued for slot H, and those still on their way there
+  function automatic int hard_jobs_queued();
+    int count = 0;
+    foreach (hard_order[i]) if (!jobs[hard_order[i]].killed) count++;
+    return count;
+  endfunction
+
+  function automatic int hard_jobs_coming();
+    int count = int'(filling) + int'(hard_buf.alloc_valid) + handed.size();
+    for (int id = oldest_live; id < submitted; id++) begin
+      if (jobs[id].job.op == JobHard && !jobs[id].killed && !jobs[id].hard_queued &&
+          jobs[id].phase inside {PhaseQueued, PhaseFlip}) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Both slots are held busy while two hard jobs and one soft job queue up, the hard reads with
+  // more errors than bit flipping corrects. The slots are then released and the oldest hard job
+  // is killed offset cycles from the release, which at offset 0 is the cycle of the pick.
+  task automatic pick_kill_case(input int hold, input int offset);
+    int guard = 0;
+    int target = -1;
+    int picks_before = count_pick_kills;
+    slots_held = 1;
+    failing_reads = 1;
+    kill_permille = 0;
+    ready_percent = 100;
+    job_percent = 100;
+    for (int s = 0; s < 2; s++) core_block[s] = 0;
+    hold_h = 0;
+
+    // queues filled behind the held slots
+    while ((soft_order.size() == 0 || hard_jobs_queued() < 2 || hard_jobs_coming() != 0) &&
+           guard < 20000) begin
+      soft_percent = soft_order.size() == 0 ? 100 : 0;
+      submit_limit = soft_order.size() == 0 || hard_jobs_queued() + hard_jobs_coming() < 2 ?
+          submitted + 1 : submitted;
+      step();
+      guard++;
+    end
+    if (guard == 20000) fail("pick case queues never filled");
+    soft_percent = 0;
+    submit_limit = submitted;
+    repeat (hold) step();
+
+    // release and kill
+    foreach (hard_order[i]) begin
+      if (!jobs[hard_order[i]].killed) begin
+        target = hard_order[i];
+        break;
+      end
+    end
+    for (int t = offset < 0 ? offset : 0; t <= (offset > 0 ? offset : 0); t++) begin
+      slots_held = t < 0;
+      aimed_kill = t == offset ? target : -1;
+      step();
+    end
+    aimed_kill = -1;
+    if (offset == 0 && count_pick_kills == picks_before) fail("pick case kill missed the pick");
+
+    failing_reads = 0;
+    submit_limit  = Jobs;
+    soft_percent  = 1;
+    drain();
+  endtask
+
   // the register changes only while the block is idle
   task automatic set_pass_cap(input int value);
     pass_cap_raw = value;
@@ -1204,6 +1295,10 @@ module tb_sched;
     kill_permille = 3;
     job_percent = 40;
     soft_percent = 1;
+    submit_limit = Jobs;
+    slots_held = 0;
+    failing_reads = 0;
+    aimed_kill = -1;
     traffic_phase = 0;
 
     apply_reset(4);
@@ -1241,6 +1336,11 @@ module tb_sched;
       end
     end
     drain();
+
+    // kills in and around the cycle that slot H comes free
+    for (int hold = 0; hold < 3; hold++) begin
+      for (int offset = -1; offset <= 1; offset++) pick_kill_case(hold, offset);
+    end
 
     $display(
         "sched_unit Z=%0d: %0d hard, %0d bypass, %0d soft, %0d release jobs, %0d syndrome-unit frees",
