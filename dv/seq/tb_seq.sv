@@ -2964,6 +2964,25 @@ module tb_seq #(
     @(posedge clk);
   endtask
 
+  // one flood phase, then the usual settings
+  task automatic flood_phase(input string label, input int entries[7], input int retries,
+                             input int stripes, input int members, input int count,
+                             input int budgets);
+    set_config(entries, 12, 3, 4, 4, 2);
+    set_rebuild(stripes > 0, retries, stripes);
+    members_most  = members;
+    peer_req_pct  = 100;
+    rbd_ready_pct = 100;
+    set_readiness(100, 100, 100, 100, 70);
+    flash_latency = 3;
+    run_phase(label, count, budgets, 0);
+    set_readiness(80, 75, 80, 80, 70);
+    flash_latency = 60;
+    peer_req_pct  = 70;
+    rbd_ready_pct = 60;
+    members_most  = 6;
+  endtask
+
   // Every hard read fails, so that each request climbs all eight retry entries. The given share
   // of requests goes on to a rebuild of up to four peers, whose reads fail too, so that their
   // peer requests meet the waiting starts.
@@ -2971,23 +2990,11 @@ module tb_seq #(
     int entries[7];
     int beside_before;
     entries = '{8, 8, 8, 8, 8, 8, 8};
-    set_config(entries, 12, 3, 4, 4, 2);
-    set_rebuild(stripes > 0, 2, stripes);
-    members_most  = 4;
-    peer_req_pct  = 100;
-    rbd_ready_pct = 100;
-    set_readiness(100, 100, 100, 100, 70);
-    flash_latency = 3;
     start_track = '{offered_at: -1, default: 0};
     beside_before = peer_beside_start;
     flood_on = 1'b1;
-    run_phase(label, 300, 6, 0);
+    flood_phase(label, entries, 2, stripes, 4, 300, 6);
     flood_on = 1'b0;
-    set_readiness(80, 75, 80, 80, 70);
-    flash_latency = 60;
-    peer_req_pct  = 70;
-    rbd_ready_pct = 60;
-    members_most  = 6;
     $display(
         "  %0d starts beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles, %0d peer requests taken while a start waited",
         start_track.taken, start_track.claims, start_track.cycles, start_track.held,
@@ -3004,27 +3011,15 @@ module tb_seq #(
     int entries[7];
     int beside_before;
     entries = '{0, 8, 0, 8, 8, 8, 8};
-    set_config(entries, 12, 3, 4, 4, 2);
-    set_rebuild(stripes > 0, 0, stripes);
-    members_most  = 2;
-    peer_req_pct  = 100;
-    rbd_ready_pct = 100;
-    set_readiness(100, 100, 100, 100, 70);
-    flash_latency = 3;
     kills_on = 1'b0;
     stripe_sweeps = 1'b0;
     result_track = '{offered_at: -1, default: 0};
     beside_before = peer_beside_result;
     result_flood_on = 1'b1;
-    run_phase(label, stripes > 0 ? 600 : 300, 7, 0);
+    flood_phase(label, entries, 0, stripes, 2, stripes > 0 ? 600 : 300, 7);
     result_flood_on = 1'b0;
     kills_on = 1'b1;
     stripe_sweeps = 1'b1;
-    set_readiness(80, 75, 80, 80, 70);
-    flash_latency = 60;
-    peer_req_pct  = 70;
-    rbd_ready_pct = 60;
-    members_most  = 6;
     $display(
         "  %0d sweep results beside a tier 0 or tier 1 read grant in %0d of %0d cycles, %0d held to the limit, longest wait %0d cycles, %0d peer requests taken while a result waited",
         result_track.taken, result_track.claims, result_track.cycles, result_track.held,
