@@ -203,6 +203,17 @@ module tb_rbd;
   int turn_requests = 0;
   int turn_slots[$];
 
+  // peer requests on offer at a kill of their owner
+  bit withdraw = 1'b0;
+  bit withdraw_fail;
+  bit withdraw_again;
+  bit withdraw_hold;
+  int withdraw_tag;
+  int withdraw_record;
+  int withdraw_offset;
+  int withdraw_member;
+  longint withdraw_kill_at;
+
   // checks carried to the next cycle
   bit read_check;
   logic [ApbDataWidth-1:0] read_expected;
@@ -266,6 +277,8 @@ module tb_rbd;
   int n_fail_while_filling;
   int n_release_fail_held;
   int n_release_kill_held;
+  int n_withdrawn_reads;
+  int n_withdrawn_fails;
 
   function automatic void fail(string text);
     errors++;
@@ -513,6 +526,13 @@ module tb_rbd;
         record_expect[r]   = ExpectExhausted;
         member_fails[r][m] = record_attempt_last[r] + 1;
       end
+    end else if (withdraw) begin
+      if (withdraw_fail && !withdraw_again) begin
+        int m = 0;
+        while (member_lost[r][m]) m++;
+        record_expect[r]   = ExpectExhausted;
+        member_fails[r][m] = record_attempt_last[r] + 1;
+      end
     end else if (!turn && rng.chance(0.1)) begin
       int m;
       do m = rng.range(0, count - 1); while (member_lost[r][m]);
@@ -555,33 +575,32 @@ module tb_rbd;
     end
   endfunction
 
+  // Takes the live entries of record r out of a queue of answers or transfers. With allow_stale,
+  // a random share of them stays in the queue marked stale.
+  class record_entries #(
+      type Entry = answer_t
+  );
+    static function void drop(ref Entry entries[$], input int r, input bit allow_stale,
+                              input tvn_tb_rng rng, input real p_stale);
+      Entry kept[$];
+      foreach (entries[i]) begin
+        if (entries[i].record == r && !entries[i].stale) begin
+          if (allow_stale && rng.chance(p_stale)) begin
+            Entry entry = entries[i];
+            entry.stale = 1'b1;
+            kept.push_back(entry);
+          end
+        end else begin
+          kept.push_back(entries[i]);
+        end
+      end
+      entries = kept;
+    endfunction
+  endclass
+
   function automatic void drop_answers(int r, bit allow_stale);
-    answer_t   kept [$];
-    transfer_t moved[$];
-    foreach (answers[i]) begin
-      if (answers[i].record == r && !answers[i].stale) begin
-        if (allow_stale && rng.chance(p_stale)) begin
-          answer_t a = answers[i];
-          a.stale = 1'b1;
-          kept.push_back(a);
-        end
-      end else begin
-        kept.push_back(answers[i]);
-      end
-    end
-    answers = kept;
-    foreach (transfers[i]) begin
-      if (transfers[i].record == r && !transfers[i].stale) begin
-        if (allow_stale && rng.chance(p_stale)) begin
-          transfer_t t = transfers[i];
-          t.stale = 1'b1;
-          moved.push_back(t);
-        end
-      end else begin
-        moved.push_back(transfers[i]);
-      end
-    end
-    transfers = moved;
+    record_entries#(answer_t)::drop(answers, r, allow_stale, rng, p_stale);
+    record_entries#(transfer_t)::drop(transfers, r, allow_stale, rng, p_stale);
     if (transfer_active && transfer_now.record == r) transfer_now.stale = 1'b1;
   endfunction
 
@@ -1075,6 +1094,19 @@ module tb_rbd;
       kill_record = directed_record;
     end
 
+    // The first rebuild holds its first peer request, or its req_fail, from
+    // the first cycle on offer, and is killed offset cycles later.
+    if (withdraw && !withdraw_again && withdraw_record >= 0 &&
+        record_state[withdraw_record] == RecordOwned && !record_killed[withdraw_record]) begin
+      if (!withdraw_fail || (peer_if.req_valid && peer_if.req_fail)) withdraw_hold = 1'b1;
+      if (withdraw_hold && withdraw_kill_at < 0 && peer_if.req_valid)
+        withdraw_kill_at = cycle + withdraw_offset;
+    end
+    if (withdraw && cycle == withdraw_kill_at) begin
+      kill_now = 1'b1;
+      kill_record = withdraw_record;
+    end
+
     // random kills of requests, of rebuilt words, and of tags that hold nothing
     if (!kill_now && rng.chance(p_kill)) begin
       int r = rng.range(0, Records - 1);
@@ -1189,7 +1221,7 @@ module tb_rbd;
     drive_registers();
 
     // readies and lookups
-    peer_if.req_ready = rng.chance(p_req_ready);
+    peer_if.req_ready = rng.chance(p_req_ready) && !withdraw_hold;
     if (directed && directed_fail && peer_if.req_valid && peer_if.req_fail) begin
       if (planned_fail < 0 && held.size() != 0) begin
         planned_fail = cycle + 4;
@@ -1259,7 +1291,7 @@ module tb_rbd;
     int count;
     for (int i = 0; i < Records; i++) if (record_state[i] == RecordIdle) r = i;
     for (int t = 0; t < TagCount - 1; t++) begin
-      int pick = rng.range(0, TagCount - 2);
+      int pick = withdraw ? withdraw_tag : rng.range(0, TagCount - 2);
       if (tag_record[pick] < 0 && !kill_if.busy[pick]) begin
         tag = pick;
         break;
@@ -1297,11 +1329,17 @@ module tb_rbd;
       record_aim[r] = AimGood;
       stripe = 2;
     end
+    if (withdraw) begin
+      record_aim[r] = AimGood;
+      stripe = 1;
+      withdraw_record = r;
+    end
     record_stripe[r] = stripe;
     count = desc_count[stripe];
     count = count < 1 ? 1 : count > 32 ? 32 : count;
     mask = mask_of(page_bits);
     target = record_aim[r] == AimLostTwo ? rng.range(0, 1) : rng.range(0, count - 1);
+    if (withdraw && withdraw_again) target = withdraw_member;
     record_die[r] = desc_die[stripe][target];
     record_page_addr[r] = (desc_block[stripe][target] & ~mask & 32'hFFFFFF) |
         int'(rng.next() & 64'hFFFFFF) & mask;
@@ -1497,6 +1535,95 @@ module tb_rbd;
     turn = 1'b0;
   endtask
 
+  // A peer request, or the req_fail of a failed slot, is held on offer while
+  // its owner is killed. The tag then asks again with the same generation, as
+  // after a wrap, with its first peer as the lost member, so the held read is
+  // one that the new owner never makes. The new owner must run to its rebuilt
+  // word.
+  task automatic withdraw_case(bit failed, int offset);
+    int waited = 0;
+    int r;
+    int gen;
+    int first;
+    int held_member;
+    int successes = n_success[0] + n_success[1] + n_success[2] + n_success[3];
+    string kind = failed ? "req_fail" : "peer request";
+    phase = $sformatf("%s held at a kill %0d cycles after it came", kind, offset);
+    withdraw_fail = failed;
+    withdraw_offset = offset;
+    withdraw_again = 1'b0;
+    withdraw_hold = 1'b0;
+    withdraw_record = -1;
+    withdraw_kill_at = -1;
+    do
+      withdraw_tag = rng.range(0, TagCount - 2);
+    while (tag_record[withdraw_tag] >= 0 || kill_if.busy[withdraw_tag]);
+    directed_request = 1'b1;
+
+    // first rebuild up to the kill
+    do begin
+      @(negedge clk);
+      if (++waited > 100 * Beats + 1000) fail("no request held on offer at a kill");
+    end while (withdraw_kill_at < 0 || cycle < withdraw_kill_at);
+    r   = withdraw_record;
+    gen = record_gen[r];
+    if (!kill_if.valid || int'(kill_if.tag) != withdraw_tag || int'(kill_if.gen) != gen)
+      fail("kill of the first rebuild not driven");
+    if (!peer_if.req_valid || peer_if.req_ready || peer_if.req_fail != failed ||
+        int'(peer_if.req_tag) != withdraw_tag || int'(peer_if.req_gen) != gen)
+      fail("held request of the first rebuild not on offer at its kill");
+    held_member = int'(peer_if.req_member);
+    withdraw_member = 0;
+    while (member_lost[r][withdraw_member]) withdraw_member++;
+
+    // withdrawn in the next cycle, and busy falls
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (peer_if.req_valid) fail("peer request on offer after the kill of its owner");
+      if (++waited > ReleaseBound) fail("tag busy too long after its kill");
+    end while (kill_if.busy[withdraw_tag]);
+
+    // same tag and generation, and nothing on offer before its own first read
+    withdraw_again = 1'b1;
+    tag_gen[withdraw_tag] = (gen + 15) % 16;
+    directed_request = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 1000) fail("repeated request issued no peer read");
+    end while (!peer_if.req_valid);
+    r = tag_record[withdraw_tag];
+    if (r < 0 || record_state[r] != RecordOwned || record_gen[r] != gen)
+      fail("peer request before the repeated request took a slot");
+    if (!failed && !member_lost[r][held_member]) fail("held read is also a read of the repeat");
+    first = 0;
+    while (member_lost[r][first]) first++;
+    if (peer_if.req_fail || int'(peer_if.req_tag) != withdraw_tag ||
+        int'(peer_if.req_gen) != gen || int'(peer_if.req_member) != first ||
+        peer_if.req_attempt != '0 || int'(peer_if.req_die) != member_die[r][first] ||
+        int'(peer_if.req_page_addr) != member_page_addr[r][first])
+      fail($sformatf(
+           "first request of the repeat is %0s member %0d attempt %0d, model member %0d",
+           peer_if.req_fail ? "a req_fail for" : "a read of",
+           peer_if.req_member,
+           peer_if.req_attempt,
+           first
+           ));
+    withdraw_hold = 1'b0;
+
+    waited = 0;
+    while (active_records() != 0 || transfers.size() != 0 || transfer_active) begin
+      @(negedge clk);
+      if (++waited > 100 * Beats + 1000) fail("repeated request did not finish");
+    end
+    if (n_success[0] + n_success[1] + n_success[2] + n_success[3] != successes + 1)
+      fail("repeated request ended without its rebuilt word");
+    if (failed) n_withdrawn_fails++;
+    else n_withdrawn_reads++;
+    repeat (4) @(negedge clk);
+  endtask
+
   task automatic run_phase(string name, int requests_needed);
     int start = start_seen;
     phase = name;
@@ -1607,6 +1734,15 @@ module tb_rbd;
     directed = 1'b0;
     turn_case();
 
+    // peer requests and failures held on offer at a kill of their owner
+    quiet = 1'b1;
+    withdraw = 1'b1;
+    for (int offset = 0; offset <= 3; offset++) begin
+      withdraw_case(1'b0, offset);
+      withdraw_case(1'b1, offset);
+    end
+    withdraw = 1'b0;
+
     phase = "coverage";
     if (mismatch_seen < mismatch_due || mismatch_seen > mismatch_due + mismatch_optional)
       fail($sformatf(
@@ -1650,6 +1786,8 @@ module tb_rbd;
     need("failures with a transfer under way", n_fail_while_filling, 1);
     need("failures held by a transfer from the release cycle back", n_release_fail_held, 8);
     need("kills held by a transfer started before them", n_release_kill_held, 12);
+    need("peer reads withdrawn at a kill", n_withdrawn_reads, 4);
+    need("failures withdrawn at a kill", n_withdrawn_fails, 4);
     $display("rbd_unit Z=%0d: %0d/%0d/%0d/%0d rebuilt (2, 3, 32, other members), %0d mismatches,",
              Z, n_success[0], n_success[1], n_success[2], n_success[3], mismatch_seen);
     $display("  %0d erased, %0d out of retries, %0d kills in transfers, %0d in streams, %0d resets",
