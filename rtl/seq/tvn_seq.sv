@@ -40,7 +40,6 @@ module tvn_seq
   localparam int unsigned SoftReleaseDelay = 8;
 
   context_t contexts[TagCount];
-  tag_t lookup_tag;
   page_offsets_t lookup_page;
   logic offsets_valid;
   logic offsets_retry;
@@ -50,6 +49,7 @@ module tvn_seq
   record_t next_record;
   logic offsets_write_valid;
   tag_t offsets_write_tag;
+  logic [PageTypeWidth-1:0] sweep_page_type;
   page_offsets_t sweep_centre;
   logic record_claimed;
   logic record_hold;
@@ -107,6 +107,8 @@ module tvn_seq
   issue_plan_t plan;
   logic plan_start;
   logic [BudgetWidth-1:0] plan_budget;
+  logic [DieWidth-1:0] plan_die;
+  logic [PageTypeWidth-1:0] plan_page_type;
   logic answer_valid;
   tag_t answer_tag;
   logic soft_want_valid;
@@ -120,9 +122,8 @@ module tvn_seq
 
   tag_t form_tag;
   logic [ApbDataWidth-1:0] form_word;
-  logic lookup_peer;
-  logic [DieWidth-1:0] lookup_peer_die;
-  logic [EntryIndexWidth-1:0] lookup_peer_entry;
+  logic [PageTypeWidth-1:0] lookup_page_type;
+  logic [EntryIndexWidth-1:0] lookup_entry;
   logic [TagCount-1:0] issue_busy;
   logic [TagCount-1:0] soft_busy;
   logic [TagCount-1:0] sweep_busy;
@@ -192,12 +193,6 @@ module tvn_seq
   assign events_in_flight = QueueCountWidth'(stage1_valid) + QueueCountWidth'(stage2_valid);
   assign queue_room = job_count + events_in_flight < QueueCountWidth'(JobDepth) &&
       outcome_count + events_in_flight < QueueCountWidth'(OutcomeDepth);
-
-  // A tier 0 or tier 1 read claims the record write port for its offsets only in the cycle
-  // it is granted. A read on offer without a free read ID must not hold a start back.
-  assign record_claimed = read_alloc.valid && read_alloc.ready &&
-      read_alloc.kind == ReadKindHard &&
-      (read_alloc.tier == TierHard || read_alloc.tier == TierRetry);
 
   // one pending peer read a slot, counting those in stage 1 and 2
   always_comb begin
@@ -387,12 +382,14 @@ module tvn_seq
       plan <= plan_entry;
       plan_start <= stage2_event.kind == EventStart;
       plan_budget <= BudgetWidth'(stage2_event.req.retry_budget) + 1'b1;
+      plan_die <= stage2_event.req.die;
+      plan_page_type <= stage2_event.req.page_type;
       answer_tag <= stage2_event.tag;
       want_tag <= stage2_event.tag;
       discard_request_tag <= stage2_event.tag;
       discard_request_gen <= stage2_event.gen;
-      history.write_die <= stage2_context.die;
-      history.write_page_type <= stage2_context.page_type;
+      history.write_die <= stage2_record.die;
+      history.write_page_type <= stage2_record.page_type;
       history.write_offsets <= history_offsets;
       peer.outcome_tag <= stage2_event.tag;
       peer.outcome_gen <= stage2_event.gen;
@@ -426,16 +423,13 @@ module tvn_seq
       .rst_n(rst_n),
       .retry_table(retry_table),
       .lookup_read(issue_record_read),
-      .lookup_index(RetryIndexWidth'({
-        contexts[lookup_tag].page_type, lookup_peer ? lookup_peer_entry : contexts[lookup_tag].entry
-      })),
+      .lookup_index(RetryIndexWidth'({lookup_page_type, lookup_entry})),
       .lookup_word(form_word)
   );
 
   // history lookup for tier 0 reads and the first read of a peer
-  assign history.lookup_die = lookup_peer ? lookup_peer_die : contexts[lookup_tag].die;
   assign lookup_page = EnableTracker ? gather_offsets(
-      contexts[form_tag].page_type, history.lookup_offsets
+      issue_record.page_type, history.lookup_offsets
   ) : '0;
 
   // record file
@@ -460,8 +454,11 @@ module tvn_seq
       .issue_tag(issue_record_tag),
       .issue_record(issue_record),
       .sweep_tag(sweep.reserve_valid ? sweep.reserve_tag : sweep_pick_tag),
+      .sweep_page_type(sweep_page_type),
       .sweep_centre(sweep_centre),
       .rebuild_tag(rbd_reserve.valid ? rbd_reserve.tag : rebuild_pick_tag),
+      .rebuild_die(rbd_reserve.die),
+      .rebuild_page_type(rbd_reserve.page_type),
       .rebuild_page_addr(rbd_reserve.page_addr),
       .rebuild_stripe_index(rbd_reserve.stripe_index)
   );
@@ -477,6 +474,8 @@ module tvn_seq
       .plan(plan),
       .plan_start(plan_start),
       .plan_budget(plan_budget),
+      .plan_die(plan_die),
+      .plan_page_type(plan_page_type),
       .answer_valid(answer_valid),
       .answer_tag(answer_tag),
       .peer_load(peer_load),
@@ -500,15 +499,15 @@ module tvn_seq
       .soft3_step(config_bus.cfg.soft3_step),
       .record_hold(record_hold),
       .read_alloc(read_alloc),
-      .lookup_tag(lookup_tag),
-      .lookup_peer(lookup_peer),
-      .lookup_peer_die(lookup_peer_die),
-      .lookup_peer_entry(lookup_peer_entry),
+      .record_claimed(record_claimed),
+      .lookup_die(history.lookup_die),
+      .lookup_page_type(lookup_page_type),
+      .lookup_entry(lookup_entry),
       .lookup_page(lookup_page),
       .record_read(issue_record_read),
       .record_tag(issue_record_tag),
       .form_tag(form_tag),
-      .form_context(contexts[form_tag]),
+      .form_valley_valid(contexts[form_tag].valley_valid),
       .form_record(issue_record),
       .form_word(form_word),
       .offsets_valid(offsets_valid),
@@ -597,12 +596,14 @@ module tvn_seq
         .busy(sweep_busy)
     );
 
-    assign sweep.reserve_page_type = contexts[sweep.reserve_tag].page_type;
+    assign sweep.reserve_page_type = sweep_page_type;
     assign sweep.reserve_centre = sweep_centre;
   end else begin : g_no_sweep
     // verilator lint_off UNUSEDSIGNAL
     logic unused_sweep;
-    assign unused_sweep = ^{sweep_pick_tag, sweep_grant_ready, sweep_centre, sweep_release};
+    assign unused_sweep = ^{
+      sweep_pick_tag, sweep_grant_ready, sweep_page_type, sweep_centre, sweep_release
+    };
     // verilator lint_on UNUSEDSIGNAL
     assign sweep_pick_tag = '0;
     assign sweep.reserve_valid = 1'b0;
@@ -657,9 +658,6 @@ module tvn_seq
       .release_gen(rebuild_release_gen),
       .busy(rebuild_busy)
   );
-
-  assign rbd_reserve.die = contexts[rbd_reserve.tag].die;
-  assign rbd_reserve.page_type = contexts[rbd_reserve.tag].page_type;
 
   // jobs toward the scheduler
   tvn_seq_job_queue #(

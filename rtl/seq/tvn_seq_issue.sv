@@ -12,6 +12,8 @@ module tvn_seq_issue
     input issue_plan_t plan,
     input logic plan_start,
     input logic [BudgetWidth-1:0] plan_budget,
+    input logic [DieWidth-1:0] plan_die,
+    input logic [PageTypeWidth-1:0] plan_page_type,
 
     input logic answer_valid,
     input tag_t answer_tag,
@@ -43,20 +45,20 @@ module tvn_seq_issue
 
     input logic record_hold,
     tvn_read_alloc_if.seq read_alloc,
+    output logic record_claimed,
 
-    output tag_t lookup_tag,
-    output logic lookup_peer,
-    output logic [DieWidth-1:0] lookup_peer_die,
-    output logic [EntryIndexWidth-1:0] lookup_peer_entry,
+    output logic [DieWidth-1:0] lookup_die,
+    output logic [PageTypeWidth-1:0] lookup_page_type,
+    output logic [EntryIndexWidth-1:0] lookup_entry,
     input page_offsets_t lookup_page,
 
     output logic record_read,
     output tag_t record_tag,
 
     output tag_t form_tag,
+    input logic form_valley_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // the command takes the die, page type and valley bit of the context, and no wordline group
-    input context_t form_context,
+    // the command takes no stripe fields, wordline group or retry offsets of the record
     input record_t form_record,
     // verilator lint_on UNUSEDSIGNAL
     input logic [ApbDataWidth-1:0] form_word,
@@ -88,7 +90,8 @@ module tvn_seq_issue
     read_id_t read_id;
   } queued_command_t;
 
-  issue_plan_t plans[TagCount];
+  gen_t plan_gens[TagCount];
+  read_kind_e plan_kinds[TagCount];
   logic [TierReadsWidth-1:0] remaining[TagCount];
   logic [InFlightWidth-1:0] in_flight[TagCount];
   logic [SweepStepWidth-1:0] steps[TagCount];
@@ -108,22 +111,22 @@ module tvn_seq_issue
   logic [RebuildSlotCount-1:0] next_peer_pending;
   peer_read_t next_peer_reads[RebuildSlotCount];
   logic [TagCount-1:0] peer_wanted;
-  logic [TagCount-1:0] peer_owned;
   logic [RebuildSlotCount-1:0] pick_peer_slots;
   logic pick_peer;
   rebuild_slot_t pick_slot;
 
   logic [TagWidth-1:0] pointer;
   tag_t pick_tag;
-  // verilator lint_off UNUSEDSIGNAL
-  // the read count of a plan stays in the tag state
-  issue_plan_t pick_plan;
-  // verilator lint_on UNUSEDSIGNAL
+  read_kind_e pick_kind;
   logic [SweepStepWidth-1:0] pick_step;
+  logic [PageLevelWidth-1:0] pick_level;
+  logic [SweepStepWidth-1:0] pick_next_step;
+  logic [PageLevelWidth-1:0] pick_next_level;
   logic select;
-  logic signed [IndexWidth-1:0] pick_index;
-  logic [StepSizeWidth-1:0] pick_size;
-  delta_t pick_delta;
+  plan_word_t plan_word;
+  plan_word_t plan_mask;
+  logic [BudgetWidth-1:0] alloc_budget;
+  logic budget_spend;
 
   logic alloc_valid;
   tag_t alloc_tag;
@@ -131,6 +134,17 @@ module tvn_seq_issue
   read_kind_e alloc_kind;
   tier_e alloc_tier;
   read_aux_t alloc_aux;
+  plan_word_t alloc_word;
+  logic alloc_writer;
+  logic [SweepStepWidth-1:0] alloc_step;
+  logic [PageLevelWidth-1:0] alloc_sweep_level;
+  read_aux_t alloc_peer_aux;
+  logic signed [IndexWidth-1:0] alloc_sweep_index;
+  logic [StepSizeWidth-1:0] alloc_sweep_size;
+  logic [StepSizeWidth-1:0] alloc_soft2_size;
+  logic [StepSizeWidth-1:0] alloc_soft3_size;
+  logic signed [IndexWidth-1:0] alloc_index;
+  logic [StepSizeWidth-1:0] alloc_size;
   delta_t alloc_delta;
   logic alloc_peer;
   logic [DieWidth-1:0] alloc_die;
@@ -163,11 +177,7 @@ module tvn_seq_issue
   // full. A kill or a failed rebuild of the owner drops the read.
   always_comb begin
     peer_wanted = '0;
-    peer_owned  = '0;
     for (int unsigned slot = 0; slot < RebuildSlotCount; slot++) begin
-      if (peer_pending[slot]) begin
-        peer_owned[peer_reads[slot].tag] = 1'b1;
-      end
       next_peer_pending[slot] = peer_pending[slot];
       next_peer_reads[slot]   = peer_reads[slot];
       if (select && pick_peer_slots[slot]) begin
@@ -199,6 +209,16 @@ module tvn_seq_issue
     peer_reads <= next_peer_reads;
   end
 
+  // step and sweep level after the pick
+  always_comb begin
+    pick_next_step  = pick_step + 1'b1;
+    pick_next_level = pick_level;
+    if (pick_kind == ReadKindSweep && pick_step == sweep_steps - 1'b1) begin
+      pick_next_step  = '0;
+      pick_next_level = pick_level + 1'b1;
+    end
+  end
+
   // tag state
   // A failed tier stops its tag in the cycle the ladder decides, so that no read of it is
   // granted after the decision has spent the budget. The plan that follows a cycle later
@@ -212,17 +232,13 @@ module tvn_seq_issue
       next_steps[tag] = steps[tag];
       next_sweep_levels[tag] = sweep_levels[tag];
 
-      if (picked && !peer_owned[tag]) begin
+      if (picked && !pick_peer) begin
         next_remaining[tag] = remaining[tag] - 1'b1;
       end
       if (picked) begin
         next_in_flight[tag] = next_in_flight[tag] + 1'b1;
-        if (plans[tag].kind == ReadKindSweep && steps[tag] == sweep_steps - 1'b1) begin
-          next_steps[tag] = '0;
-          next_sweep_levels[tag] = sweep_levels[tag] + 1'b1;
-        end else begin
-          next_steps[tag] = steps[tag] + 1'b1;
-        end
+        next_steps[tag] = pick_next_step;
+        next_sweep_levels[tag] = pick_next_level;
       end
       if (answer_valid && answer_tag == TagWidth'(tag) && in_flight[tag] != '0) begin
         next_in_flight[tag] = next_in_flight[tag] - 1'b1;
@@ -262,32 +278,68 @@ module tvn_seq_issue
     sweep_levels <= next_sweep_levels;
     for (int unsigned tag = 0; tag < TagCount; tag++) begin
       if (plan_valid && plan_tag == TagWidth'(tag)) begin
-        plans[tag] <= plan;
+        plan_gens[tag] <= plan.gen;
+        plan_kinds[tag] <= plan.kind;
         record_writer[tag] <= plan.kind == ReadKindHard &&
             (plan.tier == TierHard || plan.tier == TierRetry);
       end
       if (plan_valid && plan_start && plan_tag == TagWidth'(tag)) begin
         budgets[tag] <= plan_budget;
-      end else if (alloc_grant && !alloc_peer && alloc_tag == TagWidth'(tag) &&
-                   budgets[tag] != '0) begin
-        budgets[tag] <= budgets[tag] - 1'b1;
+      end else if (budget_spend && alloc_tag == TagWidth'(tag)) begin
+        budgets[tag] <= alloc_budget - 1'b1;
       end
     end
   end
 
   // reads left to the request, with a grant of this cycle already taken off
   // Peer reads are not paid from the budget.
-  assign budget_left = budgets[budget_tag] - BudgetWidth'(
-      alloc_grant && !alloc_peer && alloc_tag == budget_tag && budgets[budget_tag] != '0);
+  assign alloc_budget = budgets[alloc_tag];
+  assign budget_spend = alloc_grant && !alloc_peer && alloc_budget != '0;
+  assign budget_left = budgets[budget_tag] - BudgetWidth'(budget_spend && alloc_tag == budget_tag);
+
+  // plan file
+  // The fields below are read only for the picked tag, a cycle before the read is offered.
+  // A start writes the die and page type of the request with its first plan, and every later
+  // plan leaves them.
+  assign plan_word.die = plan_die;
+  assign plan_word.page_type = plan_page_type;
+  assign plan_word.tier = plan.tier;
+  assign plan_word.unit = plan.unit;
+  assign plan_word.level = plan.level;
+  assign plan_word.entry = plan.entry;
+
+  always_comb begin
+    plan_mask = '1;
+    if (!plan_start) begin
+      plan_mask.die = '0;
+      plan_mask.page_type = '0;
+    end
+  end
+
+  tvn_ram_1r1w #(
+      .Width($bits(plan_word_t)),
+      .Depth(TagCount),
+      .ForceMacro(1'b1)
+  ) u_plan_file (
+      .clk(clk),
+      .read_en(select),
+      .read_addr(pick_tag),
+      .read_data(alloc_word),
+      .write_en(plan_valid),
+      .write_addr(plan_tag),
+      .write_data(plan_word),
+      .write_mask(plan_mask)
+  );
 
   // pick
   // A tier 0 or tier 1 read is not picked while a start or sweep result is held for the record
   // port. A read already on offer stays there, because a read-ID request is withdrawn only by
   // its kill or the stop of its tier.
-  assign pickable = wanted & ~({TagCount{record_hold}} & record_writer);
-  assign pick_tag = round_robin_pick(pickable, pointer);
-  assign pick_plan = plans[pick_tag];
-  assign pick_step = steps[pick_tag];
+  assign pickable   = wanted & ~({TagCount{record_hold}} & record_writer);
+  assign pick_tag   = round_robin_pick(pickable, pointer);
+  assign pick_kind  = plan_kinds[pick_tag];
+  assign pick_step  = steps[pick_tag];
+  assign pick_level = sweep_levels[pick_tag];
 
   // A tag in the rebuild tier reads only through its slot, which no other tag holds.
   always_comb begin
@@ -308,21 +360,23 @@ module tvn_seq_issue
   assign select = rst_n && pickable != '0 && (!alloc_valid || alloc_grant) &&
       fcmd_reserved < QueueCountWidth'(FcmdDepth);
 
-  // offset step of the picked read from the centre, in DAC steps
+  // offset step of the read on offer from the centre, in DAC steps
+  // The tier comes from the plan file a cycle after the pick, so the step sizes and the sweep
+  // index are taken at the pick to keep the settings of that cycle.
   always_comb begin
-    pick_index = '0;
-    pick_size  = '0;
-    if (pick_plan.kind == ReadKindSweep) begin
-      pick_index = IndexWidth'(pick_step) - IndexWidth'(sweep_steps >> 1);
-      pick_size  = sweep_step;
-    end else if (pick_plan.kind == ReadKindSoft && pick_plan.tier == TierSoft2) begin
-      pick_index = IndexWidth'(pick_step) - IndexWidth'(1);
-      pick_size  = soft2_step;
-    end else if (pick_plan.kind == ReadKindSoft) begin
-      pick_index = IndexWidth'(pick_step) - IndexWidth'(3);
-      pick_size  = soft3_step;
+    alloc_index = '0;
+    alloc_size  = '0;
+    if (alloc_kind == ReadKindSweep) begin
+      alloc_index = alloc_sweep_index;
+      alloc_size  = alloc_sweep_size;
+    end else if (alloc_kind == ReadKindSoft && alloc_word.tier == TierSoft2) begin
+      alloc_index = IndexWidth'(alloc_step) - IndexWidth'(1);
+      alloc_size  = alloc_soft2_size;
+    end else if (alloc_kind == ReadKindSoft) begin
+      alloc_index = IndexWidth'(alloc_step) - IndexWidth'(3);
+      alloc_size  = alloc_soft3_size;
     end
-    pick_delta = DeltaWidth'(pick_index) * $signed({1'b0, pick_size});
+    alloc_delta = DeltaWidth'(alloc_index) * $signed({1'b0, alloc_size});
   end
 
   // read-ID request
@@ -332,7 +386,7 @@ module tvn_seq_issue
       pointer <= '0;
     end else begin
       if (select) begin
-        alloc_valid <= !(kill_valid && kill_tag == pick_tag && kill_gen == pick_plan.gen) &&
+        alloc_valid <= !(kill_valid && kill_tag == pick_tag && kill_gen == plan_gens[pick_tag]) &&
             !(stop_valid && stop_tag == pick_tag);
         pointer <= pick_tag + 1'b1;
       end else if (alloc_grant || alloc_killed || alloc_stopped) begin
@@ -344,24 +398,38 @@ module tvn_seq_issue
   always_ff @(posedge clk) begin
     if (select) begin
       alloc_tag <= pick_tag;
-      alloc_gen <= pick_plan.gen;
-      alloc_kind <= pick_plan.kind;
-      alloc_tier <= pick_plan.tier;
-      alloc_aux.unit <= pick_plan.unit;
-      alloc_aux.level <= pick_plan.kind == ReadKindSweep ? sweep_levels[pick_tag] : pick_plan.level;
-      alloc_aux.step <= pick_step;
-      alloc_delta <= pick_delta;
+      alloc_gen <= plan_gens[pick_tag];
+      alloc_kind <= pick_peer ? ReadKindHard : pick_kind;
+      alloc_writer <= record_writer[pick_tag] && !pick_peer;
+      alloc_step <= pick_step;
+      alloc_sweep_level <= pick_level;
+      alloc_sweep_index <= IndexWidth'(pick_step) - IndexWidth'(sweep_steps >> 1);
+      alloc_sweep_size <= sweep_step;
+      alloc_soft2_size <= soft2_step;
+      alloc_soft3_size <= soft3_step;
       alloc_peer <= pick_peer;
+      alloc_peer_aux <= peer_aux(pick_slot, peer_reads[pick_slot].member);
       alloc_die <= peer_reads[pick_slot].die;
       alloc_page_addr <= peer_reads[pick_slot].page_addr;
       alloc_attempt <= peer_reads[pick_slot].attempt;
-      if (pick_peer) begin
-        alloc_kind <= ReadKindHard;
-        alloc_tier <= TierRebuild;
-        alloc_aux  <= peer_aux(pick_slot, peer_reads[pick_slot].member);
-      end
     end
   end
+
+  // fields of the read on offer that the plan file holds
+  always_comb begin
+    alloc_tier = alloc_word.tier;
+    alloc_aux.unit = alloc_word.unit;
+    alloc_aux.level = alloc_kind == ReadKindSweep ? alloc_sweep_level : alloc_word.level;
+    alloc_aux.step = alloc_step;
+    if (alloc_peer) begin
+      alloc_tier = TierRebuild;
+      alloc_aux  = alloc_peer_aux;
+    end
+  end
+
+  // A tier 0 or tier 1 read claims the record write port for its offsets only in the cycle
+  // it is granted. A read on offer without a free read ID must not hold a start back.
+  assign record_claimed   = rst_n && alloc_grant && alloc_writer;
 
   assign read_alloc.valid = rst_n && alloc_valid;
   assign read_alloc.tag   = alloc_tag;
@@ -399,10 +467,9 @@ module tvn_seq_issue
   // The history is looked up for the read on offer, so its answer reaches the command
   // forming stage of a granted read, and every write before the grant is seen. A peer read
   // looks up its own die, and from its second attempt on takes retry entry a - 1.
-  assign lookup_tag = alloc_tag;
-  assign lookup_peer = alloc_peer;
-  assign lookup_peer_die = alloc_die;
-  assign lookup_peer_entry = EntryIndexWidth'(alloc_attempt - 1'b1);
+  assign lookup_die = alloc_peer ? alloc_die : alloc_word.die;
+  assign lookup_page_type = alloc_word.page_type;
+  assign lookup_entry = alloc_peer ? EntryIndexWidth'(alloc_attempt - 1'b1) : alloc_word.entry;
 
   // record of the granted read, for its forming stage
   assign record_read = alloc_grant;
@@ -413,7 +480,7 @@ module tvn_seq_issue
   // queued, so a new request cannot overwrite them meanwhile.
   always_comb begin
     page_offsets_t centre;
-    centre = form_context.valley_valid ? form_record.valley : form_record.centre;
+    centre = form_valley_valid ? form_record.valley : form_record.centre;
     form_page = form_record.centre;
     unique case (form_kind)
       ReadKindSweep: begin
@@ -439,10 +506,10 @@ module tvn_seq_issue
 
     // a peer read goes to the die and page address of its member
     form_command.page = form_page;
-    form_command.page_type = form_context.page_type;
+    form_command.page_type = form_record.page_type;
     form_command.cw_index = form_record.cw_index;
     form_command.page_addr = form_peer ? form_page_addr : form_record.page_addr;
-    form_command.die = form_peer ? form_die : form_context.die;
+    form_command.die = form_peer ? form_die : form_record.die;
     form_command.read_id = form_read_id;
   end
 

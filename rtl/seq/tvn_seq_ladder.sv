@@ -73,7 +73,7 @@ module tvn_seq_ladder
   always_comb begin
     entry_limit = '0;
     for (int unsigned type_index = 0; type_index < PageTypeCount; type_index++) begin
-      if (stage2_context.page_type == PageTypeWidth'(type_index)) begin
+      if (stage2_record.page_type == PageTypeWidth'(type_index)) begin
         entry_limit = cfg.retry_entries[type_index];
       end
     end
@@ -89,7 +89,7 @@ module tvn_seq_ladder
   assign sweep_steps = cfg.sweep_steps < SweepStepWidth'(SweepStepsMin) ?
       SweepStepWidth'(SweepStepsMin) : cfg.sweep_steps;
   assign sweep_reads = TierReadsWidth'(page_level_count(
-      stage2_context.page_type
+      stage2_record.page_type
   )) * TierReadsWidth'(sweep_steps);
 
   always_comb begin
@@ -163,14 +163,14 @@ module tvn_seq_ladder
             context_write = 1'b1;
             next_context.state = CtxRead;
             next_context.gen = stage2_event.req.gen;
-            next_context.die = stage2_event.req.die;
-            next_context.page_type = stage2_event.req.page_type;
             next_context.tier = TierHard;
             next_context.entry = '0;
             next_context.answered = '0;
             next_context.unit = '0;
             next_context.valley_valid = 1'b0;
             record_write = 1'b1;
+            next_record.die = stage2_event.req.die;
+            next_record.page_type = stage2_event.req.page_type;
             next_record.stripe_enable = stage2_event.req.stripe_enable;
             next_record.stripe_index = stage2_event.req.stripe_index;
             next_record.page_addr = stage2_event.req.page_addr;
@@ -393,10 +393,10 @@ module tvn_seq_ladder
 
     // jobs carry the request fields
     if (job_entry.op != JobRelease) begin
-      job_entry.page_type = stage2_context.page_type;
+      job_entry.page_type = stage2_record.page_type;
       job_entry.wl_group = stage2_record.wl_group;
       job_entry.seed =
-          scrambler_seed(stage2_context.die, stage2_record.page_addr, stage2_record.cw_index);
+          scrambler_seed(stage2_record.die, stage2_record.page_addr, stage2_record.cw_index);
       job_entry.iter_limit = hard_iter_limit;
       job_entry.depth = DepthHard;
       if (peer_job) begin
@@ -463,6 +463,8 @@ module tvn_seq_ladder
         outcome_entry.tier = TierFail;
       end
     end
+
+    plan_entry.entry = next_context.entry;
   end
 
   // offsets of the read that delivered the data

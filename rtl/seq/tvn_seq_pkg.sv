@@ -61,8 +61,6 @@ package tvn_seq_pkg;
   typedef struct packed {
     context_state_e state;
     gen_t gen;
-    logic [DieWidth-1:0] die;
-    logic [PageTypeWidth-1:0] page_type;
     tier_e tier;
     logic [EntryIndexWidth-1:0] entry;
     logic [TierReadsWidth-1:0] answered;
@@ -71,9 +69,11 @@ package tvn_seq_pkg;
   } context_t;
 
   // request fields and offsets of one tag, in the record file
-  // The stripe fields sit beside the page address in the top word, which is the only word the
-  // rebuild copy keeps.
+  // The die, page type and stripe fields sit beside the page address in the top word, which is
+  // the only word the rebuild copy keeps. The record fills three 46-bit words exactly.
   typedef struct packed {
+    logic [DieWidth-1:0] die;
+    logic [PageTypeWidth-1:0] page_type;
     logic stripe_enable;
     stripe_t stripe_index;
     logic [PageAddrWidth-1:0] page_addr;
@@ -83,9 +83,6 @@ package tvn_seq_pkg;
     page_offsets_t retry;
     page_offsets_t valley;
   } record_t;
-
-  // three 46-bit register-file words a tag, the record padded to fill them
-  localparam int unsigned RecordWordWidth = 138;
 
   typedef enum logic [3:0] {
     EventStart = 4'd0,
@@ -143,8 +140,20 @@ package tvn_seq_pkg;
     tier_e tier;
     logic [SoftBufWidth-1:0] unit;
     logic [PageLevelWidth-1:0] level;
+    logic [EntryIndexWidth-1:0] entry;
     logic [TierReadsWidth-1:0] count;
   } issue_plan_t;
+
+  // plan fields read only for the picked tag, in the plan file with the die and page type of
+  // the request
+  typedef struct packed {
+    logic [DieWidth-1:0] die;
+    logic [PageTypeWidth-1:0] page_type;
+    tier_e tier;
+    logic [SoftBufWidth-1:0] unit;
+    logic [PageLevelWidth-1:0] level;
+    logic [EntryIndexWidth-1:0] entry;
+  } plan_word_t;
 
   function automatic logic [2:0] page_level_count(input logic [PageTypeWidth-1:0] page_type);
     logic [2:0] count = '0;

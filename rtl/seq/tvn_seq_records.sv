@@ -27,9 +27,12 @@ module tvn_seq_records
     output record_t issue_record,
 
     input tag_t sweep_tag,
+    output logic [PageTypeWidth-1:0] sweep_page_type,
     output page_offsets_t sweep_centre,
 
     input tag_t rebuild_tag,
+    output logic [DieWidth-1:0] rebuild_die,
+    output logic [PageTypeWidth-1:0] rebuild_page_type,
     output logic [PageAddrWidth-1:0] rebuild_page_addr,
     output stripe_t rebuild_stripe_index
 );
@@ -91,27 +94,18 @@ module tvn_seq_records
 
   for (genvar reader = 0; reader < Readers; reader++) begin : g_copy
     if (reader != ReaderSweep || EnableTracker) begin : g_ram
-      logic [RecordWordWidth-1:0] read_word;
-
       tvn_ram_1r1w #(
-          .Width(RecordWordWidth),
+          .Width($bits(record_t)),
           .Depth(TagCount)
       ) u_ram (
           .clk(clk),
           .read_en(read_en[reader]),
           .read_addr(read_tag[reader]),
-          .read_data(read_word),
+          .read_data(read_record[reader]),
           .write_en(write_valid),
           .write_addr(write_tag),
-          .write_data(RecordWordWidth'(write_record))
+          .write_data(write_record)
       );
-
-      assign read_record[reader] = read_word[$bits(record_t)-1:0];
-
-      // verilator lint_off UNUSEDSIGNAL
-      logic unused_padding;
-      assign unused_padding = ^read_word[RecordWordWidth-1:$bits(record_t)];
-      // verilator lint_on UNUSEDSIGNAL
     end else begin : g_none
       // verilator lint_off UNUSEDSIGNAL
       logic unused_read;
@@ -123,13 +117,16 @@ module tvn_seq_records
 
   assign stage2_record = read_record[ReaderStage2];
   assign issue_record = read_record[ReaderIssue];
+  assign sweep_page_type = read_record[ReaderSweep].page_type;
   assign sweep_centre = read_record[ReaderSweep].centre;
+  assign rebuild_die = read_record[ReaderRebuild].die;
+  assign rebuild_page_type = read_record[ReaderRebuild].page_type;
   assign rebuild_page_addr = read_record[ReaderRebuild].page_addr;
   assign rebuild_stripe_index = read_record[ReaderRebuild].stripe_index;
 
   // verilator lint_off UNUSEDSIGNAL
-  // the sweep request takes the centre of the record only, the rebuild request the page
-  // address and stripe
+  // the sweep request takes the page type and centre of the record only, the rebuild request
+  // the top word
   record_t unused_sweep;
   record_t unused_rebuild;
   assign unused_sweep   = read_record[ReaderSweep];
