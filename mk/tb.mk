@@ -35,7 +35,7 @@ TB_BARE_TESTS := clean registers soft valley history soft_fault stats meet_regis
 
 # rebuild meetings
 TB_Z64_TESTS += rebuild_slots rebuild_kill rebuild_reset rebuild_grant rebuild_order \
-	random_rebuild start_wait_rebuild sweep_wait_rebuild
+	random_rebuild start_wait_rebuild sweep_wait_rebuild rebuild_fail_kill
 TB_Z512_TESTS += rebuild_latency
 
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
@@ -134,6 +134,7 @@ TB_SEED_random_rebuild := 135
 TB_SEED_start_wait_rebuild := 136
 TB_SEED_sweep_wait_rebuild := 137
 TB_SEED_rebuild_latency := 138
+TB_SEED_rebuild_fail_kill := 139
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

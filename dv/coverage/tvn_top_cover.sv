@@ -49,7 +49,46 @@ module tvn_top_cover
 
     input logic [HardBufCount-1:0] hard_buf_free,
     input logic [ OutBufCount-1:0] out_buf_free,
-    input logic                    hard_waiting
+    input logic                    hard_waiting,
+
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [ApbAddrWidth-1:0] paddr,
+    input logic                    pready,
+    input logic                    pslverr,
+
+    input logic reserve_valid,
+    input logic reserve_ready,
+    input tag_t reserve_tag,
+    input gen_t reserve_gen,
+
+    input logic peer_req_valid,
+    input logic peer_req_ready,
+    input logic peer_req_fail,
+    input tag_t peer_req_tag,
+    input gen_t peer_req_gen,
+    input logic peer_outcome_valid,
+    input tag_t peer_outcome_tag,
+    input gen_t peer_outcome_gen,
+    input logic peer_outcome_erased,
+
+    input logic accumulate_valid,
+    input tag_t accumulate_tag,
+    input gen_t accumulate_gen,
+    input logic accumulate_last,
+
+    input logic           rebuilt_header_valid,
+    input logic           rebuilt_header_ready,
+    input source_header_t rebuilt_header,
+    input logic           rebuilt_data_valid,
+    input logic           rebuilt_data_ready,
+    input logic           rebuilt_data_last,
+
+    input logic                        rbd_kill_valid,
+    input tag_t                        rbd_kill_tag,
+    input gen_t                        rbd_kill_gen,
+    input logic [RebuildSlotCount-1:0] slot_busy
 );
 
   localparam int unsigned BurstBeats = tvn_code_pkg::BaseCols * Z / StreamWidth;
@@ -236,5 +275,162 @@ module tvn_top_cover
   cover property (@(posedge clk) rst_n && out_tvalid && !out_tready);
   cpl_backpressure :
   cover property (@(posedge clk) rst_n && cpl_tvalid && !cpl_tready);
+
+  // rebuild progress per tag, closed by the completion
+  logic reserve_take;
+  logic descriptor_write;
+  logic [TagCount-1:0] in_rebuild;
+  gen_t rebuild_gen[TagCount];
+  logic [TagCount-1:0] peer_sent;
+  logic [TagCount-1:0] peer_erased;
+  logic [TagCount-1:0] peer_failed;
+  logic [TagCount-1:0] rebuild_failed;
+  logic [TagCount-1:0] mismatch_seen;
+  logic [TagCount-1:0] mismatch_now;
+  logic rebuild_fail_done;
+  logic req_owned;
+  logic outcome_owned;
+
+  assign reserve_take = reserve_valid && reserve_ready;
+  assign descriptor_write = psel && penable && pready && pwrite &&
+      (paddr[ApbAddrWidth-1:6] == 'h03 || paddr[ApbAddrWidth-1-:2] == 2'b10);
+  assign rebuild_fail_done = cpl_take && completion.status == StatusUncorrectable &&
+      completion.tier == TierFail && rebuild_failed[completion.tag];
+  assign req_owned = in_rebuild[peer_req_tag] && rebuild_gen[peer_req_tag] == peer_req_gen;
+  assign outcome_owned = in_rebuild[peer_outcome_tag] &&
+      rebuild_gen[peer_outcome_tag] == peer_outcome_gen;
+
+  // A mismatch event carries no slot, so it is counted for every rebuild still open. Two
+  // rebuilds that end within a few cycles of each other can then both be seen as mismatches.
+  assign mismatch_now = mismatch_seen | ({TagCount{events.stripe_mismatch}} & in_rebuild);
+
+  always_ff @(posedge clk) begin
+    if (reserve_take) rebuild_gen[reserve_tag] <= reserve_gen;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_rebuild     <= '0;
+      peer_sent      <= '0;
+      peer_erased    <= '0;
+      peer_failed    <= '0;
+      rebuild_failed <= '0;
+      mismatch_seen  <= '0;
+    end else begin
+      mismatch_seen <= mismatch_now;
+
+      if (reserve_take) begin
+        in_rebuild[reserve_tag]     <= 1'b1;
+        peer_sent[reserve_tag]      <= 1'b0;
+        peer_erased[reserve_tag]    <= 1'b0;
+        peer_failed[reserve_tag]    <= 1'b0;
+        rebuild_failed[reserve_tag] <= 1'b0;
+        mismatch_seen[reserve_tag]  <= 1'b0;
+      end
+
+      if (peer_req_valid && peer_req_ready && req_owned) begin
+        if (peer_req_fail) rebuild_failed[peer_req_tag] <= 1'b1;
+        else peer_sent[peer_req_tag] <= 1'b1;
+      end
+      if (peer_outcome_valid && outcome_owned) begin
+        if (peer_outcome_erased) peer_erased[peer_outcome_tag] <= 1'b1;
+        else peer_failed[peer_outcome_tag] <= 1'b1;
+      end
+
+      if (cpl_take) in_rebuild[completion.tag] <= 1'b0;
+    end
+  end
+
+  // rebuilt word on its way to the output unit
+  logic rebuilt_moving;
+  tag_t rebuilt_tag;
+  gen_t rebuilt_gen;
+  logic rebuilt_kill;
+  logic moving_kill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rebuilt_moving <= 1'b0;
+    end else if (rebuilt_header_valid && rebuilt_header_ready) begin
+      rebuilt_moving <= 1'b1;
+    end else if (rebuilt_data_valid && rebuilt_data_ready && rebuilt_data_last) begin
+      rebuilt_moving <= 1'b0;
+    end
+    if (rebuilt_header_valid && rebuilt_header_ready) begin
+      rebuilt_tag <= rebuilt_header.tag;
+      rebuilt_gen <= rebuilt_header.gen;
+    end
+  end
+
+  assign rebuilt_kill = rbd_kill_valid && rebuilt_header_valid &&
+      rebuilt_header.tag == rbd_kill_tag && rebuilt_header.gen == rbd_kill_gen;
+  assign moving_kill = rbd_kill_valid && rebuilt_moving && rebuilt_tag == rbd_kill_tag &&
+      rebuilt_gen == rbd_kill_gen;
+
+  // slot taken in the previous cycle
+  logic reserve_take_q;
+  tag_t reserve_tag_q;
+  gen_t reserve_gen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reserve_take_q <= 1'b0;
+    else reserve_take_q <= reserve_take;
+    reserve_tag_q <= reserve_tag;
+    reserve_gen_q <= reserve_gen;
+  end
+
+  // rebuild outcomes
+  rebuild_started :
+  cover property (@(posedge clk) reserve_take);
+  rebuild_ok :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusOk &&
+                  completion.tier == TierRebuild);
+  rebuild_fail_erased :
+  cover property (@(posedge clk) rebuild_fail_done && peer_erased[completion.tag]);
+  rebuild_fail_retries :
+  cover property (@(posedge clk) rebuild_fail_done && peer_failed[completion.tag] &&
+                  !peer_erased[completion.tag] && !mismatch_now[completion.tag]);
+  rebuild_fail_mismatch_entry :
+  cover property (@(posedge clk) rebuild_fail_done && mismatch_now[completion.tag] &&
+                  !peer_sent[completion.tag]);
+  rebuild_fail_mismatch_end :
+  cover property (@(posedge clk) rebuild_fail_done && mismatch_now[completion.tag] &&
+                  peer_sent[completion.tag]);
+
+  // kills inside the rebuild
+  cancel_in_rebuild :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusCancelled &&
+                  completion.tier == TierRebuild);
+  timeout_in_rebuild :
+  cover property (@(posedge clk) cpl_take && completion.status == StatusTimeout &&
+                  completion.tier == TierRebuild);
+  kill_in_transfer :
+  cover property (@(posedge clk) rbd_kill_valid && accumulate_valid &&
+                  accumulate_tag == rbd_kill_tag && accumulate_gen == rbd_kill_gen);
+  kill_at_slot_entry :
+  cover property (@(posedge clk) rbd_kill_valid && reserve_take_q &&
+                  reserve_tag_q == rbd_kill_tag && reserve_gen_q == rbd_kill_gen);
+  kill_with_fail_offered :
+  cover property (@(posedge clk) rbd_kill_valid && peer_req_valid && peer_req_fail &&
+                  peer_req_tag == rbd_kill_tag && peer_req_gen == rbd_kill_gen);
+  kill_rebuilt_offered :
+  cover property (@(posedge clk) rebuilt_kill);
+  kill_rebuilt_moving :
+  cover property (@(posedge clk) moving_kill);
+  kill_rebuilt_backpressure :
+  cover property (@(posedge clk) rebuilt_kill && !rebuilt_header_ready && !out_tready);
+
+  // rebuild slots and ports meeting
+  rebuild_slot_wait :
+  cover property (@(posedge clk) reserve_valid && !reserve_ready && slot_busy == '1);
+  peer_backpressure :
+  cover property (@(posedge clk) rst_n && peer_req_valid && !peer_req_ready);
+  commit_beside_transfer_end :
+  cover property (@(posedge clk) commit_req_valid && accumulate_valid && accumulate_last);
+  descriptor_write_refused :
+  cover property (@(posedge clk) descriptor_write && pslverr && slot_busy != '0);
+  page_bits_write_refused :
+  cover property (@(posedge clk) psel && penable && pready && pwrite && pslverr &&
+                  paddr == ApbAddrWidth'('h06C) && slot_busy != '0);
 
 endmodule

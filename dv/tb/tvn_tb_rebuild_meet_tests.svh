@@ -36,6 +36,18 @@ typedef struct {
   int beats;
 } rebuild_transfer_t;
 
+// where a kill met its request's slot
+typedef struct {
+  int tag;
+  int gen;
+  longint cycle;
+  longint after_take;
+  bit fail_offered;
+  bit header_offered;
+  bit header_waiting;
+  bit rebuilt_moving;
+} kill_place_t;
+
 // probe log
 bit rebuild_watch;
 bit grant_strict;
@@ -43,13 +55,17 @@ rebuild_event_t rebuild_takes[$];
 rebuild_event_t rebuild_releases[$];
 rebuild_event_t rebuild_kills[$];
 rebuild_event_t rebuild_fails[$];
+rebuild_event_t rebuilt_takes[$];
 rebuild_transfer_t rebuild_transfers[$];
+kill_place_t kill_places[$];
 rebuild_event_t slot_owner[RebuildSlots];
 bit slot_held[RebuildSlots];
 bit slot_busy_before[RebuildSlots];
 bit transfer_open;
 rebuild_transfer_t transfer_now;
 bit rebuilt_open;
+int rebuilt_waiting;
+int rebuilt_waiting_tag;
 int rebuilt_tag;
 int rebuilt_gen;
 bit commit_asked;
@@ -93,13 +109,29 @@ function automatic void slot_release(int slot, longint now);
   end
 endfunction
 
+`ifndef TVN_GLS
+// the slot state a kill meets, as the rebuild unit's ports show it
+function automatic void place_kill(rebuild_event_t kill, longint now);
+  kill_place_t place;
+  place = '{kill.tag, kill.gen, now, -1, 0, 0, 0, kill.rebuilt};
+  for (int i = rebuild_takes.size() - 1; i >= 0 && place.after_take < 0; i--)
+  if (rebuild_takes[i].tag == kill.tag && rebuild_takes[i].gen == kill.gen)
+    place.after_take = now - rebuild_takes[i].cycle;
+  place.fail_offered = dut.peer.req_valid && dut.peer.req_fail &&
+      int'(dut.peer.req_tag) == kill.tag && int'(dut.peer.req_gen) == kill.gen;
+  place.header_offered = dut.rebuilt.header_valid && int'(dut.rebuilt.header.tag) == kill.tag &&
+      int'(dut.rebuilt.header.gen) == kill.gen;
+  place.header_waiting = place.header_offered && rebuilt_waiting > 2 && !out_tready;
+  kill_places.push_back(place);
+endfunction
+
 // Sampled on the falling edge, so every value is the one the next rising edge takes, and
 // each event is logged with the number of that edge.
-`ifndef TVN_GLS
 always @(negedge clk)
   if (!rst_n) begin
     transfer_open = 0;
     rebuilt_open = 0;
+    rebuilt_waiting = 0;
     commit_asked = 0;
     grant_open = 0;
     for (int s = 0; s < RebuildSlots; s++) begin
@@ -161,7 +193,12 @@ always @(negedge clk)
       rebuilt_open = 1;
       rebuilt_tag = int'(dut.rebuilt.header.tag);
       rebuilt_gen = int'(dut.rebuilt.header.gen);
+      rebuilt_takes.push_back('{rebuilt_tag, rebuilt_gen, -1, now, 0, 1});
     end
+    if (dut.rebuilt.header_valid && !dut.rebuilt.header_ready) begin
+      rebuilt_waiting++;
+      rebuilt_waiting_tag = int'(dut.rebuilt.header.tag);
+    end else rebuilt_waiting = 0;
     if (dut.rebuilt.data_valid && dut.rebuilt.data_ready && dut.rebuilt.data_last)
       rebuilt_open = 0;
 
@@ -173,6 +210,7 @@ always @(negedge clk)
                rebuilt_open && rebuilt_tag == int'(dut.kill_rbd.tag) &&
                    rebuilt_gen == int'(dut.kill_rbd.gen)};
       rebuild_kills.push_back(mark);
+      place_kill(mark, now);
     end
     if (dut.peer.req_valid && dut.peer.req_ready && dut.peer.req_fail) begin
       mark = '{int'(dut.peer.req_tag), int'(dut.peer.req_gen), int'(dut.peer.req_slot), now,
@@ -560,6 +598,261 @@ task automatic meet_timeout_in_transfer(tvn_tb_stripe stripe, int lost, int tag,
   end
 endtask
 
+// kills swept across the places of a slot
+
+typedef enum int {
+  PlaceEntry,
+  PlaceFail,
+  PlaceRebuilt,
+  PlaceWaiting,
+  PlaceKinds
+} kill_place_e;
+
+typedef enum int {
+  AnchorTake,
+  AnchorFail,
+  AnchorRebuilt
+} kill_anchor_e;
+
+// A kill up to this many cycles after the slot take meets the slot still reading its
+// descriptor.
+localparam int EntryCycles = 3;
+
+// Sweep windows in cycles from the anchor, and the places each must meet. A cancel takes
+// four cycles from its send to the kill pulse at Z = 64.
+localparam int EntryFirst = -5;
+localparam int EntryLast = 0;
+localparam int StaleFirst = -3;
+localparam int StaleLast = 0;
+localparam int ErasedFirst = -6;
+localparam int ErasedLast = -2;
+localparam int RebuiltFirst = -7;
+localparam int RebuiltLast = -3;
+localparam int WaitingRounds = 3;
+localparam int EntryHitsMin = 2;
+localparam int FailHitsMin = 2;
+localparam int RebuiltHitsMin = 2;
+localparam int WaitingHitsMin = 2;
+localparam int WaitingKillDelay = 16;
+localparam int WaitingSettle = 40;
+
+// Cancels of the separate test land one to six cycles after req_fail is taken.
+localparam int FailTakenFirst = -3;
+localparam int FailTakenLast = 2;
+localparam int StaleTakenFirst = -3;
+localparam int StaleTakenLast = 1;
+
+// a cancel that lost to the failure has been counted by then
+localparam int FailCountDelay = 8;
+
+function automatic int kill_place_of(tvn_tb_request request);
+  foreach (kill_places[i])
+  if (kill_places[i].tag == request.tag && kill_places[i].cycle >= request.accept_cycle &&
+      (!request.done || kill_places[i].cycle <= request.complete_cycle))
+    return i;
+  return -1;
+endfunction
+
+function automatic bit kill_placed(kill_place_t place, kill_place_e kind);
+  case (kind)
+    PlaceEntry: return place.after_take >= 1 && place.after_take <= EntryCycles;
+    PlaceFail: return place.fail_offered;
+    PlaceRebuilt: return place.header_offered || place.rebuilt_moving;
+    default: return place.header_waiting;
+  endcase
+endfunction
+
+function automatic int take_index_of(tvn_tb_request request);
+  foreach (rebuild_takes[i])
+  if (rebuild_takes[i].tag == request.tag && rebuild_takes[i].cycle >= request.accept_cycle &&
+      (!request.done || rebuild_takes[i].cycle <= request.complete_cycle))
+    return i;
+  return -1;
+endfunction
+
+function automatic longint release_of_take(int index);
+  foreach (rebuild_releases[i])
+  if (rebuild_releases[i].tag == rebuild_takes[index].tag &&
+      rebuild_releases[i].gen == rebuild_takes[index].gen &&
+      rebuild_releases[i].cycle >= rebuild_takes[index].cycle)
+    return rebuild_releases[i].cycle;
+  return -1;
+endfunction
+
+function automatic longint rebuilt_take_of(tvn_tb_request request);
+  foreach (rebuilt_takes[i])
+  if (rebuilt_takes[i].tag == request.tag && rebuilt_takes[i].cycle >= request.accept_cycle)
+    return rebuilt_takes[i].cycle;
+  return -1;
+endfunction
+
+function automatic longint anchor_of(tvn_tb_request request, kill_anchor_e anchor);
+  longint at;
+  case (anchor)
+    AnchorTake: at = slot_take_of(request);
+    AnchorFail: at = fail_of(request) >= 0 ? rebuild_fails[fail_of(request)].cycle : -1;
+    default: at = rebuilt_take_of(request);
+  endcase
+  return at < 0 ? -1 : at - request.accept_cycle;
+endfunction
+
+// a rewrite of the member count after acceptance moves the write count off the sample
+task automatic kill_victim_start(tvn_tb_stripe stripe, int lost, int tag, bit stale,
+                                 output tvn_tb_request victim);
+  victim = rebuild_request(stripe, lost, tag);
+  send(victim);
+  wait_accepted(victim);
+  if (stale) stripe_write_members(stripe.descriptor, stripe.count);
+endtask
+
+// A kill pulse means that the cancel took effect before any commit. Without one the
+// request ends as the run without a cancel did.
+task automatic kill_expect(tvn_tb_request victim, int status, int tier, string what);
+  int place;
+  place = kill_place_of(victim);
+  if (place >= 0)
+    expect_that(victim.done && victim.status == StatusCancelled && victim.beats == 0, $sformatf(
+                "%s: %s killed in cycle %0d completes cancelled with no data (status %0d, %0d beats)",
+                what, victim.name(), kill_places[place].cycle, victim.status, victim.beats));
+  else rebuild_expect(victim, status, tier, what);
+endtask
+
+// The next read on the tag is sent at once and must wait for the victim's slot to be
+// released. A clean page stands in for a rebuild where only the tag's release is checked.
+task automatic kill_reread(tvn_tb_stripe stripe, int lost, tvn_tb_request victim, bit rebuild,
+                           string what);
+  tvn_tb_request again;
+  int take;
+  longint released;
+  take = take_index_of(victim);
+  if (rebuild) again = rebuild_request(stripe, lost, victim.tag);
+  else again = make_request(victim.tag, CellsClean, 1.0e-3, 0.0, 0);
+  send(again);
+  wait_done(again, 2000000);
+  if (rebuild) rebuild_expect(again, StatusOk, RebuildTier, {what, ", then a rebuild on the tag"});
+  else
+    expect_that(again.status == StatusOk && again.beats == OutBeats, $sformatf(
+                "%s, then %s completes OK (status %0d, %0d beats)", what, again.name(),
+                again.status, again.beats));
+  if (take < 0) return;
+  released = release_of_take(take);
+  expect_that(released >= 0 && again.reads.size() > 0 && again.reads[0].present_cycle > released,
+              $sformatf("%s: the slot taken in cycle %0d is released in cycle %0d, before the next read of tag %0d in cycle %0d",
+                        what, rebuild_takes[take].cycle, released, victim.tag,
+                        again.reads.size() > 0 ? again.reads[0].present_cycle : -1));
+endtask
+
+// A run without a cancel gives the anchor, the cycle from acceptance at which the slot
+// reaches the place. Cancels are then sent across a window of offsets from it, so the place
+// is met whatever the cancel takes to reach the units.
+task automatic kill_sweep(tvn_tb_stripe stripe, int lost, int tag, bit stale,
+                          kill_anchor_e anchor, int first, int last, int status,
+                          int tier, tvn_tb_stripe good, int good_lost, string what,
+                          ref int hits[PlaceKinds]);
+  tvn_tb_request victim;
+  longint at;
+  int place;
+  int unsigned failed_before;
+  int unsigned failed_after;
+  kill_victim_start(stripe, lost, tag, stale, victim);
+  wait_done(victim, 2000000);
+  rebuild_expect(victim, status, tier, {what, ": the run without a cancel"});
+  at = anchor_of(victim, anchor);
+  expect_that(at > 0, $sformatf("%s: the run without a cancel reaches the anchor", what));
+  for (int offset = first; offset <= last && at > 0; offset++) begin
+    apb_read(RegRebuildCounters + 4 * CountRebuildFail, failed_before);
+    kill_victim_start(stripe, lost, tag, stale, victim);
+    expect_that(cycle < victim.accept_cycle + at + offset, $sformatf(
+                "%s: the cancel %0d cycles from the anchor is sent in time", what, offset));
+    while (cycle < victim.accept_cycle + at + offset) @(posedge clk);
+    send_beat(cancel_command(tag));
+    wait_done(victim, 2000000);
+    kill_expect(victim, status, tier, $sformatf("%s, cancel %0d cycles from the anchor", what,
+                                                offset));
+    wait_cycles(FailCountDelay);
+    apb_read(RegRebuildCounters + 4 * CountRebuildFail, failed_after);
+    expect_that(failed_after - failed_before == (victim.status == StatusUncorrectable), $sformatf(
+                "%s, cancel %0d cycles from the anchor: REBUILD_FAIL_COUNT moves by %0d for a completion of status %0d",
+                what, offset, failed_after - failed_before, victim.status));
+    place = kill_place_of(victim);
+    if (place >= 0)
+      for (int kind = 0; kind < PlaceKinds; kind++)
+      if (kill_placed(kill_places[place], kill_place_e'(kind))) hits[kind]++;
+    kill_reread(good, good_lost, victim, offset == last, what);
+  end
+endtask
+
+// The rebuilt header of a two-member stripe is made to wait for an output buffer. With
+// out_tready low, a host word is granted and stalls in one buffer, the peer word waits in the
+// other for the stream to end, and a second host word waits for a buffer. Once out_tready is
+// high again for the first host's beats, the second host word takes its buffer while the peer
+// word is moved, so the rebuilt header finds both buffers held.
+task automatic kill_waiting_header(tvn_tb_stripe stripe, int lost, int tag, int delay,
+                                   ref int hits[PlaceKinds]);
+  tvn_tb_request victim;
+  tvn_tb_request host[2];
+  tvn_tb_read peer;
+  tvn_tb_read own[2];
+  int place;
+  bit waiting;
+
+  victim = rebuild_request(stripe, lost, tag);
+  add_rule(victim, RebuildTier, 0, HeldReadDelay);
+  send(victim);
+  foreach (host[i]) begin
+    host[i] = make_request(free_tag(), CellsClean, 1.0e-3, 0.0, 0);
+    add_rule(host[i], TierHard, 0, HeldReadDelay);
+    send(host[i]);
+  end
+  peer = null;
+  for (int waited = 0; waited < 100000 && !victim.done && peer == null; waited++) begin
+    @(posedge clk);
+    peer = waiting_read(victim, RebuildTier, 0);
+  end
+  foreach (own[i]) own[i] = waiting_read(host[i], TierHard, 0);
+  expect_that(peer != null && own[0] != null && own[1] != null,
+              "the peer read and both host reads are held at the channel");
+
+  out_ready_rate = 0;
+  if (own[0] != null) own[0].ready_cycle = cycle;
+  for (int waited = 0; waited < 5000 && !(out_tvalid && int'(out_tid) == host[0].tag); waited++)
+    @(posedge clk);
+  if (peer != null) peer.ready_cycle = cycle;
+  for (int waited = 0; waited < 5000 && peer != null && peer.last_cycle < 0; waited++)
+    @(posedge clk);
+  if (own[1] != null) own[1].ready_cycle = cycle;
+  for (int waited = 0; waited < 5000 && own[1] != null && own[1].last_cycle < 0; waited++)
+    @(posedge clk);
+  wait_cycles(WaitingSettle);
+
+  out_ready_rate = 100;
+  for (int waited = 0; waited < 5000 && host[0].beats < OutBeats; waited++) @(posedge clk);
+  out_ready_rate = 0;
+  waiting = 0;
+  for (int waited = 0; waited < 2000 && !waiting && !victim.done; waited++) begin
+    @(posedge clk);
+    waiting = rebuilt_waiting > 2 && rebuilt_waiting_tag == tag;
+  end
+  wait_cycles(delay);
+  send_beat(cancel_command(tag));
+  wait_cycles(WaitingKillDelay);
+  out_ready_rate = 100;
+  wait_done(victim);
+  foreach (host[i]) begin
+    wait_done(host[i]);
+    expect_that(host[i].status == StatusOk && host[i].beats == OutBeats, $sformatf(
+                "%s beside a waiting rebuilt header completes OK (status %0d, %0d beats)",
+                host[i].name(), host[i].status, host[i].beats));
+  end
+  kill_expect(victim, StatusOk, RebuildTier, $sformatf(
+              "a cancel %0d cycles into a rebuilt header held by backpressure (header seen waiting %0d)",
+              delay, waiting));
+  place = kill_place_of(victim);
+  if (place >= 0 && kill_placed(kill_places[place], PlaceWaiting)) hits[PlaceWaiting]++;
+  kill_reread(stripe, lost, victim, 1, "a cancel of a rebuilt header held by backpressure");
+  prune_rules();
+endtask
+
 task automatic test_rebuild_kill();
   tvn_tb_stripe stripes[4];
   int lost[4];
@@ -574,6 +867,12 @@ task automatic test_rebuild_kill();
   int tag;
   int cancels_moving;
   longint released;
+  tvn_tb_stripe pair;
+  tvn_tb_stripe erased;
+  int pair_lost;
+  int erased_lost;
+  int hits[PlaceKinds];
+  int entry_hits;
 
   meet_rebuild_begin();
   for (int d = 0; d < 4; d++) meet_stripe(4 + d, 4, stripes[d], lost[d]);
@@ -686,6 +985,66 @@ task automatic test_rebuild_kill();
                         victim.peer_reads.size() > 0 ? victim.peer_reads[0].last_cycle : -1,
                         again.accept_cycle));
   prune_rules();
+
+  // cancels swept across the slot take, a failure on offer and the rebuilt word
+  meet_stripe(8, 2, pair, pair_lost);
+  meet_stripe(9, 2, erased, erased_lost);
+  stripe_erase(erased, 1 - erased_lost);
+  foreach (hits[kind]) hits[kind] = 0;
+  kill_sweep(pair, pair_lost, tag, 0, AnchorTake, EntryFirst, EntryLast, StatusOk, RebuildTier,
+             pair, pair_lost, "a cancel at the slot take", hits);
+  entry_hits = hits[PlaceEntry];
+  kill_sweep(pair, pair_lost, tag, 1, AnchorTake, StaleFirst, StaleLast, StatusUncorrectable,
+             UncorrectableTier, pair, pair_lost, "a cancel at a stripe mismatch at entry", hits);
+  kill_sweep(erased, erased_lost, tag, 0, AnchorFail, ErasedFirst, ErasedLast,
+             StatusUncorrectable, UncorrectableTier, pair, pair_lost,
+             "a cancel at an erased peer", hits);
+  kill_sweep(pair, pair_lost, tag, 0, AnchorRebuilt, RebuiltFirst, RebuiltLast, StatusOk,
+             RebuildTier, pair, pair_lost, "a cancel at the rebuilt word", hits);
+  for (int round = 0; round < WaitingRounds; round++)
+    kill_waiting_header(pair, pair_lost, tag, round * 5, hits);
+  $display("tb rebuild_kill: swept cancels met the slot take %0d times, a failure on offer %0d, the rebuilt word %0d, a header held by backpressure %0d",
+           entry_hits, hits[PlaceFail], hits[PlaceRebuilt], hits[PlaceWaiting]);
+  expect_that(entry_hits >= EntryHitsMin, $sformatf(
+              "cancels meet a slot in its first %0d cycles (%0d, at least %0d)", EntryCycles,
+              entry_hits, EntryHitsMin));
+  expect_that(hits[PlaceFail] >= FailHitsMin, $sformatf(
+              "cancels meet a failure on offer (%0d, at least %0d)", hits[PlaceFail], FailHitsMin));
+  expect_that(hits[PlaceRebuilt] >= RebuiltHitsMin, $sformatf(
+              "cancels meet the rebuilt word on its way to the output unit (%0d, at least %0d)",
+              hits[PlaceRebuilt], RebuiltHitsMin));
+  expect_that(hits[PlaceWaiting] >= WaitingHitsMin, $sformatf(
+              "cancels meet a rebuilt header held by backpressure (%0d, at least %0d)",
+              hits[PlaceWaiting], WaitingHitsMin));
+  clear_page_faults();
+  meet_quiet("swept cancels");
+  rebuild_check_counters();
+endtask
+
+// A cancel that takes effect just after the sequencer has taken req_fail completes
+// cancelled, so the failed rebuild must not be counted (Interface specification, Parity
+// rebuild and Registers).
+task automatic test_rebuild_fail_kill();
+  tvn_tb_stripe pair;
+  tvn_tb_stripe erased;
+  int pair_lost;
+  int erased_lost;
+  int hits[PlaceKinds];
+
+  meet_rebuild_begin();
+  meet_stripe(8, 2, pair, pair_lost);
+  meet_stripe(9, 2, erased, erased_lost);
+  stripe_erase(erased, 1 - erased_lost);
+  foreach (hits[kind]) hits[kind] = 0;
+  kill_sweep(erased, erased_lost, 5, 0, AnchorFail, FailTakenFirst, FailTakenLast,
+             StatusUncorrectable, UncorrectableTier, pair, pair_lost,
+             "a cancel after an erased peer", hits);
+  kill_sweep(pair, pair_lost, 5, 1, AnchorFail, StaleTakenFirst, StaleTakenLast,
+             StatusUncorrectable, UncorrectableTier, pair, pair_lost,
+             "a cancel after a stripe mismatch at entry", hits);
+  clear_page_faults();
+  meet_quiet("cancels after failed rebuilds");
+  rebuild_check_counters();
 endtask
 
 // reset
@@ -1285,6 +1644,7 @@ endtask
 
 `TVN_TB_NAMED_TEST(rebuild_slots)
 `TVN_TB_NAMED_TEST(rebuild_kill)
+`TVN_TB_NAMED_TEST(rebuild_fail_kill)
 `TVN_TB_NAMED_TEST(rebuild_reset)
 `TVN_TB_NAMED_TEST(rebuild_grant)
 `TVN_TB_NAMED_TEST(rebuild_order)
