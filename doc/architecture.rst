@@ -346,9 +346,9 @@ cycle.
      - The stage 2 decision for every event kind, the skip rule, the rebuild
        tier and the job fields.
    * - ``tvn_seq_issue``
-     - Per-tag read plans, the pending peer read of each rebuild slot, the
-       round-robin read pick, the read-ID request, the command forming stage
-       and the flash command queue.
+     - Per-tag read plans and the plan file, the pending peer read of each
+       rebuild slot, the round-robin read pick, the read-ID request, the
+       command forming stage and the flash command queue.
    * - ``tvn_seq_reserve``
      - One instance for soft buffers, one for sweep slots (only with
        ``EnableTracker``) and one for rebuild slots. The first two have a
@@ -360,17 +360,16 @@ cycle.
      - Four jobs toward the scheduler, with the kill rewrite of queued jobs.
 
 Each tag has a context in flops and a record in a register file. The context
-holds the state, the generation, the die and page type, the tier and retry
-entry, the count of reads of the tier that have arrived, the granted buffer
+holds the state, the generation, the tier and retry entry, the count of reads of the tier that have arrived, the granted buffer
 or slot and the valley valid bit, which are read and written by nearly every
 event. In the rebuild tier the slot field holds the rebuild slot. The record
 holds the fields that a request writes at its start, at its tier 0 and tier 1
-reads and at its sweep result: stripe enable and stripe index, page address,
-codeword index and wordline group, the centre, the offsets of the last table
-retry and the valley offsets. Records are 130 bits, padded to three 46-bit
-words so that each copy fills three ``fakeregfile_32x46`` macros behind
-``tvn_ram_1r1w``. The stripe fields are placed beside the page address in the
-top word.
+reads and at its sweep result: die and page type, stripe enable and stripe
+index, page address, codeword index and wordline group, the centre, the
+offsets of the last table retry and the valley offsets. Records are 138 bits
+in three 46-bit words, so that each copy fills three ``fakeregfile_32x46``
+macros behind ``tvn_ram_1r1w``. The die, page type and stripe fields are
+placed beside the page address in the top word.
 
 .. list-table::
    :header-rows: 1
@@ -380,18 +379,18 @@ top word.
      - Data used in
    * - Stage 2
      - In stage 1, with the event's tag
-     - Stage 2, for job fields, history offsets, the valley write and the
-       entry to tier 5
+     - Stage 2, for the die and page type, job fields, history offsets, the
+       valley write and the entry to tier 5
    * - Issue
      - At the read-ID grant, with the granted tag
      - The command forming stage
    * - Sweep (only with ``EnableTracker``)
      - Every cycle, with the pick, then with the request on offer
-     - The sweep reservation request, for its centre
+     - The sweep reservation request, for its page type and centre
    * - Rebuild
      - Every cycle, with the pick, then with the request on offer
-     - The rebuild reservation request, for its page address and stripe
-       index
+     - The rebuild reservation request, for its die, page type, page address
+       and stripe index
 
 Every copy is written through one port. Stage 2 writes the whole record for
 a start, and again with the new valley for a sweep result, from the copy it
@@ -417,6 +416,18 @@ so its word reaches the command forming stage. A word that has not been
 written since reset reads as its reset value, taken from a written bit for
 each of the 56 words, so the table needs no reset sequence.
 
+The plan file holds the fields of a tag's plan that are read only for the
+picked tag (tier, buffer or slot, level and retry entry) with the die and
+page type of the request, in one ``fakeregfile_32x46`` behind
+``tvn_ram_1r1w``. It is read at the pick, and its word stays at the output
+while the read is on offer, so the read-ID request, the history lookup and
+the retry-table lookup take it without an added cycle. A start writes the
+whole word with its first plan, and later plans keep the die and page type
+through the write mask. The generation and kind of each plan stay in flops,
+because the kill check and the step update need them at the pick. The offset
+step of a soft or sweep read is formed in the request cycle from the step
+index and the step sizes taken at the pick.
+
 .. list-table::
    :header-rows: 1
 
@@ -425,26 +436,31 @@ each of the 56 words, so the table needs no reset sequence.
      - Held in
      - Reason
    * - Records
-     - 32 x 130 bits
+     - 32 x 138 bits
      - Register files, three ``fakeregfile_32x46`` for each of the stage 2
-       and issue copies, the two words that hold the centre for the sweep
-       copy and the top word for the rebuild copy
+       and issue copies, the two words that hold the page type and the
+       centre for the sweep copy and the top word for the rebuild copy
      - Each reader takes one tag a cycle and can read it a cycle ahead.
    * - Retry table
      - 56 x 32 bits
      - Two ``fakeregfile_64x64``
      - Both readers take one word a cycle and can read it a cycle ahead.
+   * - Plan file
+     - 32 x 17 bits
+     - One ``fakeregfile_32x46``
+     - The issue path reads one tag a cycle, at the pick, and uses the word
+       from the next cycle.
    * - Contexts
-     - 32 x 29 bits
+     - 32 x 21 bits
      - Flops
-     - Up to ten tags are read in one cycle (stage 1, the read on offer, the
-       read being formed, the kill, the pick and request of each
+     - Up to seven tags are read in one cycle (stage 1, the read being
+       formed, the kill, the soft buffer request and the pick of each
        reservation), stage 2 and the kill write in the same cycle, and
        ``kill.busy`` looks at every state.
    * - Issue state of each tag
-     - 32 x 43 bits
+     - 32 x 31 bits
      - Flops
-     - The plan, the reads left and in flight, the sweep step and level and
+     - The generation and kind of the plan, the reads left and in flight, the sweep step and level and
        the budget of every tag change in one cycle for the pick, a read
        done, a new plan and a stop, and every tag's wish to read feeds the
        round-robin pick.
@@ -464,16 +480,17 @@ each of the 56 words, so the table needs no reset sequence.
        and 2, the offsets write, the peer outcome, the reservation requests
        and the nine-stage soft release line are small and change every cycle.
 
-Synthesized alone behind a flat-port top with the unit constraints, the
-sequencer has 3,802 flops, nine ``fakeregfile_32x46`` and two
-``fakeregfile_64x64``, against 3,512 flops and eight ``fakeregfile_32x46``
-before the rebuild tier. Its area grew from 4,529 to 5,100 um2.
+Synthesized alone behind a flat-port top with the unit constraints (the
+synthesis and floorplan steps of the unit flow of ``make pnr``), the sequencer
+has 25,549 cells, 3,380 flops, ten ``fakeregfile_32x46`` and two
+``fakeregfile_64x64`` in 4,580 um2. Before the rebuild tier it had 3,512
+flops and eight ``fakeregfile_32x46`` in 4,529 um2.
 
 At the slow corner the worst path of the sequencer alone runs from
-``decode_result.tag`` through the arbiter to ``peer.req_ready`` with 214 ps of
-slack, where the worst before the rebuild tier was ``read_done.ready`` with
-324 ps. Both are port-to-port paths under a port budget of 30 % of the cycle
-at each end. Every path that ends at a flop has more than 980 ps of slack.
+``read_alloc.ready`` through the record hold and the arbiter to
+``start.ready`` with 170.1 ps of slack, where the worst before the rebuild
+tier was ``read_done.ready`` with 324 ps. Both are port-to-port paths under a
+port budget of 30 % of the cycle at each end.
 
 Read issue
 ^^^^^^^^^^
@@ -2352,8 +2369,8 @@ budgets were set and has none.
      - 25,772
      - 30,000
      - 32 contexts of state and counters and the issue state of every tag
-       are read by the ladder and the issue path in every cycle. Records and
-       the retry table are in register files.
+       are read by the ladder and the issue path in every cycle. Records,
+       the plan file and the retry table are in register files.
    * - Context manager (``tvn_ctx``)
      - 24,933
      - 24,620
@@ -2415,13 +2432,16 @@ two ``fakeram7_256x32`` and whose accumulators take eight
 ``fakeregfile_128x64``. The worst setup slack is +263.4 ps on the same
 ``fdata_tready`` path, and the worst of the 458 rebuild-unit endpoints among
 the worst 3,000 has +1,306.3 ps. ``make pnr-block-synth`` at Z = 64 (commit
-33d9e23, 21 minutes, 1.6 GB) gives 266,270 cells and 109 macros, 32,536 of
-the cells in the rebuild unit and 31,153 in the sequencer, which is over its
-budget of 30,000 because of the rebuild tier (the pending peer reads, the
-eighth event source and the rebuild reservation). Its floorplan timing has +361.3 ps of setup
-slack and -52.3 ps of hold before clock-tree synthesis, and its power grid
-step now stops with PDN-0179 on a channel between macros that it cannot
-repair. The rebuild unit was added after the budgets were set and has none.
+4fb9a2b, 41 minutes on a loaded machine, 1.6 GB) gives 262,001 cells and 110
+macros, 32,222 of the cells in the rebuild unit and 25,418 in the sequencer.
+The sequencer went over its budget with the rebuild tier and came back under
+it once the die and page type moved into the record and the plan fields read
+only at the pick moved into a register file. Its floorplan timing has
++377.3 ps of setup slack on the same ``fdata_tready`` path and -52.3 ps of
+hold before clock-tree synthesis. The block's floorplan takes a macro halo of
+4 um, against 2 um in the unit layouts, because with 2 um the power grid
+stopped on a narrow M2 channel between macros (PDN-0179). The rebuild unit
+was added after the budgets were set and has none.
 
 Each kept register copy is an instance of ``tvn_keep_copy``, because Yosys
 merges bits of one register that take the same input even when the register is
@@ -2447,14 +2467,12 @@ The write-path encoder ran at commit c639eba with the flow configuration as it
 is now, those hold passes included. Cells exclude fill, tap and tie cells. The run time is the wall time of all
 steps, and the memory is that of the largest step.
 
-The rebuild unit (``tvn_rbd``, 32,516 cells and eight macros after synthesis
-at Z = 64) has no row. Its one layout ran on commit e461c57 with the
-accumulators already on register-file macros, the RTL of aab5fc8 without its
-release rule. It passed clock-tree synthesis with +840.4 ps of setup and
-+20.0 ps of hold, and global routing with +828.8 ps and +20.5 ps, and was
-stopped by the machine's memory limit at 70 % of the third pass of detailed
-routing, with 729 violations left and 13.9 GB in use, after 82 minutes. A
-second layout has not been run.
+The rebuild unit ran by ``make pnr UNITS=tvn_rbd PNR_CORES=4`` at commit
+a805fc4, with its accumulators on register-file macros. Its detailed routing
+takes 12.9 GB, so it should not share the machine with another layout. The
+sequencer, the context manager, the scheduler, the min-sum core, the output
+unit, the register block and the statistics unit changed for the rebuild
+after their rows were measured and have not been laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -2555,6 +2573,14 @@ second layout has not been run.
      - 0 of 49,035
      - 0
      - 155 min in two runs, 15.9 GB
+   * - Rebuild unit (``tvn_rbd``)
+     - 38,459
+     - 8
+     - +556.5 / +906.6 ps
+     - +64.4 / +1.4 ps
+     - 0 of 39,339
+     - 0
+     - 58 min, 12.9 GB
    * - Min-sum datapath (``tvn_ms_datapath``), Z = 32
      - 35,936
      - 0

@@ -175,12 +175,12 @@ product's, and the conditions are those of the test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4 in the C model (*Decoding specification*, Measured figures) | `make bf_figures` | 4e38b0e |
 | Min-sum iteration length | | 314 cycles, 41 of them idle (*Microarchitecture*, Min-sum core) | `make test-ms_schedule` | fc34f08 |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
-| Synthesis at Z = 64 | | 266,270 cells (14,350 in the encoder, 32,536 in the rebuild unit) and 109 macros, the power grid of the floorplan failing (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | 33d9e23 |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +361.3 ps at the floorplan with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | 33d9e23 |
+| Synthesis at Z = 64 | | 262,001 cells (14,111 in the encoder, 32,222 in the rebuild unit, 25,418 in the sequencer against its budget of 30,000) and 110 macros (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | 4fb9a2b |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +377.3 ps at the floorplan with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | 4fb9a2b |
 | Synthesis at Z = 512 | | 1,224,996 cells (70,767 in the encoder, 35,607 in the rebuild unit) and 551 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | e461c57 |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +263.4 ps with an ideal clock on `fdata_tready`, no failing endpoint, 458 of the worst 3,000 endpoints in the rebuild unit, the worst of them at +1,306.3 ps | `make synth` | e461c57 |
 | Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
-| Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | not reached: after global routing +828.8 ps setup and +20.5 ps hold, detailed routing stopped by the memory limit at 729 violations (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=4` | e461c57 with the accumulators on macros |
+| Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 38,459 cells and 8 macros, every net routed, no DRC violation, setup +556.5 / +906.6 ps and hold +64.4 / +1.4 ps at the slow / fast corner, 58 min at 12.9 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=4` | a805fc4 |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of 33d9e23 |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard` and `tb write` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of 33d9e23 |
 | Line and branch coverage of `rtl/` | 90 % | 97.0 % of lines and 97.7 % of branches over the Z = 64 top-level tests with 13 exclusion rules (91.8 % and 96.5 % without), 98.1 % of lines and 98.6 % of branches of `rtl/rbd`, every cover point hit | `make coverage` | cfb7bc3 |
@@ -214,9 +214,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   been repeated with write traffic.
 - The encoder and the rebuild unit have no cell budget, because they were
   added after the budgets were set.
-- The sequencer has 31,153 cells at Z = 64, over its budget of 30,000, since
-  it gained the rebuild tier (the pending peer reads, the eighth event source
-  and the rebuild reservation).
 - The encoder alone (`make lint-enc`) is not part of `make lint`, which lints
   it inside every shipped build of `tvn_top`.
 - A budget of G + 1 cycles cannot be tested, because budgets come in units of
@@ -224,23 +221,16 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with the
   block, as the *Interface specification*, Reset, requires.
-- The layout of the rebuild unit (`make pnr UNITS=tvn_rbd`) did not finish:
-  its detailed routing was stopped by the machine's memory limit (13.9 GB)
-  with 729 violations left, so the unit has no routed result yet. It ran on
-  commit e461c57 with its accumulators moved to macros, which is the RTL of
-  aab5fc8 without its new release rule. The release rule makes the busy
-  outputs of a slot in release follow the accumulate port within the cycle,
-  a path the layout did not see. `make synth` ran on e461c57 too.
-- `make pnr-block-synth` stops at the power grid of the floorplan (PDN-0179,
-  a channel on M2 between macros that the grid cannot repair) since the
-  rebuild unit added its macros. Synthesis and floorplan timing before the
-  grid were reported.
-- `sched_unit` runs its bit-flipping build on seed 27, no longer 15. Once
-  the buffer record carried the peer mark, seed 15 reached none of the two
-  hard jobs killed as the hard slot came free that the test asks for, and
-  seeds 16 to 18 miss that minimum on the tree before the rebuild too. The
-  case needs a directed phase instead of a seed.
-- No test-plan cover points of the rebuild are in the coverage module yet.
+- The sequencer, the context manager, the scheduler, the min-sum core, the
+  output unit, the register block and the statistics unit changed for the
+  rebuild and have not been laid out again. Their layout rows are of their
+  earlier RTL, and their new paths are timed only by `make synth` and
+  `make pnr-block-synth`.
+- The scheduler unit test's minimum counts depend on its random traffic.
+  `sched_unit_512` falls short of its minimum of jobs killed in their
+  submission cycle at seed 4 (2 against 5), and `make test` runs it on
+  seed 14. Hard jobs killed as the hard slot frees come mostly from a
+  directed phase, because random traffic rarely reaches them.
 - The rebuilt word's CRC cannot fail at the ports with a working block,
   because the CRC is affine. `REBUILD_CRC_COUNT` is exercised only by the
   two directed mutant rows of the rebuild unit.
@@ -251,7 +241,14 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   watchdog.
 - The formal proof of the rebuild unit reaches a release after a kill during
   a transfer and after a failure, but not after a rebuilt word (about 85
-  steps). A peer request of a free slot is checked in simulation only.
+  steps). That every peer request belongs to its slot's owner is checked in
+  simulation only, and the withdrawal of a killed owner's request is proved.
+- The cover points of stripe mismatches count a mismatch against every
+  rebuild still open, because the mismatch event names no slot, and count it
+  as found at entry when no peer read was sent. The kill phases of
+  `tb_rebuild_kill` sweep the cancel around cycles measured in a run without
+  a cancel, so a timing change of more than about two cycles makes them miss
+  their cases and fail.
 - The 32-bit counter wrap and the statistics saturation are proved at the unit
   level only (*Microarchitecture*, Formal proofs), because a top-level test
   would take 2^32 counted events.
