@@ -45,7 +45,7 @@ VERILATOR_ELAB_ERRORS := -Werror-USERERROR
 
 .PHONY: test test-prep lint elab model synth pnr clean
 # tests that fail for a reason in the README's known issues
-KNOWN_FAILS := tb_rebuild_fail_kill
+KNOWN_FAILS :=
 
 TESTS += review_table
 

@@ -60,6 +60,8 @@ module tb_ctx;
     bit allow_cancel;
     int outcome_status;
     int outcome_tier;
+    bit outcome_failed;
+    bit fail_counted;
     int reads;
     int tier;
     int reads_low;
@@ -105,6 +107,7 @@ module tb_ctx;
     int gen;
     int status;
     int tier;
+    bit rebuild_failed;
   } outcome_t;
 
   typedef struct {
@@ -199,6 +202,7 @@ module tb_ctx;
   stats_event_t expect_stats[$];
   accept_event_t expect_accept[$];
   longint expect_rebuild_done[$];
+  longint expect_rebuild_fail[$];
   int timeout_events;
   int timeout_completions;
   longint stall_cycles;
@@ -272,6 +276,8 @@ module tb_ctx;
   int n_idle_new_units;
   int n_accept_seen;
   int n_rebuild_done;
+  int n_rebuild_fail;
+  int n_fail_dropped;
   int n_saturated;
 
   function automatic void fail(string text);
@@ -412,6 +418,7 @@ module tb_ctx;
     expect_stats.delete();
     expect_accept.delete();
     expect_rebuild_done.delete();
+    expect_rebuild_fail.delete();
     timeout_events = 0;
     timeout_completions = 0;
     commit_waiting = 1'b0;
@@ -571,6 +578,7 @@ module tb_ctx;
     bit alloc_take;
     bit commit_take;
     bit outcome_take;
+    bit fail_counted_now;
     bit cpl_take;
     int cpl_tag;
     logic [Tags-1:0] busy_now;
@@ -651,8 +659,8 @@ module tb_ctx;
         || event_if.events.miscorrection) begin
       fail("context manager raised another unit's event");
     end
-    if (event_if.events.rebuild_start || event_if.events.rebuild_fail
-        || event_if.events.stripe_mismatch || event_if.events.rebuild_crc) begin
+    if (event_if.events.rebuild_start || event_if.events.stripe_mismatch
+        || event_if.events.rebuild_crc) begin
       fail("context manager raised a rebuild event of another unit");
     end
     if (event_if.events.timeout) timeout_events++;
@@ -669,6 +677,20 @@ module tb_ctx;
     if (expect_rebuild_done.size() != 0 && expect_rebuild_done[0] < cycle - 1) begin
       fail("rebuilt completion taken with no rebuild_done");
       void'(expect_rebuild_done.pop_front());
+    end
+
+    // failed rebuilds, the cycle after their outcome ends the request
+    if (event_if.events.rebuild_fail) begin
+      if (expect_rebuild_fail.size() == 0 || expect_rebuild_fail[0] != cycle - 1) begin
+        fail("rebuild_fail with no failed rebuild ending a request in the cycle before");
+      end else begin
+        void'(expect_rebuild_fail.pop_front());
+        n_rebuild_fail++;
+      end
+    end
+    if (expect_rebuild_fail.size() != 0 && expect_rebuild_fail[0] < cycle - 1) begin
+      fail("failed rebuild ended a request with no rebuild_fail");
+      void'(expect_rebuild_fail.pop_front());
     end
 
     // accepted reads toward the rebuild unit, the cycle after acceptance
@@ -889,8 +911,9 @@ module tb_ctx;
     end
 
     // terminal events on active contexts
-    commit_take  = commit_if.req_valid && commit_if.req_ready;
+    commit_take = commit_if.req_valid && commit_if.req_ready;
     outcome_take = outcome_if.valid && outcome_if.ready;
+    fail_counted_now = 1'b0;
     for (int t = 0; t < Tags; t++) begin
       bit grant_hit;
       bit outcome_hit;
@@ -911,11 +934,23 @@ module tb_ctx;
       if (int'(grant_hit) + hits > 1) n_race++;
       finish_context(t, outcome_hit, int'(outcome_if.status), int'(outcome_if.tier), fire_hit,
                      cancel_hit);
+
+      // the outcome goes ahead of a timeout or cancel of its cycle, a grant ahead of it
+      ctx[t].outcome_failed = outcome_hit && outcome_if.rebuild_failed;
+      ctx[t].fail_counted   = ctx[t].outcome_failed && !grant_hit;
+      if (ctx[t].fail_counted) begin
+        expect_rebuild_fail.push_back(cycle);
+        fail_counted_now = 1'b1;
+      end
       if (grant_hit) begin
         ctx[t].corrected = int'(commit_if.req_corrected);
         ctx[t].iterations = int'(commit_if.req_iterations);
         ctx[t].state = hits == 0 ? MCommitted : MPending;
       end
+    end
+    if (outcome_take && outcome_if.rebuild_failed) begin
+      int t = int'(outcome_if.tag);
+      if (int'(outcome_if.gen) == pre_gen[t] && !fail_counted_now) n_fail_dropped++;
     end
     if (commit_take) begin
       int t = int'(commit_if.req_tag);
@@ -951,6 +986,16 @@ module tb_ctx;
                              tier: int'(cpl_tdata[14:12])});
       if (status == StOk && int'(cpl_tdata[14:12]) == TierRebuildValue) begin
         expect_rebuild_done.push_back(cycle);
+      end
+      if (ctx[cpl_tag].fail_counted != (status == StUncorrectable && ctx[cpl_tag].outcome_failed))
+      begin
+        fail($sformatf(
+             "tag %0d status %0d with failed rebuild outcome %0d and count %0d",
+             cpl_tag,
+             status,
+             ctx[cpl_tag].outcome_failed,
+             ctx[cpl_tag].fail_counted
+             ));
       end
       ctx[cpl_tag].state = MIdle;
       ctx[cpl_tag].presented = 1'b0;
@@ -1091,7 +1136,8 @@ module tb_ctx;
       end
     end
     outcome_if.valid <= 1'b0;
-    outcome_if.tag   <= 5'(rng.next());
+    outcome_if.tag <= 5'(rng.next());
+    outcome_if.rebuild_failed <= rng.chance(0.5);
     if (plan_outcome.exists(next)) begin
       outcome_t o = plan_outcome[next];
       plan_outcome.delete(next);
@@ -1100,6 +1146,7 @@ module tb_ctx;
       outcome_if.gen <= 4'(o.gen);
       outcome_if.status <= status_e'(o.status);
       outcome_if.tier <= tier_e'(o.tier);
+      outcome_if.rebuild_failed <= o.rebuild_failed;
     end else if (next_rst_n && rng.chance(p_outcome)) begin
       int t = pick_live_tag();
       bit stale = t < 0 || rng.chance(p_stale);
@@ -1110,10 +1157,12 @@ module tb_ctx;
       // a request in the rebuild tier ends uncorrectable, never erased
       if (rng.chance(0.5) || (!stale && seq_tier[t] == TierRebuildValue)) begin
         outcome_if.status <= StatusUncorrectable;
-        outcome_if.tier   <= TierFail;
+        outcome_if.tier <= TierFail;
+        outcome_if.rebuild_failed <= (!stale && seq_tier[t] == TierRebuildValue) || rng.chance(0.3);
       end else begin
         outcome_if.status <= StatusErased;
-        outcome_if.tier   <= tier_e'(stale ? 0 : seq_tier[t]);
+        outcome_if.tier <= tier_e'(stale ? 0 : seq_tier[t]);
+        outcome_if.rebuild_failed <= 1'b0;
       end
     end
     alloc_if.discard_valid <= 1'b0;
@@ -1328,7 +1377,13 @@ module tb_ctx;
     t0 = cycle + 2;
     for (int t = 0; t < 6; t++) accept_at(t0 + t, t, code);
     plan_command[t0+d] = make_command(2, 0, 0, 0, 0, 0, 0, 0, 0);
-    plan_outcome[t0+1+d] = '{tag: 1, gen: next_gen(1), status: 1, tier: TierFailValue};
+    plan_outcome[t0+1+d] = '{
+        tag: 1,
+        gen: next_gen(1),
+        status: 1,
+        tier: TierFailValue,
+        rebuild_failed: 1
+    };
     plan_commit[t0+2+d] = '{tag: 2, gen: next_gen(2)};
     plan_command[t0+3+d-1] = make_command(2, 3, 0, 0, 0, 0, 0, 0, 0);
     plan_command[t0+4+d+1] = make_command(2, 4, 0, 0, 0, 0, 0, 0, 0);
@@ -1344,7 +1399,7 @@ module tb_ctx;
     accept_at(t0 + 1, 8, 2000);
     plan_commit[t0+5]   = '{tag: 7, gen: next_gen(7)};
     plan_command[t0+9]  = make_command(2, 7, 0, 0, 0, 0, 0, 0, 0);
-    plan_outcome[t0+12] = '{tag: 8, gen: next_gen(8), status: 2, tier: 0};
+    plan_outcome[t0+12] = '{tag: 8, gen: next_gen(8), status: 2, tier: 0, rebuild_failed: 0};
     plan_command[t0+13] = make_command(2, 8, 0, 0, 0, 0, 0, 0, 0);
     while (cycle <= t0 + 20 + StreamDelay) @(negedge clk);
     drain("committed");
@@ -1484,8 +1539,14 @@ module tb_ctx;
       fail("saturation requests did not get past 127 reads");
     end
     if (ctx[tag].tier != TierRebuildValue) fail("saturation request never reached tier 5");
-    plan_commit[cycle+2]  = '{tag: tag, gen: ctx[tag].gen};
-    plan_outcome[cycle+4] = '{tag: tag + 1, gen: ctx[tag+1].gen, status: 1, tier: TierFailValue};
+    plan_commit[cycle+2] = '{tag: tag, gen: ctx[tag].gen};
+    plan_outcome[cycle+4] = '{
+        tag: tag + 1,
+        gen: ctx[tag+1].gen,
+        status: 1,
+        tier: TierFailValue,
+        rebuild_failed: 1
+    };
     wait_cycles(StreamDelay + 20);
     drain("saturation");
     if (n_saturated != saturated_before + 2) fail("saturated reads_used not seen on both tags");
@@ -1519,6 +1580,51 @@ module tb_ctx;
     if (n_rebuild_done != done_before + 3) fail("rebuilt completions without rebuild_done");
   endtask
 
+  // Failed rebuild outcomes that end their request, and others that find it ended by a
+  // cancel, a grant or a timeout. Only the first and the one beside a cancel are counted.
+  task automatic directed_rebuild_fail();
+    longint t0;
+    longint d;
+    int code = AtOnceCodes + 2;
+    int counted_before = n_rebuild_fail;
+    int dropped_before = n_fail_dropped;
+    int status_before[5] = n_status;
+    d = 64 * (code + 1) - Guard;
+    @(negedge clk);
+    t0 = cycle + 2;
+    for (int t = 0; t < 4; t++) accept_at(t0 + t, t, 2000);
+    accept_at(t0 + 4, 4, code);
+    for (int t = 0; t < 5; t++) begin
+      longint at;
+      at = t == 4 ? t0 + 4 + d + 2 : t0 + 20 + 4 * t;
+      plan_outcome[at] = '{
+          tag: t,
+          gen: next_gen(t),
+          status: 1,
+          tier: TierFailValue,
+          rebuild_failed: 1
+      };
+    end
+    plan_command[t0+21] = make_command(2, 1, 0, 0, 0, 0, 0, 0, 0);
+    plan_command[t0+28] = make_command(2, 2, 0, 0, 0, 0, 0, 0, 0);
+    plan_commit[t0+32]  = '{tag: 3, gen: next_gen(3)};
+    while (cycle <= t0 + 40 + d + StreamDelay) @(negedge clk);
+    drain("rebuild fail");
+    if (n_rebuild_fail != counted_before + 2) begin
+      fail($sformatf("%0d failed rebuilds counted, expected 2", n_rebuild_fail - counted_before));
+    end
+    if (n_fail_dropped != dropped_before + 3) begin
+      fail($sformatf(
+           "%0d failed rebuild outcomes dropped, expected 3", n_fail_dropped - dropped_before));
+    end
+    if (n_status[StUncorrectable] != status_before[StUncorrectable] + 2
+        || n_status[StCancelled] != status_before[StCancelled] + 1
+        || n_status[StTimeout] != status_before[StTimeout] + 1
+        || n_status[StOk] != status_before[StOk] + 1) begin
+      fail("failed rebuilds beside a cancel, a grant and a timeout gave the wrong completions");
+    end
+  endtask
+
   task automatic directed_basic();
     longint t0;
     @(negedge clk);
@@ -1530,7 +1636,13 @@ module tb_ctx;
     for (int t = 0; t < Tags; t++) begin
       if (t % 3 == 0) plan_commit[cycle+2+3*t] = '{tag: t, gen: ctx[t].gen};
       else if (t % 3 == 1)
-        plan_outcome[cycle+2+3*t] = '{tag: t, gen: ctx[t].gen, status: 1, tier: TierFailValue};
+        plan_outcome[cycle+2+3*t] = '{
+            tag: t,
+            gen: ctx[t].gen,
+            status: 1,
+            tier: TierFailValue,
+            rebuild_failed: t % 2
+        };
       else plan_command[cycle+2+3*t] = make_command(2, t, 0, 0, 0, 0, 0, 0, 0);
     end
     wait_cycles(3 * Tags + StreamDelay + 20);
@@ -1611,6 +1723,7 @@ module tb_ctx;
     directed_discard_request();
     directed_saturation();
     directed_rebuilt();
+    directed_rebuild_fail();
     random_phase("random", cycles, 0);
     random_phase("resets", cycles / 2, 1500);
 
@@ -1632,6 +1745,8 @@ module tb_ctx;
              n_idle_new_units);
     $display("accept pulses %0d, rebuilt completions %0d, saturated reads_used %0d", n_accept_seen,
              n_rebuild_done, n_saturated);
+    $display("failed rebuilds counted %0d, their outcomes dropped after the end %0d",
+             n_rebuild_fail, n_fail_dropped);
 
     // the run must have reached every case it claims to check
     need("OK completions", n_status[StOk], 20);
@@ -1656,6 +1771,8 @@ module tb_ctx;
     need("cycles held from idle by the assembler, tracker or rebuild unit", n_idle_new_units, 8);
     need("accept pulses", n_accept_seen, 200);
     need("rebuilt completions", n_rebuild_done, 4);
+    need("failed rebuilds counted", n_rebuild_fail, 20);
+    need("failed rebuild outcomes dropped after the end", n_fail_dropped, 6);
     need("saturated reads_used", n_saturated, 2);
     need("allocations with no free read ID", n_alloc_stall, 1);
     need("lookups of discarded reads", n_discarded_lookup, 20);

@@ -17,6 +17,7 @@ module tvn_ctx_formal
     input gen_t outcome_gen,
     input status_e outcome_status,
     input tier_e outcome_tier,
+    input logic outcome_rebuild_failed,
 
     input logic alloc_valid,
     input tag_t alloc_tag,
@@ -122,6 +123,7 @@ module tvn_ctx_formal
   assign outcome.gen = outcome_gen;
   assign outcome.status = outcome_status;
   assign outcome.tier = outcome_tier;
+  assign outcome.rebuild_failed = outcome_rebuild_failed;
 
   assign read_alloc.valid = alloc_valid;
   assign read_alloc.tag = alloc_tag;
@@ -179,6 +181,8 @@ module tvn_ctx_formal
   logic may_uncorrectable;
   logic may_erased;
   logic late_timeout;
+  logic failed_outcome;
+  logic fail_counted;
 
   logic accept;
   logic ends_grant;
@@ -186,6 +190,10 @@ module tvn_ctx_formal
   logic ends_timeout;
   logic ends_outcome;
   logic ends_any;
+  logic counts_fail;
+  logic outcome_watched;
+  logic outcome_failed_taken;
+  logic expect_fail;
 
   logic pending;
   tag_t pending_tag;
@@ -221,6 +229,8 @@ module tvn_ctx_formal
     if (!started) assume (watched == watched_q);
     if (outcome_valid)
       assume (outcome_status == StatusUncorrectable || outcome_status == StatusErased);
+    if (outcome_valid && outcome_rebuild_failed)
+      assume (outcome_status == StatusUncorrectable && outcome_tier == TierFail);
   end
 
   // terminal events of the watched request in this cycle
@@ -233,6 +243,7 @@ module tvn_ctx_formal
       outcome_gen == generation;
   assign ends_any = outstanding && !closed &&
       (ends_grant || ends_cancel || ends_timeout || ends_outcome);
+  assign counts_fail = ends_any && ends_outcome && outcome_rebuild_failed && !ends_grant;
 
   // reference request
   always_ff @(posedge clk) begin
@@ -249,6 +260,8 @@ module tvn_ctx_formal
       may_uncorrectable <= 1'b0;
       may_erased <= 1'b0;
       late_timeout <= 1'b0;
+      failed_outcome <= 1'b0;
+      fail_counted <= 1'b0;
     end else begin
       if (remaining != '0 && remaining != '1) remaining <= remaining - 1'b1;
 
@@ -265,6 +278,8 @@ module tvn_ctx_formal
         may_uncorrectable <= 1'b0;
         may_erased <= 1'b0;
         late_timeout <= 1'b0;
+        failed_outcome <= 1'b0;
+        fail_counted <= 1'b0;
       end else if (cpl_take && beat.tag == watched) begin
         outstanding <= 1'b0;
         remaining   <= '1;
@@ -277,6 +292,8 @@ module tvn_ctx_formal
         may_uncorrectable <= ends_outcome && outcome_status == StatusUncorrectable;
         may_erased <= ends_outcome && outcome_status == StatusErased;
         late_timeout <= ends_timeout;
+        failed_outcome <= ends_outcome && outcome_rebuild_failed;
+        fail_counted <= counts_fail;
       end
 
       if (commit.rsp_valid && commit.rsp_grant && pending_tag == watched) granted <= 1'b1;
@@ -305,6 +322,27 @@ module tvn_ctx_formal
       if (accepted.valid && accepted.tag == watched) begin
         accept_only_after_acceptance : assert (accepted_last);
       end
+    end
+  end
+
+  // failed rebuilds are counted the cycle after their outcome ends the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outcome_watched <= 1'b0;
+      outcome_failed_taken <= 1'b0;
+    end else begin
+      outcome_watched <= outcome.valid && outcome.ready && outcome_tag == watched;
+      outcome_failed_taken <= outcome.valid && outcome.ready && outcome_rebuild_failed;
+    end
+    expect_fail <= counts_fail;
+  end
+
+  always_comb begin
+    if (rst_n && !started) begin
+      if (outcome_watched) begin
+        rebuild_fail_watched : assert (events.events.rebuild_fail == expect_fail);
+      end
+      rebuild_fail_after_outcome : assert (!events.events.rebuild_fail || outcome_failed_taken);
     end
   end
 
@@ -348,6 +386,8 @@ module tvn_ctx_formal
           (beat.status == StatusTimeout && may_timeout) ||
           (beat.status == StatusUncorrectable && may_uncorrectable) ||
           (beat.status == StatusErased && may_erased));
+      rebuild_fail_with_completion :
+      assert (fail_counted == (beat.status == StatusUncorrectable && failed_outcome));
     end
   end
 
@@ -418,6 +458,8 @@ module tvn_ctx_formal
       open_without_cause :
       assert (!outstanding || closed ||
           !(may_ok || may_cancel || may_timeout || may_uncorrectable || may_erased || done_seen));
+      failed_outcome_uncorrectable : assert (!failed_outcome || may_uncorrectable);
+      fail_counted_without_grant : assert (fail_counted == (failed_outcome && !may_ok));
       committed_after_grant :
       assert (!(outstanding && closed) ||
           may_ok == (u_ctx.contexts[watched].state == StateCommitted ||
@@ -439,6 +481,12 @@ module tvn_ctx_formal
           (u_ctx.contexts[watched].status == StatusTimeout && may_timeout) ||
           (u_ctx.contexts[watched].status == StatusUncorrectable && may_uncorrectable) ||
           (u_ctx.contexts[watched].status == StatusErased && may_erased));
+      completing_outcome_first :
+      assert (!may_uncorrectable || may_ok ||
+          u_ctx.contexts[watched].status == StatusUncorrectable);
+      completing_fail_counted :
+      assert (fail_counted ==
+          (u_ctx.contexts[watched].status == StatusUncorrectable && failed_outcome));
     end
   end
 
@@ -474,6 +522,7 @@ module tvn_ctx_formal
       cover (cpl_take && beat.tag == watched && beat.status == StatusOk);
       cover (cpl_take && beat.tag == watched && beat.status == StatusCancelled);
       cover (cpl_take && beat.tag == watched && beat.status == StatusTimeout && late_timeout);
+      cover (cpl_take && beat.tag == watched && beat.status == StatusUncorrectable && fail_counted);
     end
   end
 

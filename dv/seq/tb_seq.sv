@@ -143,6 +143,7 @@ module tb_seq #(
     int expect_buf;
     status_e expect_status;
     tier_e expect_tier;
+    bit expect_rebuild_failed;
     longint decided_cycle;
     longint last_event_cycle;
     int slot;
@@ -292,7 +293,6 @@ module tb_seq #(
   tvn_table_if #(.AddrWidth(6)) retry_table ();
   tvn_rbd_reserve_if rbd_reserve ();
   tvn_peer_if peer ();
-  tvn_event_if events ();
 
   tvn_seq #(
       .Z(Z),
@@ -315,7 +315,6 @@ module tb_seq #(
       .kill(kill),
       .config_bus(config_bus),
       .retry_table(retry_table),
-      .events(events),
       .fcmd_valid(fcmd_valid),
       .fcmd_ready(fcmd_ready),
       .fcmd(fcmd)
@@ -367,7 +366,6 @@ module tb_seq #(
   rebuild_slot_state_t rebuild_slots[RebuildSlots];
   peer_item_t peer_expect[Tags][$];
   owed_t outcomes_owed[$];
-  owed_t fails_owed[$];
   bit rbd_ready_roll = 1'b0;
   bit peer_offer_stale = 1'b0;
   bit peer_offer_stray = 1'b0;
@@ -377,6 +375,7 @@ module tb_seq #(
   bit [Tags-1:0] rbd_refused;
   bit [Tags-1:0] late_outcome;
   gen_t late_outcome_gen[Tags];
+  bit [Tags-1:0] late_outcome_failed;
   int peer_reads_total = 0;
   int peer_requests_total = 0;
   int rebuilds_total = 0;
@@ -719,7 +718,6 @@ module tb_seq #(
       if (rebuild_slots[s].held && rebuild_slots[s].tag == tag_t'(tag)) return 1'b0;
     end
     foreach (outcomes_owed[i]) if (outcomes_owed[i].tag == tag_t'(tag)) return 1'b0;
-    foreach (fails_owed[i]) if (fails_owed[i].tag == tag_t'(tag)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -728,7 +726,7 @@ module tb_seq #(
     if (start.valid || read_done.valid || decode_result.valid || crc_result.valid) return 0;
     if (soft_reserve.valid || sweep.reserve_valid || sweep.result_valid) return 0;
     if (rbd_reserve.valid || peer.req_valid) return 0;
-    if (outcomes_owed.size() != 0 || fails_owed.size() != 0) return 0;
+    if (outcomes_owed.size() != 0) return 0;
     for (int s = 0; s < RebuildSlots; s++) if (rebuild_slots[s].held) return 0;
     if (decode_pending.size() != 0 || crc_pending.size() != 0) return 0;
     if (history_expected.size() != 0) return 0;
@@ -822,7 +820,6 @@ module tb_seq #(
     end
     for (int tag = 0; tag < Tags; tag++) peer_expect[tag].delete();
     outcomes_owed.delete();
-    fails_owed.delete();
     rbd_refused = '0;
     late_outcome = '0;
     peer_offer_stale = 1'b0;
@@ -896,7 +893,7 @@ module tb_seq #(
           outcome.valid || read_alloc.valid || read_alloc.discard_valid || job.valid || fcmd_valid ||
           read_alloc.discard_request_valid || soft_reserve.valid || soft_reserve.release_valid ||
           sweep.reserve_valid || sweep.result_ready || sweep.release_valid || history.write_valid ||
-          rbd_reserve.valid || peer.req_ready || peer.outcome_valid || events.events != '0)
+          rbd_reserve.valid || peer.req_ready || peer.outcome_valid)
         fail("handshake open during reset");
       clear_model();
 
@@ -1014,11 +1011,6 @@ module tb_seq #(
       if (outcomes_owed[i].tag == kill_tag_now && outcomes_owed[i].gen == kill_gen_now &&
           outcomes_owed[i].due > cycle)
         outcomes_owed.delete(i);
-    end
-    for (int i = fails_owed.size() - 1; i >= 0; i--) begin
-      if (fails_owed[i].tag == kill_tag_now && fails_owed[i].gen == kill_gen_now &&
-          fails_owed[i].due > cycle)
-        fails_owed.delete(i);
     end
   endtask
 
@@ -1354,15 +1346,6 @@ module tb_seq #(
     outcomes_owed.push_back(owed);
   endtask
 
-  task automatic owe_fail(input int tag);
-    owed_t owed;
-    owed = '{default: '0};
-    owed.tag = tag_t'(tag);
-    owed.gen = requests[tag].gen;
-    owed.due = cycle + DecisionLatency;
-    fails_owed.push_back(owed);
-  endtask
-
   // stage 2 decided the failed rebuild a cycle before its discard request
   task automatic rebuild_failed(input int tag);
     requests[tag].phase = PhOutcomeWait;
@@ -1660,7 +1643,7 @@ module tb_seq #(
         if (item.fail) begin
           requests[tag].phase = PhRbdFailing;
           requests[tag].fault_cycle = cycle;
-          owe_fail(tag);
+          requests[tag].expect_rebuild_failed = 1'b1;
           end_rebuild(int'(item.slot), 1 + pick(3));
         end else begin
           peer_expect[tag].push_back(item);
@@ -1708,28 +1691,6 @@ module tb_seq #(
         outcomes_owed.delete(i);
         break;
       end
-    end
-
-    if (events.events.rebuild_fail) begin
-      int found;
-      found = -1;
-      rebuild_fails_seen++;
-      foreach (fails_owed[i]) if (found < 0 && fails_owed[i].due == cycle) found = i;
-      if (found < 0) fail("rebuild failure pulse not owed");
-      else fails_owed.delete(found);
-    end
-    foreach (fails_owed[i]) begin
-      if (fails_owed[i].due < cycle) begin
-        fail($sformatf("rebuild failure pulse of tag %0d missing", fails_owed[i].tag));
-        fails_owed.delete(i);
-        break;
-      end
-    end
-    begin
-      events_t others;
-      others = events.events;
-      others.rebuild_fail = 1'b0;
-      if (others != '0) fail($sformatf("event %h other than a rebuild failure", events.events));
     end
 
     for (int s = 0; s < RebuildSlots; s++) begin
@@ -2162,7 +2123,7 @@ module tb_seq #(
           request_ok(tag);
         end else begin
           case_hits[CaseRebuiltCrcFail]++;
-          owe_fail(tag);
+          requests[tag].expect_rebuild_failed = 1'b1;
           requests[tag].phase = PhOutcomeWait;
           requests[tag].expect_status = StatusUncorrectable;
           requests[tag].expect_tier = TierFail;
@@ -2199,29 +2160,36 @@ module tb_seq #(
       int tag;
       tag = int'(outcome.tag);
       outcome_count[outcome.status]++;
+      if (outcome.rebuild_failed) rebuild_fails_seen++;
       if (live(tag, outcome.gen)) begin
         if (requests[tag].phase != PhOutcomeWait || requests[tag].expect_status != outcome.status ||
-            requests[tag].expect_tier != outcome.tier)
+            requests[tag].expect_tier != outcome.tier ||
+            requests[tag].expect_rebuild_failed != outcome.rebuild_failed)
           fail($sformatf(
-               "tag %0d outcome status %0d tier %0d not expected (phase %0d)",
+               "tag %0d outcome status %0d tier %0d rebuild failed %0d not expected (phase %0d)",
                tag,
                outcome.status,
                outcome.tier,
+               outcome.rebuild_failed,
                requests[tag].phase
                ));
         requests[tag].phase = PhDone;
       end else if (requests[tag].killed && requests[tag].gen == outcome.gen) begin
         if (requests[tag].phase != PhOutcomeWait ||
-            requests[tag].decided_cycle >= requests[tag].kill_cycle)
+            requests[tag].decided_cycle >= requests[tag].kill_cycle ||
+            requests[tag].expect_rebuild_failed != outcome.rebuild_failed)
           fail($sformatf(
-               "tag %0d outcome after its kill (phase %0d, decided %0d, killed %0d)",
+               "tag %0d outcome after its kill (phase %0d, decided %0d, killed %0d, rebuild failed %0d)",
                tag,
                requests[tag].phase,
                requests[tag].decided_cycle,
-               requests[tag].kill_cycle
+               requests[tag].kill_cycle,
+               outcome.rebuild_failed
                ));
         requests[tag].phase = PhDone;
       end else if (late_outcome[tag] && late_outcome_gen[tag] == outcome.gen) begin
+        if (late_outcome_failed[tag] != outcome.rebuild_failed)
+          fail($sformatf("tag %0d late outcome, rebuild failed %0d", tag, outcome.rebuild_failed));
         late_outcome[tag] = 1'b0;
       end else begin
         fail($sformatf("tag %0d outcome for no request", tag));
@@ -2446,6 +2414,7 @@ module tb_seq #(
           requests[tag].decided_cycle < requests[tag].kill_cycle) begin
         late_outcome[tag] = 1'b1;
         late_outcome_gen[tag] = requests[tag].gen;
+        late_outcome_failed[tag] = requests[tag].expect_rebuild_failed;
       end
       requests[tag].started = 1'b1;
       requests[tag].killed = 1'b0;
@@ -2463,6 +2432,7 @@ module tb_seq #(
       requests[tag].answered = 0;
       requests[tag].release_due = -1;
       requests[tag].phase = PhWaitRead;
+      requests[tag].expect_rebuild_failed = 1'b0;
       requests[tag].last_event_cycle = cycle;
       starts_total++;
     end
@@ -3229,7 +3199,7 @@ module tb_seq #(
              ok_by_tier[1], ok_by_tier[2], ok_by_tier[3], ok_by_tier[4], ok_by_tier[5],
              history_writes);
     $display(
-        "  rebuilds %0d: peer requests %0d, peer reads %0d, peer outcomes %0d, failure pulses %0d, most peers outstanding %0d",
+        "  rebuilds %0d: peer requests %0d, peer reads %0d, peer outcomes %0d, failed rebuilds %0d, most peers outstanding %0d",
         rebuilds_total, peer_requests_total, peer_reads_total, peer_outcomes_seen,
         rebuild_fails_seen, most_peers_outstanding);
     $display(
@@ -3263,7 +3233,8 @@ module tb_seq #(
     end
     if (max_in_flight != (EnableTracker ? InFlightCap : 7))
       fail($sformatf("most reads in flight %0d", max_in_flight));
-    if (outcome_count[StatusErased] == 0 || outcome_count[StatusUncorrectable] == 0 || ok_total == 0)
+    if (outcome_count[StatusErased] == 0 || outcome_count[StatusUncorrectable] == 0 ||
+        rebuild_fails_seen == 0 || ok_total == 0)
       fail("an outcome kind was never reached");
 
     if (errors == 0) $display("PASS tb_seq seed %0d", seed);

@@ -8,7 +8,24 @@ interface tvn_outcome_if;
   gen_t gen;
   status_e status;
   tier_e tier;
+  logic rebuild_failed;
 
-  modport seq(output valid, output tag, output gen, output status, output tier, input ready);
-  modport ctx(input valid, input tag, input gen, input status, input tier, output ready);
+  modport seq(
+      output valid,
+      output tag,
+      output gen,
+      output status,
+      output tier,
+      output rebuild_failed,
+      input ready
+  );
+  modport ctx(
+      input valid,
+      input tag,
+      input gen,
+      input status,
+      input tier,
+      input rebuild_failed,
+      output ready
+  );
 endinterface

@@ -161,6 +161,7 @@ module tvn_ctx
   tag_t accept_tag_q;
   stripe_t accept_stripe_q;
   logic rebuild_done;
+  logic rebuild_fail;
   events_t events_q;
 
   for (genvar i = 0; i < TagCount; i++) begin : g_tag
@@ -650,6 +651,11 @@ module tvn_ctx
   assign rebuild_done = cpl_take && status_e'(cpl_beat_q.status) == StatusOk
       && tier_e'(cpl_beat_q.tier) == TierRebuild;
 
+  // An outcome that meets a grant, or finds the request already ended, is dropped and not
+  // counted. It goes ahead of a timeout or cancel of its own cycle.
+  assign rebuild_fail = outcome_take && outcome.rebuild_failed && tag_active[outcome.tag]
+      && tag_gen[outcome.tag] == outcome.gen && !(commit_grant && commit.req_tag == outcome.tag);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events_q <= '0;
@@ -660,6 +666,7 @@ module tvn_ctx
       events_q.idle_cancel <= idle_cancel;
       events_q.timeout <= finish_advance && contexts[finish_index].status == StatusTimeout;
       events_q.rebuild_done <= rebuild_done;
+      events_q.rebuild_fail <= rebuild_fail;
     end
   end
 

@@ -18,6 +18,7 @@ bind tvn_ctx tvn_ctx_checker #(
     .outcome_tag(outcome.tag),
     .outcome_gen(outcome.gen),
     .outcome_status(outcome.status),
+    .outcome_rebuild_failed(outcome.rebuild_failed),
     .commit_req_valid(commit.req_valid),
     .commit_req_ready(commit.req_ready),
     .commit_req_tag(commit.req_tag),

@@ -20,6 +20,7 @@ module tvn_ctx_checker
     input tag_t outcome_tag,
     input gen_t outcome_gen,
     input status_e outcome_status,
+    input logic outcome_rebuild_failed,
     input logic commit_req_valid,
     input logic commit_req_ready,
     input tag_t commit_req_tag,
@@ -83,6 +84,7 @@ module tvn_ctx_checker
   tag_t expect_accept_tag;
   stripe_t expect_accept_stripe;
   logic expect_rebuild_done;
+  logic expect_rebuild_fail;
 
   // terminal events per tag, as the first one to end the request left them
   timer_t budget;
@@ -100,6 +102,9 @@ module tvn_ctx_checker
   logic [TagCount-1:0] may_timeout;
   logic [TagCount-1:0] may_outcome;
   status_e outcome_status_seen[TagCount];
+  logic [TagCount-1:0] outcome_failed_seen;
+  logic [TagCount-1:0] fail_counted;
+  logic [TagCount-1:0] counts_fail;
   logic commit_fresh;
   logic commit_contested;
   logic status_allowed;
@@ -125,6 +130,9 @@ module tvn_ctx_checker
         && outcome_gen == generation[i];
     assign ends_any[i] = outstanding[i] && !closed[i]
         && (ends_grant[i] || ends_cancel[i] || ends_timeout[i] || ends_outcome[i]);
+    // an outcome goes ahead of a timeout or cancel of its cycle, but not of a grant
+    assign counts_fail[i] = ends_any[i] && ends_outcome[i] && outcome_rebuild_failed
+        && !ends_grant[i];
   end
 
   assign status_allowed = beat.status == StatusOk
@@ -139,6 +147,7 @@ module tvn_ctx_checker
       may_cancel <= '0;
       may_timeout <= '0;
       may_outcome <= '0;
+      fail_counted <= '0;
       for (int i = 0; i < TagCount; i++) begin
         remaining[i]  <= '1;
         generation[i] <= '0;
@@ -155,6 +164,7 @@ module tvn_ctx_checker
           may_cancel[i] <= 1'b0;
           may_timeout[i] <= at_once;
           may_outcome[i] <= 1'b0;
+          fail_counted[i] <= 1'b0;
         end else if (cpl_take && beat.tag == tag_t'(i)) begin
           remaining[i] <= '1;
         end else if (ends_any[i]) begin
@@ -164,6 +174,8 @@ module tvn_ctx_checker
           may_timeout[i] <= ends_timeout[i];
           may_outcome[i] <= ends_outcome[i];
           outcome_status_seen[i] <= outcome_status;
+          outcome_failed_seen[i] <= ends_outcome[i] && outcome_rebuild_failed;
+          fail_counted[i] <= counts_fail[i];
         end
       end
     end
@@ -194,9 +206,11 @@ module tvn_ctx_checker
     if (!rst_n) begin
       expect_accept <= 1'b0;
       expect_rebuild_done <= 1'b0;
+      expect_rebuild_fail <= 1'b0;
     end else begin
       expect_accept <= cmd_take && read_command && !outstanding[command.tag];
       expect_rebuild_done <= cpl_take && beat.status == StatusOk && beat.tier == TierRebuild;
+      expect_rebuild_fail <= |counts_fail;
     end
     expect_accept_tag <= command.tag;
     expect_accept_stripe <= command.stripe_index;
@@ -396,9 +410,17 @@ module tvn_ctx_checker
   rebuild_done_follows_completion :
   assert property (@(posedge clk) disable iff (!rst_n) events.rebuild_done == expect_rebuild_done);
 
+  rebuild_fail_follows_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) events.rebuild_fail == expect_rebuild_fail);
+
+  // a counted failure is exactly a rebuild that completes uncorrectable
+  rebuild_fail_counted_with_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_take |-> fail_counted[beat.tag] == (beat.status == StatusUncorrectable
+      && may_outcome[beat.tag] && outcome_failed_seen[beat.tag]));
+
   rebuild_events_elsewhere :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !events.rebuild_start && !events.rebuild_fail && !events.stripe_mismatch
-      && !events.rebuild_crc);
+      !events.rebuild_start && !events.stripe_mismatch && !events.rebuild_crc);
 
 endmodule

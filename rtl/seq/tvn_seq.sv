@@ -26,7 +26,6 @@ module tvn_seq
     tvn_kill_if.unit kill,
     tvn_config_if.unit config_bus,
     tvn_table_if.unit retry_table,
-    tvn_event_if.source events,
 
     output logic fcmd_valid,
     input logic fcmd_ready,
@@ -95,7 +94,6 @@ module tvn_seq
   logic peer_load;
   logic peer_outcome;
   logic peer_erased;
-  logic rebuild_failed;
   logic soft_release;
   logic sweep_release;
   logic history_write;
@@ -154,7 +152,6 @@ module tvn_seq
   logic [RebuildSlotCount-1:0] peer_room;
   peer_read_t peer_load_read;
   logic peer_outcome_valid;
-  logic rebuild_fail_valid;
 
   // verilator lint_off UNUSEDSIGNAL
   // every queue has room reserved before a push, and the bound checker confirms it
@@ -328,7 +325,6 @@ module tvn_seq
       .peer_read(peer_load_read),
       .peer_outcome(peer_outcome),
       .peer_erased(peer_erased),
-      .rebuild_failed(rebuild_failed),
       .soft_release(soft_release),
       .sweep_release(sweep_release),
       .tier_failed(tier_failed),
@@ -362,7 +358,6 @@ module tvn_seq
       discard_request_valid <= 1'b0;
       history_write_valid <= 1'b0;
       peer_outcome_valid <= 1'b0;
-      rebuild_fail_valid <= 1'b0;
     end else begin
       plan_valid <= plan_load;
       answer_valid <= answer;
@@ -372,7 +367,6 @@ module tvn_seq
       discard_request_valid <= tier_failed;
       history_write_valid <= history_write;
       peer_outcome_valid <= peer_outcome;
-      rebuild_fail_valid <= rebuild_failed;
     end
   end
 
@@ -400,11 +394,6 @@ module tvn_seq
   end
 
   assign peer.outcome_valid = rst_n && peer_outcome_valid;
-
-  always_comb begin
-    events.events = '0;
-    events.events.rebuild_fail = rst_n && rebuild_fail_valid;
-  end
 
   // buffer or slot of a failed tier or of a grant that met its kill
   assign release_unit = stage2_event.kind == EventSoftGrant ||
@@ -697,6 +686,7 @@ module tvn_seq
   assign outcome.gen = outcome_head.gen;
   assign outcome.status = outcome_head.status;
   assign outcome.tier = outcome_head.tier;
+  assign outcome.rebuild_failed = outcome_head.rebuild_failed;
 
   // tags with work held here
   always_comb begin

@@ -20,6 +20,7 @@ module tvn_seq_checker
     input gen_t outcome_gen,
     input status_e outcome_status,
     input tier_e outcome_tier,
+    input logic outcome_rebuild_failed,
 
     input logic alloc_valid,
     input logic alloc_ready,
@@ -88,7 +89,6 @@ module tvn_seq_checker
     input tag_t peer_outcome_tag,
     input gen_t peer_outcome_gen,
     input rebuild_slot_t peer_outcome_slot,
-    input logic rebuild_fail,
 
     input logic  history_write_valid,
     input logic  history_write_request,
@@ -123,7 +123,6 @@ module tvn_seq_checker
     input logic fcmd_push_ready,
     input logic outcome_push_valid,
     input logic outcome_push_ready,
-    input outcome_t outcome_push,
     input logic job_push_valid,
     input logic [$clog2(JobDepth+1)-1:0] job_count,
 
@@ -397,14 +396,14 @@ module tvn_seq_checker
       !crc_ready && !outcome_valid && !alloc_valid && !discard_valid && !job_valid && !fcmd_valid &&
       !discard_request_valid && !soft_reserve_valid && !soft_release_valid &&
       !sweep_reserve_valid && !sweep_result_ready && !sweep_release_valid && !history_write_valid &&
-      !rebuild_reserve_valid && !peer_req_ready && !peer_outcome_valid && !rebuild_fail);
+      !rebuild_reserve_valid && !peer_req_ready && !peer_outcome_valid);
 
   // handshakes hold
   outcome_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       outcome_valid && !outcome_ready |=> outcome_valid &&
       $stable(
-      {outcome_tag, outcome_gen, outcome_status, outcome_tier}
+      {outcome_tag, outcome_gen, outcome_status, outcome_tier, outcome_rebuild_failed}
   ));
 
   // a job of a killed request is rewritten or dropped after its kill cycle
@@ -484,11 +483,17 @@ module tvn_seq_checker
       current_gen[peer_outcome_tag] == peer_outcome_gen &&
       rebuild_unit[peer_outcome_tag] == peer_outcome_slot);
 
-  rebuild_fail_with_uncorrectable :
-  assert property (@(posedge clk) disable iff (!rst_n) rebuild_fail |-> $past(
-      outcome_push_valid && outcome_push.status == StatusUncorrectable &&
-          outcome_push.tier == TierFail
-  ));
+  // a failed rebuild ends its request uncorrectable at tier 6
+  rebuild_failed_uncorrectable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && outcome_rebuild_failed |-> outcome_status == StatusUncorrectable &&
+      outcome_tier == TierFail);
+
+  // A live request that held a rebuild slot can only end uncorrectable through its rebuild.
+  rebuild_failed_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_fire && outcome_current && active[outcome_tag] &&
+      outcome_status == StatusUncorrectable |-> outcome_rebuild_failed == rebuild_held[outcome_tag]);
 
   // only a request whose own read decoded at tiers 1 to 4 writes the history
   history_from_own_read :

@@ -40,7 +40,6 @@ module tvn_seq_ladder
     output peer_read_t peer_read,
     output logic peer_outcome,
     output logic peer_erased,
-    output logic rebuild_failed,
     output logic soft_release,
     output logic sweep_release,
     output logic tier_failed,
@@ -141,7 +140,6 @@ module tvn_seq_ladder
     peer_load = 1'b0;
     peer_outcome = 1'b0;
     peer_erased = 1'b0;
-    rebuild_failed = 1'b0;
     peer_job = 1'b0;
     soft_release = 1'b0;
     sweep_release = 1'b0;
@@ -297,10 +295,10 @@ module tvn_seq_ladder
             context_write = 1'b1;
             next_context.state = CtxIdle;
             if (!stage2_event.pass) begin
-              rebuild_failed = 1'b1;
               outcome_push = 1'b1;
               outcome_entry.status = StatusUncorrectable;
               outcome_entry.tier = TierFail;
+              outcome_entry.rebuild_failed = 1'b1;
             end
           end
         end
@@ -380,10 +378,10 @@ module tvn_seq_ladder
             context_write = 1'b1;
             next_context.state = CtxIdle;
             tier_failed = 1'b1;
-            rebuild_failed = 1'b1;
             outcome_push = 1'b1;
             outcome_entry.status = StatusUncorrectable;
             outcome_entry.tier = TierFail;
+            outcome_entry.rebuild_failed = 1'b1;
           end
         end
 

@@ -121,6 +121,7 @@ package tvn_seq_pkg;
     gen_t gen;
     status_e status;
     tier_e tier;
+    logic rebuild_failed;
   } outcome_t;
 
   // peer read waiting in the issue path for its read ID

@@ -121,14 +121,13 @@ module tvn_top
   tvn_kill_if kill_rbd ();
 
   tvn_event_if ctx_events ();
-  tvn_event_if seq_events ();
   tvn_event_if syn_events ();
   tvn_event_if out_events ();
   tvn_event_if rbd_events ();
   tvn_event_if all_events ();
 
   // event merge
-  assign all_events.events = ctx_events.events | seq_events.events | syn_events.events
+  assign all_events.events = ctx_events.events | syn_events.events
       | out_events.events | rbd_events.events;
 
   tvn_ctx #(
@@ -182,7 +181,6 @@ module tvn_top
       .rbd_reserve(rbd_reserve),
       .peer(peer),
       .history(history),
-      .events(seq_events),
       .fcmd_valid(fcmd_valid),
       .fcmd_ready(fcmd_ready),
       .fcmd(fcmd)
