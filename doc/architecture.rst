@@ -312,7 +312,10 @@ a context is the highest tier of its allocated reads and of its outcome. A
 peer read therefore records tier 5, and an uncorrectable outcome, which
 carries tier 6, sets tier 6. In the cycle after a completion beat with status
 OK and tier 5 is taken, together with the statistics event, the context
-manager pulses ``rebuild_done``. It drives the other rebuild events low.
+manager pulses ``rebuild_done``. In the cycle after it applies an outcome of
+the sequencer with ``rebuild_failed`` set, it pulses ``rebuild_fail``. An
+outcome that finds its request already ended by a grant, a cancel or a
+timeout is dropped and not counted. It drives the other rebuild events low.
 
 
 Recovery sequencer
@@ -658,12 +661,15 @@ later without a ready.
 
 A CRC verdict without the peer mark for a context in ``CtxRebuild`` is that of
 the rebuilt word. A pass sets the context idle, and the output unit commits
-the word. A fail completes the request uncorrectable at tier 6 and pulses
-``events.rebuild_fail``. A request with ``req_fail`` from ``tvn_rbd`` completes
+the word. A fail completes the request uncorrectable at tier 6 with
+``rebuild_failed`` set in its outcome. A request with ``req_fail`` from ``tvn_rbd`` completes
 uncorrectable at tier 6 in stage 2, which stops the tag in the issue path so
 that its pending peer read is dropped and an ungranted read-ID request of it
-is withdrawn. The discard request for its reads in flight and the
-``rebuild_fail`` pulse follow one cycle later. Peer jobs that were queued
+is withdrawn. Its outcome also carries ``rebuild_failed``, and the discard
+request for its reads in flight follows one cycle later. The sequencer drives
+no event. The context manager counts a failed rebuild when it applies the
+outcome, because a cancel or timeout can still end the request first. Peer
+jobs that were queued
 before the failure are still sent, and ``tvn_rbd`` drops their words by its
 owner check.
 
@@ -799,8 +805,8 @@ dropped.
 The test checks every peer flash command (the die and page address of the
 peer, the page type and codeword index of the request, and the offsets from
 the history of the peer's die or from retry word (page type, a - 1)), every
-peer job (operation, peer mark and seed), each peer outcome and
-``rebuild_fail`` pulse to the cycle, and the uncorrectable completions at
+peer job (operation, peer mark and seed), each peer outcome to the cycle,
+the ``rebuild_failed`` bit of every outcome, and the uncorrectable completions at
 tier 6. The request's budget in the issue path must be the same at every peer
 read as at its entry to tier 5, and a history write that no completion at
 tiers 1 to 4 asked for fails the test. A rebuild reaches eight reads in
@@ -1890,6 +1896,16 @@ into the top 32 bits of the last beat as it is read. It is a constant
 function of Z evaluated at elaboration (0x2AB6DDF0 at Z = 64 and 0x9120DC06
 at Z = 512), placed with information bit K - 32 + i holding CRC bit 31 - i.
 
+Rebuild time
+^^^^^^^^^^^^
+
+At Z = 512 the flash input is the serial stage of a rebuild, 288 beats a
+peer. The slot keeps up to eight peer reads outstanding, and each peer's
+decode and 256-cycle accumulate transfer overlap the bursts of the next
+peers, so after the last burst only one decode, one transfer and the
+rebuilt word of 64 columns at one column every four cycles remain. A peer
+that needs retries adds a read time for each retry.
+
 Write-path encoder
 ~~~~~~~~~~~~~~~~~~
 
@@ -2112,7 +2128,7 @@ without wait states.
    * - 0x07C
      - ``REBUILD_FAIL_COUNT``
      - ``rebuild_fail``
-     - seq
+     - ctx
    * - 0x080
      - ``STRIPE_MISMATCH_COUNT``
      - ``stripe_mismatch``, interrupt event 8
@@ -2873,6 +2889,16 @@ command's ``stripe_index`` (``accept_reported``), and no other pulse names
 the watched tag (``accept_only_after_acceptance``). The busy bits of the
 rebuild unit are free like those of the other seven units. The proof still
 closes by k-induction at depth 4.
+
+It also follows failed rebuilds of the watched request. ``rebuild_fail`` is
+pulsed exactly in the cycle after an outcome with ``rebuild_failed`` is
+applied to the watched context (``rebuild_fail_after_outcome``), and a
+completion is uncorrectable from a failed rebuild exactly when its failure
+was counted (``rebuild_fail_with_completion``). The invariants
+``failed_outcome_uncorrectable``, ``fail_counted_without_grant``,
+``completing_outcome_first`` and ``completing_fail_counted`` tie the counted
+failure to the completing status. The cover task reaches a counted failed
+rebuild at step 5.
 
 The statistics proof follows one counter, whose word the solver chooses among
 the 74 listed words of the window, against a reference count. The count is

@@ -852,6 +852,11 @@ a release can follow the kill by up to K/128 + 8 cycles.
        the slot is released.
    * - Cancel or timeout while a peer word is being moved into the slot
      - As above. The move finishes and the slot is released after it.
+   * - Cancel or timeout in the cycles around the end of a failed rebuild
+     - The first of the two to reach the context decides the completion.
+       Either the completion is cancelled or timeout and
+       ``REBUILD_FAIL_COUNT`` does not move, or it is uncorrectable at tier 6
+       and the count moves by one.
    * - New read command on the tag of a cancelled, timed-out or failed
        rebuild
      - Accepted once the tag is idle. Its first read is sent after the slot
