@@ -2442,12 +2442,15 @@ of its power grid.
 
 The table and the figures above are of commit c639eba. With the rebuild unit
 both sizes were synthesized again with the same flow. ``make synth`` at
-Z = 512 (commit e461c57, 53 minutes, 6.0 GB) gives 1,224,996 cells and 551
-macros, 35,607 of the cells in the rebuild unit, whose descriptor table takes
-two ``fakeram7_256x32`` and whose accumulators take eight
-``fakeregfile_128x64``. The worst setup slack is +263.4 ps on the same
-``fdata_tready`` path, and the worst of the 458 rebuild-unit endpoints among
-the worst 3,000 has +1,306.3 ps. ``make pnr-block-synth`` at Z = 64 (commit
+Z = 512 (commit 4fb9a2b, 65 minutes on a loaded machine, 5.9 GB) gives
+1,219,637 cells and 552 macros, 36,021 of the cells in the rebuild unit,
+whose descriptor table takes two ``fakeram7_256x32`` and whose accumulators
+take eight ``fakeregfile_128x64``, and 25,130 in the sequencer. The worst
+setup slack is +295.6 ps on the same ``fdata_tready`` path, and no endpoint
+fails. The worst of the 502 rebuild-unit endpoints among the worst 3,000
+has +1,159.7 ps, none of the sequencer's is among them, and the reset paths
+have +528.5 ps. The worst hold slack before clock-tree synthesis is -52.3 ps
+on the tracker path named above. ``make pnr-block-synth`` at Z = 64 (commit
 4fb9a2b, 41 minutes on a loaded machine, 1.6 GB) gives 262,001 cells and 110
 macros, 32,222 of the cells in the rebuild unit and 25,418 in the sequencer.
 The sequencer went over its budget with the rebuild tier and came back under
@@ -2745,8 +2748,8 @@ top-level testbench does.
        runs above would prove nothing.
    * - Top-level test
      - Verilator
-     - ``tb clean``, ``tb hard`` and ``tb write`` of the top-level testbench,
-       built against the netlist instead of the RTL, with the flops and macro
+     - ``tb clean``, ``tb hard``, ``tb write`` and ``tb rebuild`` of the
+       top-level testbench, built against the netlist instead of the RTL, with the flops and macro
        words randomized at start.
 
 Verilator 5.052 does not finish elaborating the netlist as it is. On the
@@ -2805,6 +2808,16 @@ it on the same build (``GLS_TB_TESTS``), which brings in both decoders, and
 build defines ``TVN_GLS``, which leaves out the monitors of ``tb_start_wait``
 and ``tb_sweep_wait``, because they probe interfaces inside ``tvn_top`` that
 the netlist does not have. Those two tests cannot pass at gate level.
+
+With the rebuild unit the runs were repeated on the netlist of commit
+4fb9a2b, and ``tb rebuild`` was added to ``GLS_TB_TESTS``, which brings in
+the rebuild unit, the peer reads and the accumulate path. Icarus took 27 s,
+Yosys 150 s and Verilator 631 s. Both resets pass and the run without reset
+sees unknown control outputs. ``tb clean`` (14,097 cycles), ``tb hard``
+(16,613 cycles, 47 requests at tier 0 and one at tier 1) and ``tb write``
+(27 packets, 9,270 cycles) pass as before, and ``tb rebuild`` passes with
+two rebuilds from 14 peer reads, every rebuilt word equal to the data
+written to the lost member, in 34,071 cycles.
 
 After reset ``out_tlast`` stays unknown while ``out_tvalid`` is low, because
 it is read from the output skid buffer, whose payload is not reset. The

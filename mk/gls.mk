@@ -12,9 +12,9 @@ GLS_COMBINATIONAL_CELLS := $(foreach file,$(GLS_CELLS),$(if $(findstring _SEQ_,$
 GLS_FLAT_CELLS := $(addprefix $(GLS_BUILD)/cells/,$(notdir $(GLS_COMBINATIONAL_CELLS)))
 GLS_RESET_CYCLES ?= 1 8
 GLS_IDLE_CYCLES ?= 500
-# tb clean takes the zero-syndrome bypass on every page, tb hard brings in both decoders and
-# tb write the encoder
-GLS_TB_TESTS ?= clean hard write
+# tb clean takes the zero-syndrome bypass on every page, tb hard brings in both decoders,
+# tb write the encoder and tb rebuild the rebuild unit
+GLS_TB_TESTS ?= clean hard write rebuild
 
 # the top-level testbench files, listed here because tb.mk is read after this file
 # TVN_GLS leaves out the monitors of tb_start_wait and tb_sweep_wait, which probe inside tvn_top

@@ -138,7 +138,7 @@ from Debian, both of which `.ci/run` installs.
 | `make pnr-summary` | One table of the unit layouts already run, failing for any unit without a finished layout |
 | `make pnr-ms` | The min-sum core at Z = 32 to the final report, its datapath and slot memory as blocks and then their parent |
 | `make pnr-ms-floorplan` | Synthesis and floorplan of the three parts of the min-sum core at Z = 32 |
-| `make gls` | Reset check in Icarus from unknown state (`make gls-reset`), then `tb clean` and `tb hard` in Verilator (`make gls-tb`), on the Z = 64 netlist of `make pnr-block-synth` (outside CI) |
+| `make gls` | Reset check in Icarus from unknown state (`make gls-reset`), then `tb clean`, `tb hard`, `tb write` and `tb rebuild` in Verilator (`make gls-tb`), on the Z = 64 netlist of `make pnr-block-synth` (outside CI) |
 
 CI runs `bash .ci/run`, which runs lint, elab, formal, test, coverage and the
 mutants one after the other and prints the wall time and processor time of
@@ -177,12 +177,12 @@ product's, and the conditions are those of the test.
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
 | Synthesis at Z = 64 | | 262,001 cells (14,111 in the encoder, 32,222 in the rebuild unit, 25,418 in the sequencer against its budget of 30,000) and 110 macros (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | 4fb9a2b |
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +377.3 ps at the floorplan with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | 4fb9a2b |
-| Synthesis at Z = 512 | | 1,224,996 cells (70,767 in the encoder, 35,607 in the rebuild unit) and 551 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | e461c57 |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +263.4 ps with an ideal clock on `fdata_tready`, no failing endpoint, 458 of the worst 3,000 endpoints in the rebuild unit, the worst of them at +1,306.3 ps | `make synth` | e461c57 |
+| Synthesis at Z = 512 | | 1,219,637 cells (70,672 in the encoder, 36,021 in the rebuild unit, 25,130 in the sequencer) and 552 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | 4fb9a2b |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +295.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, 502 of the worst 3,000 endpoints in the rebuild unit, the worst of them at +1,159.7 ps | `make synth` | 4fb9a2b |
 | Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
 | Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 38,459 cells and 8 macros, every net routed, no DRC violation, setup +556.5 / +906.6 ps and hold +64.4 / +1.4 ps at the slow / fast corner, 58 min at 12.9 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=4` | a805fc4 |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of 33d9e23 |
-| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard` and `tb write` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of 33d9e23 |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of 4fb9a2b |
+| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of 4fb9a2b |
 | Line and branch coverage of `rtl/` | 90 % | 97.0 % of lines and 97.7 % of branches over the Z = 64 top-level tests with 13 exclusion rules (91.8 % and 96.5 % without), 98.1 % of lines and 98.6 % of branches of `rtl/rbd`, every cover point hit | `make coverage` | cfb7bc3 |
 | Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | cfb7bc3 |
 | Mutants | every row killed or proved, at most two waived | 44 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m52 and m55 waived with their reasons (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | cfb7bc3 and the retirement of m24 |
