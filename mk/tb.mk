@@ -135,6 +135,7 @@ TB_SEED_start_wait_rebuild := 136
 TB_SEED_sweep_wait_rebuild := 137
 TB_SEED_rebuild_latency := 138
 TB_SEED_rebuild_fail_kill := 139
+TB_SEED_rebuild_time := 140
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)
@@ -174,7 +175,7 @@ $(TB_Z512)/Vtvn_tb_top: $(TB_TOP_LIST) $(TB_SOURCES) $(TB_INCLUDES) dv/tb/tvn_tb
 
 .PHONY: test-tb_selftest $(addprefix test-tb_,$(TB_Z64_TESTS)) \
 	$(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))) test-tb_latency_z512 \
-	$(addsuffix _bare,$(addprefix test-tb_,$(TB_BARE_TESTS)))
+	test-tb_rebuild_time_z512 $(addsuffix _bare,$(addprefix test-tb_,$(TB_BARE_TESTS)))
 
 test-tb_selftest: $(TB_BUILD)/selftest/Vtvn_tb_selftest
 	@$(TB_BUILD)/selftest/Vtvn_tb_selftest +verilator+rand+reset+2 >$(TB_BUILD)/selftest.log 2>&1; \
@@ -193,6 +194,10 @@ $(addsuffix _z512,$(addprefix test-tb_,$(TB_Z512_TESTS))): test-tb_%_z512: $(TB_
 # at least 10,000 hard codewords beside soft decodes, run by hand outside the CI budget
 test-tb_latency_z512: $(TB_Z512)/Vtvn_tb_top
 	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,latency,+max_cycles=400000000 +count=10000,_z512)
+
+# rebuild time of stripes of 2 to 32 members, one at a time, run by hand outside the CI budget
+test-tb_rebuild_time_z512: $(TB_Z512)/Vtvn_tb_top
+	$(call tb_run,$(TB_Z512)/Vtvn_tb_top,rebuild_time,+max_cycles=20000000,_z512)
 
 # top-level tests on a range of seeds, run by hand outside the CI budget
 # One run of <test>_<seed> in folder $(1) with the extra plusargs $(2). Each run names its
