@@ -1906,6 +1906,39 @@ peers, so after the last burst only one decode, one transfer and the
 rebuilt word of 64 columns at one column every four cycles remain. A peer
 that needs retries adds a read time for each retry.
 
+A slot counts a peer as outstanding until its outcome returns, after its
+decode and CRC verdict, not when its burst ends. Past eight peers the
+flash input therefore waits about 344 cycles for each group of eight reads.
+The table gives the times of ``make test-tb_rebuild_time_z512`` (seed 140)
+at a read time of 2,000 cycles, with clean peers and no other traffic. The
+lost member fails its one own read, and the rebuild starts when the request
+takes its slot, 2,319 cycles after acceptance. The last column leaves 881
+cycles after the last peer burst at every stripe size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Members
+     - Last peer burst after the slot take
+     - Slot take to completion
+     - Acceptance to completion
+   * - 2
+     - 2,299
+     - 3,180
+     - 5,499
+   * - 8
+     - 4,027
+     - 4,908
+     - 7,227
+   * - 16
+     - 6,675
+     - 7,556
+     - 9,875
+   * - 32
+     - 11,971
+     - 12,852
+     - 15,171
+
 Write-path encoder
 ~~~~~~~~~~~~~~~~~~
 

@@ -128,6 +128,7 @@ from Debian, both of which `.ci/run` installs.
 | `make ber` | C fixed-point model against the floating-point model at the five soft points of the *Decoding specification*; `BER_FLAGS="--hard --unquantized"` runs the five hard-input points (outside CI) |
 | `make bf_figures` | Bit-flipping figures at raw BER 1e-3 (outside CI) |
 | `make test-tb_latency_z512` | Hard-path latency over 10,000 hard codewords beside soft decodes (outside CI) |
+| `make test-tb_rebuild_time_z512` | Rebuild time of stripes of 2 to 32 members at Z = 512 (outside CI) |
 | `make test-ms_long` | `ms_z64` and `ms_z512` on a second seed each (outside CI) |
 | `make ms-loads` | Loads of every flop of the min-sum core synthesized alone at Z = `MS_LOADS_Z`, 128 by default (outside CI) |
 | `make test-tb_stress_aggressive` | The three stress tests with `+stress_aggressive=1` on seeds 201 to 215, or on `STRESS_SEEDS`, ending with `N passed, N failed` (outside CI) |
@@ -164,6 +165,7 @@ product's, and the conditions are those of the test.
 | Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes (2-bit, raw BER 1.3e-2, one at a time) | `make test-tb_latency_z512` | fd0112d |
 | Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords, beside 4 soft decodes, conditions as above, and beside 339 write packets at 4.39 GB/s | `make test-tb_latency_short_z512` | 5391842 |
 | Hard-path latency beside rebuilds | reported, no target | 739 cycles at most (median 268) over 322 hard codewords at raw BER 1e-3, beside 9 rebuilds of 8-member stripes with 63 peer transfers and beside write packets; the 52 codewords whose decode met a peer transfer also have median 268 and at most 739 | `make test-tb_rebuild_latency_z512` | 1e019a1 |
+| Rebuild time at a read time of 2,000 cycles | reported, no target | from slot take to completion 3,180 cycles for 2 members, 7,556 for 16 and 12,852 for 32, clean peers, no other traffic (*Microarchitecture*, Rebuild time) | `make test-tb_rebuild_time_z512` | f9290ad |
 | Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 requests at raw BER 1e-3, read time 2,000 to 2,200 cycles, beside 101 write packets at 4.39 GB/s | `make test-tb_throughput_z512` | 5391842 |
 | Write throughput, user data | 4.0 GB/s | 4.39 GB/s over 32 back-to-back packets with a ready sink, 298 cycles a packet, every program beat and completion equal to the C model | `make test-tb_write_throughput_z512` | 5391842 |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 (*Decoding specification*, Failure rate against the floating-point model) | `make ber` | 4e38b0e |
