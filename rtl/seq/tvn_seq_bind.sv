@@ -112,5 +112,9 @@ bind tvn_seq tvn_seq_checker #(
     .queue_room(queue_room),
     .peer_load(peer_load),
     .peer_load_slot(stage2_event.peer.slot),
-    .peer_pending(peer_pending)
+    .peer_pending(peer_pending),
+    .plan_valid(plan_valid),
+    .plan_tag(plan_tag),
+    .pick_select(u_issue.select),
+    .pick_tag(u_issue.pick_tag)
 );

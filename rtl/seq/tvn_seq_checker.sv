@@ -132,7 +132,11 @@ module tvn_seq_checker
 
     input logic peer_load,
     input rebuild_slot_t peer_load_slot,
-    input logic [RebuildSlotCount-1:0] peer_pending
+    input logic [RebuildSlotCount-1:0] peer_pending,
+    input logic plan_valid,
+    input tag_t plan_tag,
+    input logic pick_select,
+    input tag_t pick_tag
 );
 
   localparam int unsigned ReadCountWidth = RetryBudgetWidth + 1;
@@ -656,5 +660,10 @@ module tvn_seq_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         active[tag] && step_open[tag] |-> busy[tag]);
   end
+
+  // the plan file is never written and read at one address in one cycle
+  plan_write_apart_from_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(plan_valid && pick_select && plan_tag == pick_tag));
 
 endmodule

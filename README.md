@@ -236,6 +236,10 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - The rebuilt word's CRC cannot fail at the ports with a working block,
   because the CRC is affine. `REBUILD_CRC_COUNT` is exercised only by the
   two directed mutant rows of the rebuild unit.
+- A rebuild slot counts a peer read as outstanding until its outcome
+  returns, after the decode, so past eight peers the flash input of a
+  rebuild waits about 344 cycles for each group of eight reads
+  (*Microarchitecture*, Rebuild time).
 - A peer job already queued when its rebuild fails is still decoded, and its
   word is dropped by the rebuild unit's owner check.
 - A host word that passes its CRC behind a peer word can wait one transfer
