@@ -2522,9 +2522,13 @@ steps, and the memory is that of the largest step.
 The rebuild unit ran by ``make pnr UNITS=tvn_rbd PNR_CORES=4`` at commit
 a805fc4, with its accumulators on register-file macros. Its detailed routing
 takes 12.9 GB, so it should not share the machine with another layout. The
-sequencer, the context manager, the scheduler, the min-sum core, the output
-unit, the register block and the statistics unit changed for the rebuild
-after their rows were measured and have not been laid out again.
+sequencer ran by ``make pnr UNITS=tvn_seq PNR_CORES=4`` at commit 34b853b,
+with the rebuild tier and the plan file. Its worst setup path at the slow
+corner runs from ``rst_n`` to ``peer_req_ready``, port to port under the
+port budgets, with +30.0 ps. The context manager, the scheduler, the min-sum
+core, the output unit, the register block and the statistics unit changed
+for the rebuild after their rows were measured and have not been laid out
+again.
 
 .. list-table::
    :header-rows: 1
@@ -2610,13 +2614,13 @@ after their rows were measured and have not been laid out again.
      - 0
      - 109 min, 8.7 GB
    * - Recovery sequencer (``tvn_seq``)
-     - 31,622
-     - 10
-     - +181.0 / +730.6 ps
-     - +63.7 / +16.7 ps
-     - 0 of 33,004
+     - 31,254
+     - 12
+     - +30.0 / +649.1 ps
+     - +78.3 / +16.7 ps
+     - 0 of 32,913
      - 0
-     - 120 min, 9.9 GB
+     - 45 min, 12.3 GB
    * - Scheduler with the bit-flipping decoder (``tvn_sched``)
      - 48,055
      - 7

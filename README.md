@@ -181,7 +181,7 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +377.3 ps at the floorplan with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | 4fb9a2b |
 | Synthesis at Z = 512 | | 1,219,637 cells (70,672 in the encoder, 36,021 in the rebuild unit, 25,130 in the sequencer) and 552 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | 4fb9a2b |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +295.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, 502 of the worst 3,000 endpoints in the rebuild unit, the worst of them at +1,159.7 ps | `make synth` | 4fb9a2b |
-| Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
+| Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, 34b853b for the sequencer with the rebuild tier, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
 | Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 38,459 cells and 8 macros, every net routed, no DRC violation, setup +556.5 / +906.6 ps and hold +64.4 / +1.4 ps at the slow / fast corner, 58 min at 12.9 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=4` | a805fc4 |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of 4fb9a2b |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of 4fb9a2b |
@@ -223,11 +223,14 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with the
   block, as the *Interface specification*, Reset, requires.
-- The sequencer, the context manager, the scheduler, the min-sum core, the
-  output unit, the register block and the statistics unit changed for the
-  rebuild and have not been laid out again. Their layout rows are of their
+- The context manager, the scheduler, the min-sum core, the output unit,
+  the register block and the statistics unit changed for the rebuild and
+  have not been laid out again. Their layout rows are of their
   earlier RTL, and their new paths are timed only by `make synth` and
   `make pnr-block-synth`.
+- The sequencer's layout closes setup at the slow corner with +30.0 ps, on
+  the port-to-port path from `rst_n` to `peer_req_ready`, which the port
+  budgets of the unit layout bound rather than a path between flops.
 - The scheduler unit test's minimum counts depend on its random traffic.
   `sched_unit_512` falls short of its minimum of jobs killed in their
   submission cycle at seed 4 (2 against 5), and `make test` runs it on
