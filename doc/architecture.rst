@@ -3261,11 +3261,13 @@ prints the wall time and processor time of each stage as it ends and again
 at the end. The formal stage runs alone, because every proof has a
 wall-clock limit.
 
-The table gives two runs of commit 3df9faa, the RTL with the write-path
-encoder, each in a clean clone with an empty ``HOME``. The eight-core run had
-the machine to itself but for a gate-level reset run of one core in its first
-minutes, and the two-core run ran under ``taskset -c 6,7`` beside a gate-level
-build on four other cores. Both ran 101 tests, and every stage passed in both.
+The table gives two runs with the rebuild, each in a clean clone with an
+empty ``HOME``: the eight-core run of commit 8088be8 and the two-core run of
+commit c05f476 under ``taskset -c 6,7``, which differs from it only in a
+testbench include, a checker assertion and outside-CI targets. The two runs
+overlapped, so the eight-core run had six cores to itself for most of its
+test stage, and the two-core run started beside a unit layout on four other
+cores. Both ran 120 tests, and every stage passed in both.
 
 .. list-table::
    :header-rows: 1
@@ -3276,46 +3278,43 @@ build on four other cores. Both ran 101 tests, and every stage passed in both.
      - Two cores, wall
      - Two cores, processor
    * - lint
-     - 56 s
-     - 345 s
-     - 151 s
-     - 300 s
+     - 44 s
+     - 249 s
+     - 111 s
+     - 220 s
    * - elab
-     - 17 s
-     - 89 s
-     - 34 s
-     - 67 s
+     - 13 s
+     - 65 s
+     - 32 s
+     - 64 s
    * - formal
-     - 190 s
-     - 589 s
-     - 241 s
-     - 399 s
+     - 114 s
+     - 299 s
+     - 201 s
+     - 328 s
    * - test
-     - 1,087 s
-     - 7,600 s
-     - 3,091 s
-     - 6,064 s
+     - 1,173 s
+     - 7,089 s
+     - 3,472 s
+     - 6,336 s
    * - coverage
      - 4 s
-     - 4 s
-     - 4 s
      - 3 s
+     - 8 s
+     - 4 s
    * - mutants
-     - 139 s
-     - 949 s
-     - 356 s
-     - 699 s
+     - 582 s
+     - 1,396 s
+     - 683 s
+     - 1,276 s
    * - Total
-     - 1,493 s
-     - 9,576 s
-     - 3,877 s
-     - 7,532 s
+     - 1,930 s
+     - 9,101 s
+     - 4,507 s
+     - 8,228 s
 
-The write path added nine tests and two proofs, and a top-level test without
-writes runs about 13 % slower than before it (``tb_soft_kill`` took 354 s
-alone against 313 s at commit 8f46b47). The testbench now steps its write
-driver, program sink and completion sink in every cycle, and every build
-holds the encoder. Which of the two costs more was not measured.
+The mutant stage grew with the rows of the rebuild unit, whose directed rows
+each build a Z = 64 top-level testbench.
 
 Objects are keyed on a checksum of the precompiled header, because a header
 compiled again after its objects were stored made every object of its model

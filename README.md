@@ -185,11 +185,11 @@ product's, and the conditions are those of the test.
 | Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 38,459 cells and 8 macros, every net routed, no DRC violation, setup +556.5 / +906.6 ps and hold +64.4 / +1.4 ps at the slow / fast corner, 58 min at 12.9 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=4` | a805fc4 |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of 4fb9a2b |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of 4fb9a2b |
-| Line and branch coverage of `rtl/` | 90 % | 97.0 % of lines and 97.7 % of branches over the Z = 64 top-level tests with 13 exclusion rules (91.8 % and 96.5 % without), 98.1 % of lines and 98.6 % of branches of `rtl/rbd`, every cover point hit | `make coverage` | cfb7bc3 |
-| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | cfb7bc3 |
-| Mutants | every row killed or proved, at most two waived | 44 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m52 and m55 waived with their reasons (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | cfb7bc3 and the retirement of m24 |
-| CI wall time | half an hour on eight cores | 2,177 s on eight cores shared with a layout and a gate-level build, 118 tests, every stage passed but the mutant stage, which failed only on m24 (its line gone, since retired; the mutant stage has not been rerun after the retirement) (*Microarchitecture*, Continuous integration) | `bash .ci/run` | cfb7bc3 |
-| CI wall time on two cores | two hours | not run since the rebuild; 3,877 s, 101 tests, before it | `bash .ci/run` | 3df9faa |
+| Line and branch coverage of `rtl/` | 90 % | 97.1 % of lines and 97.9 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.0 % and 96.7 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every cover point hit, the 22 of the rebuild among them | `make coverage` | 8088be8 |
+| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | 8088be8 |
+| Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | 8088be8 |
+| CI wall time | half an hour on eight cores | 1,930 s on eight cores, two of them shared with the two-core run below for most of the test stage, 120 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 8088be8 |
+| CI wall time on two cores | two hours | 4,507 s under `taskset -c 6,7`, 120 tests, every stage passed, beside a layout and the eight-core run | `bash .ci/run` | c05f476 |
 
 ## Known issues
 
