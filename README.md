@@ -155,25 +155,29 @@ it only in the min-sum datapath's copy count at Z = 8, which leaves its
 netlist at Z = 16, 32 and 64 as it is. Commit eb0ee12 moved the block engine,
 the scrambler and the CRC step of the syndrome and output units into shared
 modules, and commit c639eba added the write-path encoder and its registers.
-Later commits change only tests, scripts and documents. The unit layouts of
-earlier commits ran on the release RTL of their unit, and a figure whose
-commit is not recorded is of the release RTL. Targets at Z = 512 are the
+The commits from c3bca01 to 3700333 added the cross-die parity rebuild, with
+the rebuild unit and changes to the sequencer, the context manager, the
+scheduler, the min-sum core, the output unit, the registers and the
+statistics. A figure is of the RTL of its commit, the unit layouts of earlier
+commits ran on the release RTL of their unit, and a figure whose commit is
+not recorded is of the release RTL. The figures of tests in `make test` were
+taken again from the CI run of 8088be8, where they did not change. Targets at Z = 512 are the
 product's, and the conditions are those of the test.
 
 | Figure | Required | Measured | Measured by | Commit |
 |---|---|---|---|---|
 | Hard-path latency, 99.9th percentile, core busy with soft decodes | 1,000 cycles | 777 cycles (median 268) over 10,023 hard codewords at raw BER 1e-3, beside 105 soft decodes (2-bit, raw BER 1.3e-2, one at a time) | `make test-tb_latency_z512` | fd0112d |
-| Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords, beside 4 soft decodes, conditions as above, and beside 339 write packets at 4.39 GB/s | `make test-tb_latency_short_z512` | 5391842 |
+| Hard-path latency, short run in CI | 1,000 cycles | 604 cycles (median 268) over 323 hard codewords, beside 4 soft decodes, conditions as above, and beside 339 write packets at 4.39 GB/s | `make test-tb_latency_short_z512` | 8088be8 |
 | Hard-path latency beside rebuilds | reported, no target | 739 cycles at most (median 268) over 322 hard codewords at raw BER 1e-3, beside 9 rebuilds of 8-member stripes with 63 peer transfers and beside write packets; the 52 codewords whose decode met a peer transfer also have median 268 and at most 739 | `make test-tb_rebuild_latency_z512` | 1e019a1 |
 | Rebuild time at a read time of 2,000 cycles | reported, no target | from slot take to completion 3,180 cycles for 2 members, 7,556 for 16 and 12,852 for 32, clean peers, no other traffic (*Microarchitecture*, Rebuild time) | `make test-tb_rebuild_time_z512` | f9290ad |
-| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 requests at raw BER 1e-3, read time 2,000 to 2,200 cycles, beside 101 write packets at 4.39 GB/s | `make test-tb_throughput_z512` | 5391842 |
-| Write throughput, user data | 4.0 GB/s | 4.39 GB/s over 32 back-to-back packets with a ready sink, 298 cycles a packet, every program beat and completion equal to the C model | `make test-tb_write_throughput_z512` | 5391842 |
+| Sustained throughput | 4.0 GB/s | 4.55 GB/s over 96 requests at raw BER 1e-3, read time 2,000 to 2,200 cycles, beside 101 write packets at 4.39 GB/s | `make test-tb_throughput_z512` | 8088be8 |
+| Write throughput, user data | 4.0 GB/s | 4.39 GB/s over 32 back-to-back packets with a ready sink, 298 cycles a packet, every program beat and completion equal to the C model | `make test-tb_write_throughput_z512` | 8088be8 |
 | Soft-decode failure rate against floating point | within a factor of 2 | at most 1.43 (*Decoding specification*, Failure rate against the floating-point model) | `make ber` | 4e38b0e |
 | Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 (*Decoding specification*, Hard input) | `make ber BER_FLAGS="--hard --unquantized"` | 4e38b0e |
 | Bit-exact with the C model | every decode | every min-sum decode at Z = 8, 32, 64 and 512 and every bit-flipping decode at Z = 64 and 512, with preemption and kills | `make test-ms_z8 test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512` | fc34f08 |
-| Bounded completion | every request within its budget | held in every top-level test | `make test` | fc34f08 |
-| Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 394 starts with 37 held, every held request completing OK with its page matching the model, against 1,503 cycles before the record hold | `make test-tb_start_wait` | fc34f08 |
-| Sweep-result wait | 13 cycles | 5 cycles over 80 sweep results (*Microarchitecture*, Record hold) | `make test-tb_sweep_wait` | fc34f08 |
+| Bounded completion | every request within its budget | held in every top-level test | `make test` | 8088be8 |
+| Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 394 starts with 37 held, every held request completing OK with its page matching the model, against 1,503 cycles before the record hold | `make test-tb_start_wait` | 8088be8 |
+| Sweep-result wait | 13 cycles | 5 cycles over 80 sweep results (*Microarchitecture*, Record hold) | `make test-tb_sweep_wait` | 8088be8 |
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4 in the C model (*Decoding specification*, Measured figures) | `make bf_figures` | 4e38b0e |
 | Min-sum iteration length | | 314 cycles, 41 of them idle (*Microarchitecture*, Min-sum core) | `make test-ms_schedule` | fc34f08 |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
