@@ -337,8 +337,8 @@ endtask
 
 // clean members, the lost one faulting on every read of its page
 task automatic meet_stripe(int descriptor, int count, output tvn_tb_stripe stripe,
-                           output int lost);
-  stripe = stripe_plan(descriptor, count);
+                           output int lost, input int page_type = -1);
+  stripe = stripe_plan(descriptor, count, 8, page_type);
   foreach (stripe.cells[m]) stripe.cells[m] = CellsClean;
   stripe_write(stripe);
   stripe_program(stripe);
@@ -1389,12 +1389,7 @@ task automatic meet_wait_stripes(int first_descriptor, int count, int page_type,
   tvn_tb_stripe stripe;
   int lost_member;
   for (int d = 0; d < WaitRebuildTags; d++) begin
-    stripe = stripe_plan(first_descriptor + d, count, 8, page_type);
-    foreach (stripe.cells[m]) stripe.cells[m] = CellsClean;
-    stripe_write(stripe);
-    stripe_program(stripe);
-    lost_member = int'(rng.below(count));
-    stripe_lose(stripe, lost_member);
+    meet_stripe(first_descriptor + d, count, stripe, lost_member, page_type);
     stripes.push_back(stripe);
     lost.push_back(lost_member);
   end
