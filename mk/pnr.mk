@@ -39,7 +39,7 @@ $(PNR_PORTS): $(PNR_RTL) $(wildcard rtl/macros/*.sv)
 $(BUILD)/flow_z$(PNR_Z)_%/top.sv: $(PNR_PORTS) syn/unit_top.py rtl/top/tvn_top.sv
 	@mkdir -p $(@D)
 	@$(PYTHON) syn/unit_top.py --unit $* --top rtl/top/tvn_top.sv --ports $(PNR_PORTS) \
-		--param Z=$(PNR_Z) --output $@
+		--param Z=$(PNR_Z) --output $@ --nets $(@D)/port_nets.tcl
 
 # A unit laid out at a size of its own takes its ports from a shell that holds only the
 # unit and its interfaces, because tvn_syn stops the elaboration of tvn_top below Z = 64.
@@ -54,7 +54,7 @@ $(PNR_BUILD)/unit_ports_z%.txt: $(PNR_RTL) $(wildcard rtl/macros/*.sv) syn/unit_
 $(PNR_OWN_SIZE_TOPS) $(LINT_UNIT_TOPS): $(BUILD)/flow_z%/top.sv: $(PNR_BUILD)/unit_ports_z%.txt syn/unit_top.py rtl/top/tvn_top.sv
 	@mkdir -p $(@D)
 	@$(PYTHON) syn/unit_top.py --unit $(call stem_unit,$*) --top rtl/top/tvn_top.sv --ports $< \
-		--param Z=$(call stem_size,$*) --output $@
+		--param Z=$(call stem_size,$*) --output $@ --nets $(@D)/port_nets.tcl
 
 # the stock flow to the final report, then one line of figures
 # the flow is rerun every time and redoes only stale steps

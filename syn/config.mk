@@ -68,6 +68,8 @@ export UNIT
 export DESIGN_NAME = $(UNIT)_flat
 export DESIGN_NICKNAME = $(UNIT)_z$(Z)
 export VERILOG_FILES += $(UNIT_TOP)
+# the tvn_top net of each port, which gives its delay in the SDC
+export UNIT_PORT_NETS = $(if $(UNIT_TOP),$(dir $(UNIT_TOP))port_nets.tcl)
 export VERILOG_TOP_PARAMS =
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/pnr_report.tcl
 # the worst hold endpoints on global-route parasitics, to be set against those after

@@ -94,6 +94,7 @@ def main():
                         help="write the unit and its interfaces alone, for a portlist at a size tvn_top rejects")
     parser.add_argument("--param", action="append", default=[], help="top parameter, NAME=VALUE")
     parser.add_argument("--output", required=True)
+    parser.add_argument("--nets", help="Tcl list of each flat port and its net in tvn_top, for the SDC")
     args = parser.parse_args()
 
     values = {"Z": "512", "EnableBitFlip": "1'b1", "EnableTracker": "1'b1", "EnableStats": "1'b1"}
@@ -105,10 +106,12 @@ def main():
 
     declared, instance, params, connections = parse_top(args.top, args.unit)
     interfaces = {}
+    interface_signals = {}
     for port, signal in connections:
         signal = signal.strip()
         if signal in declared:
             interfaces[port] = declared[signal]
+            interface_signals[port] = signal
 
     if args.shell:
         write_shell(args, values, instance, params, connections, interfaces)
@@ -125,6 +128,7 @@ def main():
     ports = units[module[0]]
 
     flat_names = set()
+    nets = []
     header = []
     assigns = []
     for direction, width, name in ports:
@@ -138,6 +142,7 @@ def main():
             port, member = name.split(".", 1)
             if port not in interfaces:
                 sys.exit("port %s of %s is not an interface of tvn_top" % (port, args.unit))
+            nets.append("%s %s.%s" % (flat, interface_signals[port], member))
             # a concatenation on the left takes the bits, so enum members need no cast
             if direction == "input":
                 assigns.append("  assign {%s.%s} = %s;" % (port, member, flat))
@@ -163,6 +168,11 @@ def main():
 
     with open(args.output, "w") as handle:
         handle.write("\n".join(lines) + "\n")
+
+    # ports outside the interfaces are ports of tvn_top and have no entry
+    if args.nets:
+        with open(args.nets, "w") as handle:
+            handle.write("set unit_port_nets {\n%s\n}\n" % "\n".join("  " + net for net in nets))
 
 
 if __name__ == "__main__":
