@@ -937,8 +937,9 @@ the top-level rebuild tests cover instead:
 - Host words of other tags. The rebuilt word is the only word that asks for
   a commit grant.
 - Timing. A transfer is its first and its last beat, and the columns of the
-  rebuilt word are one step. The release bound of K/128 + 8 cycles after a
-  kill is a testbench check.
+  rebuilt word are one step. The testbench checks the release bound after a
+  kill (*Interface specification*, Rebuild outcomes where requests meet),
+  except while the rebuilt word is moving.
 - More than two peer reads in flight, the limit of eight outstanding and the
   register writes that make a stripe mismatch at entry.
 

@@ -311,7 +311,7 @@ requirements and the plan alone.
      - Medium
      - A request is committed by the output grant, which is asked for only
        while the output stream is free, and its first beat follows within
-       three cycles.
+       four cycles.
      - ``tb_timeout``, ``tb_budget_edges``
    * - 11
      - Read-fault and wrong-length counts of dropped bursts were stated two

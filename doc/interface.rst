@@ -328,9 +328,10 @@ Flash command
 The block sends one flash command per read. The read ID is allocated when the
 command is formed and names the burst that answers. A command whose read ID
 has been allocated is always sent, even when its request has been cancelled
-or has timed out, and its burst is then dropped on arrival. At most 32 reads
-are outstanding, one per read ID. A read ID is free again once the last beat
-of its burst has been taken.
+or has timed out, and its burst is then dropped on arrival. The flash
+commands of one request are sent in the order their read IDs are allocated.
+At most 32 reads are outstanding, one per read ID. A read ID is free again
+once the last beat of its burst has been taken.
 
 Offsets by tier:
 
@@ -375,6 +376,11 @@ takes that ID before then, and that read is answered by a later burst.
 
 ``fdata_tready`` may be low while a hard codeword buffer is needed and none is
 free. It never waits on the output stream directly.
+
+At Z = 64 a beat of a hard or sweep burst holds two columns and up to eight
+blocks of the base matrix, so such a burst is taken at one beat in eight
+cycles over its 32 information beats and in about 270 cycles in all. Soft
+bursts and dropped bursts are taken at up to one beat a cycle.
 
 Output data
 -----------
@@ -438,8 +444,8 @@ Requests
 A read command for an idle tag is accepted. Its context is loaded with the
 command fields and a new generation, and its cycle budget starts in the cycle
 the command is taken. The tag is busy from then until its completion beat is
-taken on the completion port. A read command taken in that same cycle still
-finds the tag busy.
+taken on the completion port. A read or cancel command taken in that same
+cycle still finds the tag busy.
 
 The request climbs the recovery ladder below until a tier delivers data that
 passes its CRC, the page is found erased, the ladder runs out, or the request
@@ -579,7 +585,7 @@ request fires B - G cycles after acceptance, or at once when B is at most G.
 When it fires before the request has been committed for output, the request
 completes with status timeout and sends no data. A request is committed when
 the context manager grants its output, which is asked for only while the
-output stream is free, and its first data beat follows within three cycles.
+output stream is free, and its first data beat follows within four cycles.
 
 Every completion beat is presented no later than B cycles after its command
 was taken, provided ``out_tready`` and ``cpl_tready`` are high throughout.
@@ -588,9 +594,12 @@ Cycles in which either is low may add to that bound one for one.
 Tier 0 and tier 1 reads of other requests delay the start of a request's
 ladder by a bounded number of cycles (the start wait bound in
 *Microarchitecture*, Record hold), so retry traffic alone cannot hold a
-request at its start until its watchdog fires. In turn, a tier 0 or tier 1
-flash command can be sent a few cycles later while such a start or a sweep
-result waits.
+request at its start until its watchdog fires. That bound runs between two
+events inside the block and does not show at the ports, because a request's
+first flash command can also wait for a free read ID, which with 32 reads
+outstanding comes only when a burst ends. The ports promise only the cycle
+budget. In turn, a tier 0 or tier 1 flash command can be sent a few cycles
+later while such a start or a sweep result waits.
 
 A watchdog takes effect on its request in the cycle it fires. A cancel of a
 busy tag takes effect on its request 1 to 8 cycles after its command beat is
@@ -685,7 +694,9 @@ resource.
      - A burst of a read marked discard, of a cancelled or timed-out
        request, or with an unknown read ID, counts no read fault and no wrong
        length. When the cancel or timeout falls within the burst, whether it
-       counts is free.
+       counts is free. A peer burst of a failed rebuild counts nothing when
+       its first beat is taken after the completion is presented, and may
+       count when it begins earlier.
 
 Parity rebuild
 --------------
@@ -739,8 +750,11 @@ through the members in order. Each member other than the lost member is a
 peer. A peer is read at the request's page type and codeword index, at its
 own die and page address, and decoded with the LLR table of the request's
 wordline group. Its first read uses the offset history of its own die as it
-stands when the read is sent. A history write close to that time may or may
-not be seen. Each failed attempt of a peer (read fault, wrong
+stands when its read ID is allocated. However long ``fcmd_ready`` is low, at
+most three other flash commands are taken on the flash command port between
+that allocation and the read's own command. A history write made before the
+fourth flash command ahead of the read is taken is therefore seen, and a
+later one may or may not be. Each failed attempt of a peer (read fault, wrong
 length, a min-sum decode stopped at its limit or a CRC failure) is followed
 by a read at the next retry-table entry of the page type, e = 0, 1, ..., so
 a peer has at most 1 + R reads, with R the smaller of ``PEER_RETRIES`` and
@@ -820,8 +834,10 @@ A rebuild slot is in use from the cycle a request takes it until it is
 released. ``REBUILD_STATUS`` shows the slots in use. A slot is released when
 the rebuilt word has been taken into the output path, when a failed rebuild
 has ended, or when its request is cancelled or times out. A peer word that
-the block has begun to move into the slot is always moved in full first, so
-a release can follow the kill by up to K/128 + 8 cycles.
+the block has begun to move into the slot, or a rebuilt word that it has
+begun to move into the output path (64 columns, at most one a cycle), is
+always moved in full first. A release can therefore follow the kill by up to
+max(K/128, 64) + 8 cycles, which is 72 at Z = 64 and 264 at Z = 512.
 
 .. list-table::
    :header-rows: 1
@@ -850,7 +866,8 @@ a release can follow the kill by up to K/128 + 8 cycles.
      - Completion cancelled or timeout with no data, ``tier`` 5 once a peer
        read has been sent. Outstanding peer reads are dropped on arrival and
        the slot is released.
-   * - Cancel or timeout while a peer word is being moved into the slot
+   * - Cancel or timeout while a peer word is being moved into the slot, or
+       the rebuilt word into the output path
      - As above. The move finishes and the slot is released after it.
    * - Cancel or timeout in the cycles around the end of a failed rebuild
      - The first of the two to reach the context decides the completion.
@@ -984,7 +1001,7 @@ Write completion
 Every write packet gets exactly one write completion, in the order of the
 write packets. A completion is queued in the cycle the last beat of its
 program packet is taken, and presented on the write completion port from the
-next cycle.
+next cycle, or from the cycle after the completion ahead of it is taken.
 
 .. list-table::
    :header-rows: 1
@@ -1084,7 +1101,13 @@ every request.
        hold the number of busy tags. A decode of a cancelled or timed-out
        request is dropped at its next iteration boundary, so ``IDLE`` can
        return up to 512 cycles after the last completion has been taken and
-       the last burst has ended.
+       the last burst has ended. Peer decodes of a failed rebuild that are
+       already queued run to their end. Up to five peer codewords can wait
+       for or be in a hard decode, each taking at most
+       314 I + K/128 + 1,000 cycles with I the hard iteration limit in use,
+       so ``IDLE`` can return up to 5 (314 I + K/128 + 1,000) cycles after
+       that point (30,280 at Z = 64 with the reset value of
+       ``ITER_LIMITS``).
    * - 0x00C
      - ``WRITE_STATUS``
      - RO

@@ -46,8 +46,9 @@ As built and tested in this release:
   hard read, table retry over a programmable read-retry table, valley
   search, 2-bit and 3-bit soft reads, uncorrectable report, and the
   retry-budget rule with its tier skip. While the sequencer's queues have
-  room, a new request waits at most 9 cycles for its start, however dense
-  the retry traffic of other requests.
+  room, the sequencer takes a new request's start within 9 cycles, however
+  dense the retry traffic of other requests. The bound is internal, and the
+  ports promise only the cycle budget.
 - Soft-read assembler with two buffers, merging the three or seven reads of a
   soft tier into 3-bit counts per cell in any arrival order, one flash beat a
   cycle.
@@ -176,7 +177,7 @@ product's, and the conditions are those of the test.
 | Hard-input decode failure rate against floating point | within a factor of 2 | at most 1.18 (*Decoding specification*, Hard input) | `make ber BER_FLAGS="--hard --unquantized"` | 4e38b0e |
 | Bit-exact with the C model | every decode | every min-sum decode at Z = 8, 32, 64 and 512 and every bit-flipping decode at Z = 64 and 512, with preemption and kills | `make test-ms_z8 test-ms_z32 test-ms_z64 test-ms_z512 test-bf_z64 test-bf_z512` | fc34f08 |
 | Bounded completion | every request within its budget | held in every top-level test | `make test` | 8088be8 |
-| Start wait behind tier 0 and tier 1 reads | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 394 starts with 37 held, every held request completing OK with its page matching the model, against 1,503 cycles before the record hold | `make test-tb_start_wait` | 8088be8 |
+| Start wait inside the sequencer behind tier 0 and tier 1 reads, not seen at the ports | 9 cycles (*Microarchitecture*, Record hold) | 9 cycles over 394 starts with 37 held, every held request completing OK with its page matching the model, against 1,503 cycles before the record hold | `make test-tb_start_wait` | 8088be8 |
 | Sweep-result wait | 13 cycles | 5 cycles over 80 sweep results (*Microarchitecture*, Record hold) | `make test-tb_sweep_wait` | 8088be8 |
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4 in the C model (*Decoding specification*, Measured figures) | `make bf_figures` | 4e38b0e |
 | Min-sum iteration length | | 314 cycles, 41 of them idle (*Microarchitecture*, Min-sum core) | `make test-ms_schedule` | fc34f08 |
