@@ -16,6 +16,7 @@ CTX_SIM_FILES := \
 	rtl/common/tvn_read_alloc_if.sv \
 	rtl/common/tvn_read_lookup_if.sv \
 	rtl/common/tvn_commit_if.sv \
+	rtl/common/tvn_committed_if.sv \
 	rtl/common/tvn_kill_if.sv \
 	rtl/common/tvn_accept_if.sv \
 	rtl/common/tvn_config_if.sv \

@@ -18,6 +18,7 @@ rtl/common/tvn_llr_load_if.sv
 rtl/common/tvn_ms_ctrl_if.sv
 rtl/common/tvn_source_if.sv
 rtl/common/tvn_commit_if.sv
+rtl/common/tvn_committed_if.sv
 rtl/common/tvn_crc_result_if.sv
 rtl/common/tvn_config_if.sv
 rtl/common/tvn_table_if.sv

@@ -137,6 +137,7 @@ module tb_ctx;
   tvn_read_alloc_if alloc_if ();
   tvn_read_lookup_if lookup_if ();
   tvn_commit_if commit_if ();
+  tvn_committed_if committed_if ();
   tvn_kill_if kill_seq ();
   tvn_kill_if kill_syn ();
   tvn_kill_if kill_sched ();
@@ -168,6 +169,7 @@ module tb_ctx;
       .read_alloc(alloc_if),
       .read_lookup(lookup_if),
       .commit(commit_if),
+      .committed(committed_if),
       .kill_seq(kill_seq),
       .kill_syn(kill_syn),
       .kill_sched(kill_sched),
@@ -257,6 +259,7 @@ module tb_ctx;
   int n_alloc;
   int n_alloc_stall;
   int n_grant;
+  int n_notice;
   int n_refuse;
   int n_race;
   int n_at_once;
@@ -584,7 +587,8 @@ module tb_ctx;
     logic [Tags-1:0] busy_now;
 
     if (!rst_n) begin
-      if (cmd_tready || cpl_tvalid || alloc_if.ready || commit_if.req_ready || outcome_if.ready) begin
+      if (cmd_tready || cpl_tvalid || alloc_if.ready || commit_if.req_ready || outcome_if.ready ||
+          committed_if.valid) begin
         fail("a port is open during reset");
       end
       model_reset();
@@ -742,7 +746,9 @@ module tb_ctx;
       void'(expect_stats.pop_front());
     end
 
-    // commit responses
+    // commit responses, and the sequencer's notice of each grant
+    if (committed_if.valid && !(commit_if.rsp_valid && commit_if.rsp_grant))
+      fail($sformatf("grant notice for tag %0d without a grant", committed_if.tag));
     if (commit_if.rsp_valid) begin
       if (responses.size() == 0) begin
         fail("commit response without a request");
@@ -750,6 +756,11 @@ module tb_ctx;
         response_t r = responses.pop_front();
         if (r.verdict == 1 && !commit_if.rsp_grant) fail($sformatf("tag %0d refused", r.tag));
         if (r.verdict == 0 && commit_if.rsp_grant) fail($sformatf("tag %0d granted", r.tag));
+        if (commit_if.rsp_grant && !(committed_if.valid && int'(committed_if.tag) == r.tag &&
+                                     int'(committed_if.gen) == r.gen))
+          fail($sformatf("grant of tag %0d generation %0d without its notice (valid %0d tag %0d gen %0d)",
+                         r.tag, r.gen, committed_if.valid, committed_if.tag, committed_if.gen));
+        if (commit_if.rsp_grant && committed_if.valid) n_notice++;
         if (r.verdict == 2) begin
           if (commit_if.rsp_grant) begin
             ctx[r.tag].state = MCommitted;
@@ -1731,8 +1742,8 @@ module tb_ctx;
              n_bad, n_idle_cancel);
     $display("completions ok %0d, uncorrectable %0d, erased %0d, timeout %0d, cancelled %0d",
              n_status[0], n_status[1], n_status[2], n_status[3], n_status[4]);
-    $display("at once %0d, same-cycle races %0d, grants %0d, refusals %0d, kills %0d, starts %0d",
-             n_at_once, n_race, n_grant, n_refuse, n_kill, n_start);
+    $display("at once %0d, same-cycle races %0d, grants %0d (%0d notices), refusals %0d, kills %0d, starts %0d",
+             n_at_once, n_race, n_grant, n_notice, n_refuse, n_kill, n_start);
     $display("allocations %0d (%0d stalled), lookups %0d (%0d discarded), resets %0d", n_alloc,
              n_alloc_stall, n_lookup, n_discarded_lookup, n_reset);
     $display("first-cycle commands %0d, commands on the taken cycle %0d, busy waits %0d",
@@ -1757,6 +1768,7 @@ module tb_ctx;
     need("timeouts at acceptance", n_at_once, 5);
     need("same-cycle terminal events", n_race, 3);
     need("commit refusals", n_refuse, 20);
+    need("grant notices", n_notice, 20);
     need("kills", n_kill, 40);
     need("busy tag drops", n_busy_tag, 10);
     need("bad opcode drops", n_bad, 10);

@@ -72,6 +72,7 @@ module tvn_ctx_formal
   tvn_read_alloc_if read_alloc ();
   tvn_read_lookup_if read_lookup ();
   tvn_commit_if commit ();
+  tvn_committed_if committed ();
   tvn_kill_if kill_seq ();
   tvn_kill_if kill_syn ();
   tvn_kill_if kill_sched ();
@@ -101,6 +102,7 @@ module tvn_ctx_formal
       .read_alloc(read_alloc),
       .read_lookup(read_lookup),
       .commit(commit),
+      .committed(committed),
       .kill_seq(kill_seq),
       .kill_syn(kill_syn),
       .kill_sched(kill_sched),
@@ -197,6 +199,7 @@ module tvn_ctx_formal
 
   logic pending;
   tag_t pending_tag;
+  gen_t pending_gen;
   logic pending_eligible;
   logic pending_contested;
 
@@ -357,6 +360,7 @@ module tvn_ctx_formal
 
   always_ff @(posedge clk) begin
     pending_tag <= commit_tag;
+    pending_gen <= commit_gen;
     pending_eligible <= outstanding && !closed && commit_tag == watched && commit_gen == generation;
     pending_contested <= ends_cancel || ends_timeout || ends_outcome;
   end
@@ -401,6 +405,19 @@ module tvn_ctx_formal
         refusal_only_when_ended :
         assert (commit.rsp_grant || !pending_eligible || pending_contested);
       end
+    end
+  end
+
+  // the sequencer hears of every grant in the cycle of its answer, and of nothing else
+  always_comb begin
+    if (rst_n) begin
+      committed_with_grant : assert (committed.valid == (commit.rsp_valid && commit.rsp_grant));
+      if (committed.valid) begin
+        committed_names_request :
+        assert (committed.tag == pending_tag && committed.gen == pending_gen);
+      end
+    end else begin
+      committed_closed_in_reset : assert (!committed.valid);
     end
   end
 
@@ -523,6 +540,7 @@ module tvn_ctx_formal
       cover (cpl_take && beat.tag == watched && beat.status == StatusCancelled);
       cover (cpl_take && beat.tag == watched && beat.status == StatusTimeout && late_timeout);
       cover (cpl_take && beat.tag == watched && beat.status == StatusUncorrectable && fail_counted);
+      cover (committed.valid && committed.tag == watched && committed.gen == generation);
     end
   end
 

@@ -16,6 +16,7 @@ module tvn_ctx
     tvn_read_alloc_if.ctx read_alloc,
     tvn_read_lookup_if.ctx read_lookup,
     tvn_commit_if.ctx commit,
+    tvn_committed_if.ctx committed,
     tvn_kill_if.ctx kill_seq,
     tvn_kill_if.ctx kill_syn,
     tvn_kill_if.ctx kill_sched,
@@ -156,6 +157,8 @@ module tvn_ctx
   gen_t kill_gen_q;
   logic rsp_valid_q;
   logic rsp_grant_q;
+  tag_t committed_tag_q;
+  gen_t committed_gen_q;
   logic tracker_allocated;
   logic accept_valid_q;
   tag_t accept_tag_q;
@@ -407,6 +410,18 @@ module tvn_ctx
 
   assign commit.rsp_valid = rsp_valid_q;
   assign commit.rsp_grant = rsp_grant_q;
+
+  // the sequencer holds a history write until it learns of the grant
+  always_ff @(posedge clk) begin
+    if (commit_take) begin
+      committed_tag_q <= commit.req_tag;
+      committed_gen_q <= commit.req_gen;
+    end
+  end
+
+  assign committed.valid = rst_n && rsp_grant_q;
+  assign committed.tag = committed_tag_q;
+  assign committed.gen = committed_gen_q;
 
   // ladder start
   assign unit_busy = kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy

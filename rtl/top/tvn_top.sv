@@ -91,6 +91,7 @@ module tvn_top
   tvn_source_if #(.Z(Z)) ms_hard ();
   tvn_source_if #(.Z(Z)) ms_soft ();
   tvn_commit_if commit ();
+  tvn_committed_if committed ();
   tvn_crc_result_if crc_result ();
   tvn_config_if config_bus ();
   tvn_table_if #(.AddrWidth(6)) retry_table ();
@@ -146,6 +147,7 @@ module tvn_top
       .read_alloc(read_alloc),
       .read_lookup(read_lookup),
       .commit(commit),
+      .committed(committed),
       .kill_seq(kill_seq),
       .kill_syn(kill_syn),
       .kill_sched(kill_sched),
