@@ -5,6 +5,7 @@ LINT_FILES_SEQ := \
 	rtl/seq/tvn_seq_reserve.sv \
 	rtl/seq/tvn_seq_issue.sv \
 	rtl/seq/tvn_seq_ladder.sv \
+	rtl/seq/tvn_seq_history.sv \
 	rtl/seq/tvn_seq_arbiter.sv \
 	rtl/seq/tvn_seq_records.sv \
 	rtl/seq/tvn_seq.sv
@@ -21,6 +22,7 @@ SEQ_SIM_FILES := \
 	rtl/common/tvn_job_if.sv \
 	rtl/common/tvn_decode_result_if.sv \
 	rtl/common/tvn_crc_result_if.sv \
+	rtl/common/tvn_committed_if.sv \
 	rtl/common/tvn_soft_reserve_if.sv \
 	rtl/common/tvn_sweep_if.sv \
 	rtl/common/tvn_history_if.sv \

@@ -54,6 +54,7 @@ rtl/seq/tvn_seq_retry_table.sv
 rtl/seq/tvn_seq_reserve.sv
 rtl/seq/tvn_seq_issue.sv
 rtl/seq/tvn_seq_ladder.sv
+rtl/seq/tvn_seq_history.sv
 rtl/seq/tvn_seq_arbiter.sv
 rtl/seq/tvn_seq_records.sv
 rtl/seq/tvn_seq.sv

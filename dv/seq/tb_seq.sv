@@ -22,6 +22,11 @@ module tb_seq #(
   localparam int PeerOutstandingCap = 8;
   // stage 1 and 2, then the registered outcome, pulse or discard request
   localparam int DecisionLatency = 3;
+  // A history write waits in an owed entry for the output grant. It is seen this many cycles
+  // after its passing verdict is taken or after the grant notice, whichever is later, and one
+  // cycle later when the other entry is written first.
+  localparam int VerdictToHistory = 4;
+  localparam int NoticeToHistory = 2;
   // wait bounds of the specification, and the wait at which the record hold engages
   localparam int StartWaitBound = 9;
   localparam int SweepResultWaitBound = 13;
@@ -114,6 +119,9 @@ module tb_seq #(
     CasePeerNoBudget,
     CasePeerCapReached,
     CasePeerBesideStart,
+    CaseGrantFirst,
+    CaseOwedKilled,
+    CaseOwedFull,
     CaseKinds
   } case_e;
 
@@ -147,6 +155,13 @@ module tb_seq #(
     longint decided_cycle;
     longint last_event_cycle;
     int slot;
+    // the context manager's grant of the output, after a passing verdict
+    bit commit_wait;
+    bit committed;
+    longint commit_due;
+    longint notice_cycle;
+    longint verdict_cycle;
+    bit history_owed;
   } request_state_t;
 
   // a peer read as the rebuild unit asked for it
@@ -260,6 +275,8 @@ module tb_seq #(
     logic [DieWidth-1:0] die;
     logic [PageTypeWidth-1:0] page_type;
     page_offsets_t offsets;
+    longint earliest;
+    longint latest;
   } history_write_t;
 
   // an event port from offer to grant, with its figures in a flood phase
@@ -288,6 +305,7 @@ module tb_seq #(
   tvn_soft_reserve_if soft_reserve ();
   tvn_sweep_if sweep ();
   tvn_history_if history ();
+  tvn_committed_if committed ();
   tvn_kill_if kill ();
   tvn_config_if config_bus ();
   tvn_table_if #(.AddrWidth(6)) retry_table ();
@@ -312,6 +330,7 @@ module tb_seq #(
       .rbd_reserve(rbd_reserve),
       .peer(peer),
       .history(history),
+      .committed(committed),
       .kill(kill),
       .config_bus(config_bus),
       .retry_table(retry_table),
@@ -335,6 +354,7 @@ module tb_seq #(
   level_offsets_t history_model[DieCount];
   level_offsets_t lookup_seen;
   history_write_t history_expected[$];
+  history_write_t history_owed[Tags];
   result_t decode_pending[$];
   result_t crc_pending[$];
   logic [31:0] table_model[TableWords];
@@ -355,6 +375,10 @@ module tb_seq #(
   int discards_total = 0;
   int history_writes = 0;
   int crc_first = 0;
+  int notices_total = 0;
+  int notices_first = 0;
+  int owed_killed = 0;
+  int crc_held_full = 0;
   int max_reads_seen = 0;
   int max_in_flight = 0;
   bit soft_refused_now;
@@ -391,6 +415,10 @@ module tb_seq #(
   int starts_left = 0;
   bit kills_on = 1'b1;
   int kill_per_mille = 8;
+  // cycles from the offer of a passing verdict to the output grant, and kills of requests
+  // that wait for it
+  int commit_delay = 12;
+  int commit_kill_pct = 0;
   int fcmd_ready_pct = 80;
   int job_ready_pct = 75;
   int outcome_ready_pct = 80;
@@ -732,6 +760,7 @@ module tb_seq #(
     if (history_expected.size() != 0) return 0;
     for (int tag = 0; tag < Tags; tag++) begin
       if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone) return 0;
+      if (requests[tag].commit_wait) return 0;
     end
     for (int id = 0; id < ReadIds; id++) if (ids[id].state != IdFree) return 0;
     for (int b = 0; b < Buffers; b++) if (buffers[b].state != BufFree) return 0;
@@ -801,6 +830,10 @@ module tb_seq #(
       requests[tag].started = 1'b0;
       requests[tag].killed = 1'b0;
       requests[tag].release_due = -1;
+      requests[tag].commit_wait = 1'b0;
+      requests[tag].committed = 1'b0;
+      requests[tag].commit_due = -1;
+      requests[tag].history_owed = 1'b0;
     end
     // a read granted in its kill cycle just before a reset is never discarded
     for (int id = 0; id < ReadIds; id++) begin
@@ -908,6 +941,9 @@ module tb_seq #(
       peer.req_valid <= 1'b1;
       rbd_ready_roll <= 1'b1;
       kill.valid <= chance(50);
+      committed.valid <= chance(50);
+      committed.tag <= tag_t'(pick(Tags));
+      committed.gen <= gen_t'(pick(16));
       read_alloc.ready <= 1'b1;
       soft_reserve.ready <= 1'b1;
       sweep.reserve_ready <= 1'b1;
@@ -930,6 +966,7 @@ module tb_seq #(
         peer.req_valid <= 1'b0;
         rbd_ready_roll <= 1'b0;
         kill.valid <= 1'b0;
+        committed.valid <= 1'b0;
         read_alloc.ready <= 1'b0;
         soft_reserve.ready <= 1'b0;
         sweep.reserve_ready <= 1'b0;
@@ -955,6 +992,23 @@ module tb_seq #(
     kill_tag_now = kill.tag;
     kill_gen_now = kill.gen;
     tag = int'(kill_tag_now);
+
+    // a request whose data passed but whose output was not granted writes no history
+    if (requests[tag].started && requests[tag].gen == kill_gen_now && !requests[tag].killed) begin
+      if (requests[tag].committed)
+        fail($sformatf("tag %0d killed after its output grant", tag));
+      if (requests[tag].history_owed) begin
+        owed_killed++;
+        case_hits[CaseOwedKilled]++;
+      end
+      requests[tag].commit_wait = 1'b0;
+      requests[tag].commit_due = -1;
+      requests[tag].history_owed = 1'b0;
+      if (requests[tag].phase == PhDone) begin
+        requests[tag].killed = 1'b1;
+        requests[tag].kill_cycle = cycle;
+      end
+    end
     if (requests[tag].started && requests[tag].gen == kill_gen_now && !requests[tag].killed &&
         requests[tag].phase != PhDone) begin
       // stage 2 decided the failed tier a cycle before its discard request, ahead of this kill
@@ -1021,38 +1075,45 @@ module tb_seq #(
     history.lookup_offsets <= EnableTracker ? history_model[history.lookup_die] : '0;
 
     if (history.write_valid) begin
-      history_write_t expected;
       int count;
       int levels[4];
+      int found;
+      page_offsets_t written;
       history_writes++;
       case_hits[CaseHistoryWrite]++;
-      if (history_expected.size() == 0) begin
-        fail($sformatf("history write to die %0d that no completion asked for", history.write_die));
+      written = take(int'(history.write_page_type),
+                     place(int'(history.write_page_type), history.write_offsets));
+      found = -1;
+      foreach (history_expected[i]) begin
+        if (found < 0 && history.write_die == history_expected[i].die &&
+            history.write_page_type == history_expected[i].page_type &&
+            written == take(int'(history_expected[i].page_type),
+                            place(int'(history_expected[i].page_type), history_expected[i].offsets)) &&
+            cycle >= history_expected[i].earliest && cycle <= history_expected[i].latest)
+          found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "history write die %0d type %0d offsets %h in cycle %0d that no granted completion asked for",
+             history.write_die, history.write_page_type, history.write_offsets, cycle));
+        foreach (history_expected[i])
+        $display("  expected die %0d type %0d offsets %h in cycles %0d to %0d",
+                 history_expected[i].die, history_expected[i].page_type,
+                 history_expected[i].offsets, history_expected[i].earliest,
+                 history_expected[i].latest);
       end else begin
-        page_offsets_t written;
-        expected = history_expected.pop_front();
-        written = take(
-            int'(history.write_page_type),
-            place(
-                int'(history.write_page_type), history.write_offsets)
-        );
-        expected.offsets =
-            take(int'(expected.page_type), place(int'(expected.page_type), expected.offsets));
-        if (history.write_die != expected.die || history.write_page_type != expected.page_type ||
-            written != expected.offsets)
-          fail($sformatf(
-               "history write die %0d type %0d offsets %h, expected die %0d type %0d %h",
-               history.write_die,
-               history.write_page_type,
-               history.write_offsets,
-               expected.die,
-               expected.page_type,
-               expected.offsets
-               ));
+        history_expected.delete(found);
       end
       page_levels(int'(history.write_page_type), count, levels);
       for (int i = 0; i < count; i++)
       history_model[history.write_die][levels[i]-1] = history.write_offsets[i];
+    end
+    for (int i = history_expected.size() - 1; i >= 0; i--) begin
+      if (cycle > history_expected[i].latest) begin
+        fail($sformatf("history write of die %0d due by cycle %0d was not made",
+                       history_expected[i].die, history_expected[i].latest));
+        history_expected.delete(i);
+      end
     end
   endtask
 
@@ -2072,8 +2133,23 @@ module tb_seq #(
         default:
         expected.offsets = requests[tag].valley_valid ? requests[tag].valley : requests[tag].centre;
       endcase
-      history_expected.push_back(expected);
+      requests[tag].verdict_cycle = cycle;
+      history_owed[tag] = expected;
+      requests[tag].history_owed = 1'b1;
+      if (requests[tag].committed) owe_history(tag);
     end
+  endtask
+
+  // the owed write once both the verdict and the grant notice are in
+  task automatic owe_history(input int tag);
+    history_write_t expected;
+    expected = history_owed[tag];
+    expected.earliest = requests[tag].verdict_cycle + VerdictToHistory;
+    if (requests[tag].notice_cycle + NoticeToHistory > expected.earliest)
+      expected.earliest = requests[tag].notice_cycle + NoticeToHistory;
+    expected.latest = expected.earliest + 1;
+    history_expected.push_back(expected);
+    requests[tag].history_owed = 1'b0;
   endtask
 
   task automatic observe_results();
@@ -2098,6 +2174,10 @@ module tb_seq #(
       decode_result.valid <= 1'b0;
     end
 
+    if (crc_result.valid && !dut.u_arbiter.crc_room) begin
+      crc_held_full++;
+      case_hits[CaseOwedFull]++;
+    end
     if (crc_result.valid && crc_result.ready) begin
       int tag;
       tag = int'(crc_result.tag);
@@ -2434,6 +2514,10 @@ module tb_seq #(
       requests[tag].phase = PhWaitRead;
       requests[tag].expect_rebuild_failed = 1'b0;
       requests[tag].last_event_cycle = cycle;
+      requests[tag].commit_wait = 1'b0;
+      requests[tag].committed = 1'b0;
+      requests[tag].commit_due = -1;
+      requests[tag].history_owed = 1'b0;
       starts_total++;
     end
 
@@ -2567,7 +2651,8 @@ module tb_seq #(
             end
           end
           // now and then a kill lands in the cycle the event is first offered
-          if (traffic_on && kills_on && chance(3) && live(tag, ids[chosen].gen)) begin
+          if (traffic_on && kills_on && chance(3) && live(tag, ids[chosen].gen) &&
+              !requests[tag].committed) begin
             offer_kill = 1'b1;
             offer_tag  = ids[chosen].tag;
             offer_gen  = ids[chosen].gen;
@@ -2577,8 +2662,32 @@ module tb_seq #(
     end
 
     drive_results();
+    drive_commit();
     drive_kill(offer_kill, offer_tag, offer_gen);
     drive_peer();
+  endtask
+
+  // grant notices of the context manager, one a cycle, never for a killed request
+  task automatic drive_commit();
+    committed.valid <= 1'b0;
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (requests[tag].commit_wait && !requests[tag].killed && requests[tag].commit_due >= 0 &&
+          cycle >= requests[tag].commit_due) begin
+        committed.valid <= 1'b1;
+        committed.tag <= tag_t'(tag);
+        committed.gen <= requests[tag].gen;
+        requests[tag].commit_wait = 1'b0;
+        requests[tag].committed = 1'b1;
+        requests[tag].notice_cycle = cycle + 1;
+        notices_total++;
+        if (requests[tag].phase != PhDone) begin
+          notices_first++;
+          case_hits[CaseGrantFirst]++;
+        end
+        if (requests[tag].history_owed) owe_history(tag);
+        break;
+      end
+    end
   endtask
 
   task automatic drive_results();
@@ -2617,6 +2726,13 @@ module tb_seq #(
           crc_result.gen   <= crc_pending[i].gen;
           crc_result.pass  <= crc_pending[i].pass;
           crc_result.peer  <= crc_pending[i].peer;
+          // the output unit asks for the grant as soon as the word has passed
+          if (crc_pending[i].pass && !crc_pending[i].peer.valid &&
+              live(int'(crc_pending[i].tag), crc_pending[i].gen) &&
+              !requests[crc_pending[i].tag].commit_wait) begin
+            requests[crc_pending[i].tag].commit_wait = 1'b1;
+            requests[crc_pending[i].tag].commit_due = cycle + 1 + pick(commit_delay);
+          end
           crc_pending.delete(i);
           break;
         end
@@ -2648,26 +2764,50 @@ module tb_seq #(
     end
   endtask
 
+  // the context manager never ends a request once its output is granted
+  function automatic bit killable(input int tag);
+    return !requests[tag].committed;
+  endfunction
+
   task automatic drive_kill(input bit offer_kill, input tag_t offer_tag, input gen_t offer_gen);
     bit alloc_kill;
     bit killing;
     alloc_kill = 1'b0;
     killing = traffic_on && kills_on;
     kill.valid <= 1'b0;
-    if (offer_kill) begin
+    if (offer_kill && killable(int'(offer_tag))) begin
       kill.valid <= 1'b1;
       kill.tag   <= offer_tag;
       kill.gen   <= offer_gen;
     end else if (killing && pick(1000) < kill_per_mille) begin
       int tag;
       tag = pick(Tags);
-      if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone &&
-          !(start.valid && start.req.tag == tag_t'(tag))) begin
+      if (requests[tag].started && !requests[tag].killed &&
+          (requests[tag].phase != PhDone || requests[tag].commit_wait) &&
+          killable(tag) && !(start.valid && start.req.tag == tag_t'(tag))) begin
         kill.valid <= 1'b1;
         kill.tag   <= tag_t'(tag);
         kill.gen   <= requests[tag].gen;
       end
-    end else if (killing && read_alloc.valid && !read_alloc.ready && chance(10)) begin
+    end else if (killing && chance(commit_kill_pct)) begin
+      // cancel or time out a request whose data passed while its output waits for the grant
+      int first;
+      first = pick(Tags);
+      for (int offset = 0; offset < Tags; offset++) begin
+        int tag;
+        tag = (first + offset) % Tags;
+        if (requests[tag].commit_wait && !requests[tag].killed) begin
+          kill.valid <= 1'b1;
+          kill.tag   <= tag_t'(tag);
+          kill.gen   <= requests[tag].gen;
+          break;
+        end
+      end
+    end else if (killing && read_alloc.valid && !read_alloc.ready && killable(
+            int'(read_alloc.tag)
+        ) && chance(
+            10
+        )) begin
       // grant the held request in the cycle of its kill
       kill.valid <= 1'b1;
       kill.tag   <= read_alloc.tag;
@@ -2691,6 +2831,8 @@ module tb_seq #(
       end
     end else if (killing && job.valid && !job.ready && job.job.op != JobRelease && live(
             int'(job.job.tag), job.job.gen
+        ) && killable(
+            int'(job.job.tag)
         ) && chance(
             job.job.op == JobSoft ? 60 : 20
         )) begin
@@ -2700,6 +2842,8 @@ module tb_seq #(
       kill.gen   <= job.job.gen;
     end else if (killing && peer.req_valid && !peer.req_fail && live(
             int'(peer.req_tag), peer.req_gen
+        ) && killable(
+            int'(peer.req_tag)
         ) && chance(
             2
         )) begin
@@ -2727,7 +2871,7 @@ module tb_seq #(
                   requests[tag].phase == PhRbdReserve || requests[tag].phase == PhRebuild))
           chosen = tag;
       end
-      if (chosen >= 0) begin
+      if (chosen >= 0 && killable(chosen)) begin
         kill.valid <= 1'b1;
         kill.tag   <= tag_t'(chosen);
         kill.gen   <= requests[chosen].gen;
@@ -2735,7 +2879,8 @@ module tb_seq #(
     end else if (killing && chance(2)) begin
       // kill an event that has just been taken
       for (int tag = 0; tag < Tags; tag++) begin
-        if (requests[tag].started && !requests[tag].killed && requests[tag].phase != PhDone &&
+        if (requests[tag].started && !requests[tag].killed &&
+            (requests[tag].phase != PhDone || requests[tag].commit_wait) && killable(tag) &&
             requests[tag].last_event_cycle >= cycle - 1) begin
           kill.valid <= 1'b1;
           kill.tag   <= tag_t'(tag);
@@ -2795,7 +2940,7 @@ module tb_seq #(
         int tag;
         tag = (first + offset) % Tags;
         if ((!requests[tag].started || requests[tag].killed || requests[tag].phase == PhDone) &&
-            tag_drained(
+            !requests[tag].commit_wait && tag_drained(
                 tag
             ) && !(start.valid && start.req.tag == tag_t'(tag))) begin
           start.valid <= 1'b1;
@@ -3003,6 +3148,7 @@ module tb_seq #(
     int seed;
     int entries[7];
     int meet_starts;
+    int owed_before;
     int meet_results;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
@@ -3035,6 +3181,9 @@ module tb_seq #(
     crc_result.peer = '0;
     sweep.result_valid = 1'b0;
     kill.valid = 1'b0;
+    committed.valid = 1'b0;
+    committed.tag = '0;
+    committed.gen = '0;
     fcmd_ready = 1'b0;
     job.ready = 1'b0;
     outcome.ready = 1'b0;
@@ -3191,6 +3340,23 @@ module tb_seq #(
       $display("  sweep results beside back-to-back table retries: skipped, no read-level tracker");
     end
 
+    // Output grants that come late, as behind a stream held by out_tready, with cancels and
+    // timeouts of requests that wait for them. Their history writes must never be made.
+    owed_before = owed_killed;
+    history_fill();
+    entries = '{3, 2, 1, 0, 4, 2, 1};
+    hard_pass_pct = 30;
+    set_config(entries, 12, 3, 4, 4, 2);
+    set_rebuild(1'b1, 3, 30);
+    commit_delay = 400;
+    commit_kill_pct = 6;
+    run_phase("late grants, kills after the crc", 400, 3, 30);
+    commit_delay = 12;
+    commit_kill_pct = 0;
+    owed_before = owed_killed - owed_before;
+    $display("  %0d owed history writes dropped by a kill in that phase", owed_before);
+    if (EnableTracker && owed_before < 20) fail("too few kills met an owed history write");
+
     // summary
     $display("  starts %0d, reads %0d, OK %0d, erased %0d, uncorrectable %0d, killed %0d",
              starts_total, reads_total, ok_total, outcome_count[StatusErased],
@@ -3206,6 +3372,9 @@ module tb_seq #(
         "  jobs: release %0d, bypass %0d, hard %0d, soft %0d; discards %0d; crc before decode result %0d; longest ladder %0d reads; most in flight %0d",
         job_count[JobRelease], job_count[JobBypass], job_count[JobHard], job_count[JobSoft],
         discards_total, crc_first, max_reads_seen, max_in_flight);
+    $display(
+        "  grant notices %0d, %0d of them before the verdict was taken; owed writes killed %0d; crc held for a free entry %0d cycles",
+        notices_total, notices_first, owed_killed, crc_held_full);
     $display("  longest hold of a start or sweep result after a read grant: %0d cycles",
              held_longest);
     $display("  longest wait of a start: %0d cycles", start_wait_longest);
@@ -3223,7 +3392,8 @@ module tb_seq #(
       bit needs_sweep;
       tracker_case = kind == CaseOkValley || kind == CaseSkipValley || kind == CaseSweepFault ||
           kind == CaseSweepRefused || kind == CaseResultFirst || kind == CaseHistoryWrite ||
-          kind == CaseMeetSweepResult || kind == CaseSweepResultHeld;
+          kind == CaseMeetSweepResult || kind == CaseSweepResultHeld ||
+          kind == CaseOwedKilled || kind == CaseOwedFull;
       // only a sweep has more than 7 reads, and only history offsets reach saturation
       needs_sweep = kind == CaseInFlightCap || kind == CaseSaturated;
       if ((EnableTracker || !(tracker_case || needs_sweep)) && case_hits[kind] == 0)

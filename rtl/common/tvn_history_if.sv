@@ -1,4 +1,4 @@
-// per-die offset history: lookup with registered answer, write on success above tier 0
+// per-die offset history: lookup with registered answer, write of a committed success above tier 0
 interface tvn_history_if;
   import tvn_pkg::*;
 

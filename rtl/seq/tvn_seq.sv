@@ -23,6 +23,7 @@ module tvn_seq
     tvn_rbd_reserve_if.seq rbd_reserve,
     tvn_peer_if.seq peer,
     tvn_history_if.seq history,
+    tvn_committed_if.seq committed,
     tvn_kill_if.unit kill,
     tvn_config_if.unit config_bus,
     tvn_table_if.unit retry_table,
@@ -37,6 +38,7 @@ module tvn_seq
   localparam int unsigned FcmdDepth = 4;
   localparam int unsigned QueueCountWidth = 3;
   localparam int unsigned SoftReleaseDelay = 8;
+  localparam int unsigned OwedDepth = 2;
 
   context_t contexts[TagCount];
   page_offsets_t lookup_page;
@@ -114,7 +116,6 @@ module tvn_seq
   logic rebuild_want_valid;
   tag_t want_tag;
   logic discard_request_valid;
-  logic history_write_valid;
   tag_t discard_request_tag;
   gen_t discard_request_gen;
 
@@ -126,6 +127,9 @@ module tvn_seq
   logic [TagCount-1:0] soft_busy;
   logic [TagCount-1:0] sweep_busy;
   logic [TagCount-1:0] rebuild_busy;
+  logic [TagCount-1:0] history_busy;
+  logic [$clog2(OwedDepth+1)-1:0] crc_in_flight;
+  logic crc_room;
 
   tag_t soft_pick_tag;
   logic soft_grant_valid;
@@ -243,6 +247,7 @@ module tvn_seq
       .peer_page_addr(peer.req_page_addr),
       .peer_attempt(peer.req_attempt),
       .peer_room(peer_room),
+      .crc_room(!EnableTracker || crc_room),
       .queue_room(queue_room),
       .stage1_valid(stage1_valid),
       .stage1_tag(stage1_event.tag),
@@ -356,7 +361,6 @@ module tvn_seq
       sweep_want_valid <= 1'b0;
       rebuild_want_valid <= 1'b0;
       discard_request_valid <= 1'b0;
-      history_write_valid <= 1'b0;
       peer_outcome_valid <= 1'b0;
     end else begin
       plan_valid <= plan_load;
@@ -365,7 +369,6 @@ module tvn_seq
       sweep_want_valid <= sweep_want && !stage2_dead;
       rebuild_want_valid <= rebuild_want && !stage2_dead;
       discard_request_valid <= tier_failed;
-      history_write_valid <= history_write;
       peer_outcome_valid <= peer_outcome;
     end
   end
@@ -382,9 +385,6 @@ module tvn_seq
       want_tag <= stage2_event.tag;
       discard_request_tag <= stage2_event.tag;
       discard_request_gen <= stage2_event.gen;
-      history.write_die <= stage2_record.die;
-      history.write_page_type <= stage2_record.page_type;
-      history.write_offsets <= history_offsets;
       peer.outcome_tag <= stage2_event.tag;
       peer.outcome_gen <= stage2_event.gen;
       peer.outcome_slot <= stage2_event.peer.slot;
@@ -403,7 +403,36 @@ module tvn_seq
   // never merged into the buffer of the next one
   assign soft_reserve.tier = contexts[soft_reserve.tag].tier;
 
-  assign history.write_valid = rst_n && history_write_valid;
+  // history writes held until the output grant
+  assign crc_in_flight = ($clog2(OwedDepth+1))'(stage1_valid && stage1_event.kind == EventCrc &&
+      stage1_event.pass && !stage1_event.peer.valid) + ($clog2(OwedDepth+1))'(stage2_valid &&
+      stage2_event.kind == EventCrc && stage2_event.pass && !stage2_event.peer.valid);
+
+  tvn_seq_history #(
+      .Depth(OwedDepth)
+  ) u_history (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_valid(stage2_valid && history_write),
+      .load_tag(stage2_event.tag),
+      .load_gen(stage2_event.gen),
+      .load_die(stage2_record.die),
+      .load_page_type(stage2_record.page_type),
+      .load_offsets(history_offsets),
+      .start_valid(stage2_valid && stage2_event.kind == EventStart),
+      .start_tag(stage2_event.tag),
+      .committed(committed),
+      .kill_valid(kill_valid),
+      .kill_tag(kill.tag),
+      .kill_gen(kill.gen),
+      .reserved(crc_in_flight),
+      .room(crc_room),
+      .write_valid(history.write_valid),
+      .write_die(history.write_die),
+      .write_page_type(history.write_page_type),
+      .write_offsets(history.write_offsets),
+      .busy(history_busy)
+  );
 
   // retry table
   // read at the grant, so that the word reaches the forming stage
@@ -690,7 +719,7 @@ module tvn_seq
 
   // tags with work held here
   always_comb begin
-    kill.busy = job_busy | issue_busy | soft_busy | sweep_busy | rebuild_busy;
+    kill.busy = job_busy | issue_busy | soft_busy | sweep_busy | rebuild_busy | history_busy;
     for (int unsigned tag = 0; tag < TagCount; tag++) begin
       if (contexts[tag].state != CtxIdle) begin
         kill.busy[tag] = 1'b1;

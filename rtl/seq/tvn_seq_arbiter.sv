@@ -48,6 +48,7 @@ module tvn_seq_arbiter
     input logic [PageAddrWidth-1:0] peer_page_addr,
     input logic [RetryEntryWidth-1:0] peer_attempt,
     input logic [RebuildSlotCount-1:0] peer_room,
+    input logic crc_room,
 
     input  logic queue_room,
     input  logic stage1_valid,
@@ -170,7 +171,7 @@ module tvn_seq_arbiter
     EnableTracker && sweep_result_valid && !record_claimed,
     sweep_grant_valid,
     soft_grant_valid,
-    crc_result.valid,
+    crc_result.valid && crc_room,
     decode_result.valid,
     read_done.valid,
     start.valid && !record_claimed

@@ -93,6 +93,14 @@ module tvn_seq_checker
     input logic  history_write_valid,
     input logic  history_write_request,
     input tier_e history_write_tier,
+    input logic  history_load_free,
+    input logic  history_fire,
+    input tag_t  history_fire_tag,
+    input gen_t  history_fire_gen,
+
+    input logic committed_valid,
+    input tag_t committed_tag,
+    input gen_t committed_gen,
 
     input logic job_valid,
     input logic job_ready,
@@ -169,6 +177,7 @@ module tvn_seq_checker
   rebuild_slot_t rebuild_unit[TagCount];
   logic [TagCount-1:0] dead;
   gen_t dead_gen[TagCount];
+  logic [TagCount-1:0] committed_seen;
 
   logic [ReadIdCount-1:0] id_open;
   tag_t id_tag[ReadIdCount];
@@ -303,6 +312,20 @@ module tvn_seq_checker
       end
       if (start_fire) begin
         dead[start_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // output grant of the current generation of each tag
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_seen <= '0;
+    end else begin
+      if (committed_valid && current_gen[committed_tag] == committed_gen) begin
+        committed_seen[committed_tag] <= 1'b1;
+      end
+      if (start_fire) begin
+        committed_seen[start_tag] <= 1'b0;
       end
     end
   end
@@ -504,6 +527,26 @@ module tvn_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       history_write_request |-> history_write_tier >= TierRetry &&
       history_write_tier <= TierSoft3);
+
+  // no history write for a request whose output has not been granted, or that was killed
+  history_only_when_committed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      history_fire |-> committed_seen[history_fire_tag] &&
+      current_gen[history_fire_tag] == history_fire_gen &&
+      !(dead[history_fire_tag] && dead_gen[history_fire_tag] == history_fire_gen));
+
+  history_owed_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) history_write_request |-> history_load_free);
+
+  // the context manager grants only a started request that was not ended, and never kills it after
+  committed_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      committed_valid |-> active[committed_tag] && current_gen[committed_tag] == committed_gen &&
+      !(dead[committed_tag] && dead_gen[committed_tag] == committed_gen));
+
+  no_kill_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid && current_gen[kill_tag] == kill_gen |-> !committed_seen[kill_tag]);
 
   // queues never refuse a push
   fcmd_queue_has_room :

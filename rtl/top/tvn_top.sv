@@ -183,6 +183,7 @@ module tvn_top
       .rbd_reserve(rbd_reserve),
       .peer(peer),
       .history(history),
+      .committed(committed),
       .fcmd_valid(fcmd_valid),
       .fcmd_ready(fcmd_ready),
       .fcmd(fcmd)
