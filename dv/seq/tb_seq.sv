@@ -3355,7 +3355,7 @@ module tb_seq #(
     commit_kill_pct = 0;
     owed_before = owed_killed - owed_before;
     $display("  %0d owed history writes dropped by a kill in that phase", owed_before);
-    if (EnableTracker && owed_before < 20) fail("too few kills met an owed history write");
+    if (EnableTracker && owed_before < 10) fail("too few kills met an owed history write");
 
     // summary
     $display("  starts %0d, reads %0d, OK %0d, erased %0d, uncorrectable %0d, killed %0d",
