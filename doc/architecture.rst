@@ -165,6 +165,11 @@ Unit interfaces
        with a one-cycle ``rsp_valid`` within two cycles, granting it only
        to an active context of the same generation. ``done_valid`` marks
        the last output beat of a granted request.
+   * - ``tvn_committed_if``
+     - ctx to seq
+     - ``valid`` is a one-cycle pulse in the cycle of a granting
+       ``rsp_valid``, with the tag and generation of the granted request.
+       There is no ready.
    * - ``tvn_crc_result_if``
      - out to seq
      - The CRC verdict of every codeword that was written into an output
@@ -207,7 +212,8 @@ Unit interfaces
    * - ``tvn_history_if``
      - seq and trk
      - Offset history lookup by die, answered the next cycle, and the write
-       of a request whose own page passed its CRC at tiers 1 to 4.
+       of a request whose own page passed its CRC at tiers 1 to 4 and whose
+       output has been granted.
    * - ``tvn_stats_if``
      - ctx and sched to stats
      - One-cycle events of completions and decodes.
@@ -306,6 +312,11 @@ A statistics event (``done_valid`` on ``tvn_stats_if``) is given in the cycle
 after a completion beat is taken, with the die, status and tier of that
 completion.
 
+Every granted commit request is also reported to the sequencer on
+``tvn_committed_if``, from the response flop and a register of the tag and
+generation loaded when the request is taken. The sequencer needs it for the
+history write, which must wait for the grant.
+
 ``reads_used`` counts every read allocated to the active context, the peer
 reads of a rebuild included, and stays at 127 once it gets there. The tier of
 a context is the highest tier of its allocated reads and of its outcome. A
@@ -340,7 +351,7 @@ cycle.
      - Contents
    * - ``tvn_seq``
      - The two stages, the context table, the job and outcome queues,
-       history lookup and write, the peer outcome and busy bits.
+       history lookup, the peer outcome and busy bits.
    * - ``tvn_seq_arbiter``
      - Event sources, the round-robin grant and the record hold.
    * - ``tvn_seq_records``
@@ -361,6 +372,9 @@ cycle.
        and one for the flash command, and a written bit for each word.
    * - ``tvn_seq_job_queue``
      - Four jobs toward the scheduler, with the kill rewrite of queued jobs.
+   * - ``tvn_seq_history``
+     - Two owed history writes, a grant bit for each tag and the history
+       write register.
 
 Each tag has a context in flops and a record in a register file. The context
 holds the state, the generation, the tier and retry entry, the count of reads of the tier that have arrived, the granted buffer
@@ -476,6 +490,11 @@ index and the step sizes taken at the pick.
      - 56 bits
      - Flops
      - They are cleared by reset.
+   * - Owed history writes and grant bits
+     - 2 x 51 bits and 32 bits
+     - Flops
+     - Both entries are compared with the grant notice and the kill in every
+       cycle, and the grant bit of the loading tag is read in the same cycle.
    * - Queues, stage and request registers
      - The rest of the flops
      - Flops
@@ -680,13 +699,53 @@ reservation bit, its request on offer and its pending peer read, and
 History and kill
 ^^^^^^^^^^^^^^^^
 
-A CRC pass at tiers 1 to 4 writes the offsets of the delivering read one cycle
-after stage 2: the retry word of the last tier 1 read, the valley offsets for
-tier 2 and the soft centre for tiers 3 and 4. Nothing is written without the
-tracker. Peer reads never write the history, since their decode results and
-verdicts carry the peer mark, and the pass of a rebuilt word does not write it
-either. ``tvn_seq_checker`` asserts that every history write comes from a pass
-at tiers 1 to 4.
+A CRC pass at tiers 1 to 4 owes a history write of the offsets of the
+delivering read: the retry word of the last tier 1 read, the valley offsets
+for tier 2 and the soft centre for tiers 3 and 4. Stage 2 loads them, with the
+tag, generation, die and page type, into one of two owed entries in
+``tvn_seq_history``. An entry is written only after the context manager has
+granted the request's output, and a kill of its tag and generation drops it,
+so a request that is cancelled or times out after its CRC pass leaves the
+history as it was. Nothing is owed without the tracker. Peer reads never write
+the history, since their decode results and verdicts carry the peer mark, and
+the pass of a rebuilt word does not write it either.
+
+The output unit asks for the grant as soon as a word has passed, while its
+verdict may still wait at the arbiter or sit in stage 1 or 2. The notice on
+``tvn_committed_if`` therefore sets a grant bit of its tag, which the next
+start of the tag clears, and an entry loaded while the bit is set is ready at
+once. Otherwise the entry becomes ready when a notice with its tag and
+generation arrives. Ready entries are written one a cycle, the lower entry
+first, from a register toward the tracker. The write therefore reaches the
+tracker 2 cycles after the notice, or 4 cycles after the verdict is taken when
+the notice came first, and one cycle later when the other entry goes first.
+The stream that follows a grant takes at least K/128 cycles, so the write is
+made before the completion is presented as long as the verdict is taken
+within that time.
+
+A passed word holds an output buffer until its grant or its kill, so no more
+than two writes can be owed at a time. The arbiter still holds the CRC source
+while the owed entries and the passing verdicts in stage 1 and 2 would fill
+both entries, so that a load never finds the table full.
+
+``tvn_seq_checker`` asserts that every owed write comes from a pass at tiers
+1 to 4 and finds a free entry, and that every history write belongs to a
+request whose grant notice has been seen since its start and which has not
+been killed. It also asserts that a notice names the current generation of an
+active tag and that no kill of that generation follows it.
+
+The sequencer unit test stands in for the context manager. Its notice follows
+the offer of a passing verdict by 1 to 12 cycles, so that it comes before or
+after the verdict is taken, and no request is killed after its notice. Every
+history write must carry the offsets of its request and come in the two
+cycles that its verdict and notice allow, and any other write fails the test.
+The last run gives 400 requests notices up to 400 cycles late and kills
+requests that wait for one. On seeds 1 to 3 of the build with the tracker it
+dropped 26 to 31 owed writes by a kill, and the test fails on fewer than 10.
+With the grant wait taken out of a copy of ``tvn_seq_history``, so that a pass
+is written as soon as it is owed, each of these seeds fails in its first run
+on the checker's assertion, and with the assertion also taken out on the
+testbench's check of the first write.
 
 A kill sets the context idle and drops the tag's plan, its reservation bits,
 a request on offer and a pending peer read. The assembler, the tracker and
@@ -698,7 +757,8 @@ same kill. Only releases are offered for a killed generation after its kill
 cycle. ``kill.busy`` covers the context, events in the pipeline, plans,
 pending peer reads, read-ID requests, commands being formed, offsets being
 written to the record, reservation bits and requests, held grants, queued
-jobs, the peer outcome being sent and releases still in their delay.
+jobs, owed history writes, the peer outcome being sent and releases still in
+their delay.
 
 Record hold
 ^^^^^^^^^^^
@@ -753,8 +813,8 @@ starts beside table retries of other tags that are granted in about four
 cycles out of five, and then again with a quarter of the requests going on to
 rebuilds whose peer reads all fail, where the grants fall to about seven
 cycles in ten. Every start there is granted within 9 cycles. On seeds 1 to 3
-of the build with the tracker, 229 to 245 of the 300 starts were held in the
-first run, and 65 to 160 in the run with rebuilds, in which 98 to 115 peer
+of the build with the tracker, 233 to 245 of the 300 starts were held in the
+first run, and 77 to 167 in the run with rebuilds, in which 84 to 114 peer
 requests were taken beside a waiting start. With the hold taken out of a copy
 of the arbiter, the start bound assertion fails in each of the two runs on
 every one of these seeds.
@@ -768,12 +828,13 @@ in about two out of three in the second. The testbench fails a sweep result
 that waits past 13 cycles, a held sweep result that is passed over in a cycle
 that its hold allows, and a run in which no sweep result is held or, with
 rebuilds, no peer request is taken beside a waiting sweep result. On seeds 1
-to 3, the first run offered 26 to 42 sweep results beside a record claim and
-held 2 to 7 of them, and the run with rebuilds offered 64 to 69, held 3 to 8
-and took 7 to 15 peer requests beside a waiting result. The longest wait was
-10 cycles in both. On seeds 1 to 30 no run held fewer than 2. With only the
+to 3, the first run offered 27 to 46 sweep results beside a record claim and
+held 2 to 18 of them, and the run with rebuilds offered 65 to 68, held 3 to 9
+and took 5 to 16 peer requests beside a waiting result. The longest wait was
+10 cycles in both. On seeds 1 to 30 every run held at least 2, except the run
+with rebuilds on seed 12, which held none and therefore fails. With only the
 sweep-result branch of the held grant taken out of a copy of the arbiter,
-every one of seeds 1 to 5 fails on the passed-over check.
+seeds 1, 2, 4 and 5 fail on the passed-over check, and seed 3 passes.
 
 At the top level, ``tb_sweep_wait`` measures both waits on the ``sweep`` and
 ``start`` interfaces of ``tvn_top`` at Z = 64. Six tags run valley searches
@@ -808,8 +869,8 @@ the history of the peer's die or from retry word (page type, a - 1)), every
 peer job (operation, peer mark and seed), each peer outcome to the cycle,
 the ``rebuild_failed`` bit of every outcome, and the uncorrectable completions at
 tier 6. The request's budget in the issue path must be the same at every peer
-read as at its entry to tier 5, and a history write that no completion at
-tiers 1 to 4 asked for fails the test. A rebuild reaches eight reads in
+read as at its entry to tier 5, and a history write that no granted completion
+at tiers 1 to 4 asked for fails the test. A rebuild reaches eight reads in
 flight in the phase with up to eleven peers and slow flash.
 
 Protocol model of the soft tiers
