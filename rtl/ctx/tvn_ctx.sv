@@ -411,18 +411,6 @@ module tvn_ctx
   assign commit.rsp_valid = rsp_valid_q;
   assign commit.rsp_grant = rsp_grant_q;
 
-  // the sequencer holds a history write until it learns of the grant
-  always_ff @(posedge clk) begin
-    if (commit_take) begin
-      committed_tag_q <= commit.req_tag;
-      committed_gen_q <= commit.req_gen;
-    end
-  end
-
-  assign committed.valid = rst_n && rsp_grant_q;
-  assign committed.tag = committed_tag_q;
-  assign committed.gen = committed_gen_q;
-
   // ladder start
   assign unit_busy = kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy
       | kill_asm.busy | kill_trk.busy | kill_rbd.busy;
@@ -636,6 +624,18 @@ module tvn_ctx
   assign stats.done_die = stats_die_q;
   assign stats.done_status = stats_status_q;
   assign stats.done_tier = stats_tier_q;
+
+  // the sequencer holds a history write until it learns of the grant
+  always_ff @(posedge clk) begin
+    if (commit_take) begin
+      committed_tag_q <= commit.req_tag;
+      committed_gen_q <= commit.req_gen;
+    end
+  end
+
+  assign committed.valid = rst_n && rsp_grant_q;
+  assign committed.tag = committed_tag_q;
+  assign committed.gen = committed_gen_q;
 
   // read tracker
   tvn_ctx_tracker u_tracker (
