@@ -504,13 +504,13 @@ index and the step sizes taken at the pick.
 
 Synthesized alone behind a flat-port top with the unit constraints (the
 synthesis and floorplan steps of the unit flow of ``make pnr``), the sequencer
-has 25,549 cells, 3,380 flops, ten ``fakeregfile_32x46`` and two
-``fakeregfile_64x64`` in 4,580 um2. Before the rebuild tier it had 3,512
+has 26,545 cells, 3,517 flops, ten ``fakeregfile_32x46`` and two
+``fakeregfile_64x64`` in 4,698 um2. Before the rebuild tier it had 3,512
 flops and eight ``fakeregfile_32x46`` in 4,529 um2.
 
 At the slow corner the worst path of the sequencer alone runs from
-``read_alloc.ready`` through the record hold and the arbiter to
-``start.ready`` with 170.1 ps of slack, where the worst before the rebuild
+``sweep.result_tag`` through the arbiter to ``peer.req_ready`` with 195.0 ps
+of slack, where the worst before the rebuild
 tier was ``read_done.ready`` with 324 ps. Both are port-to-port paths under a
 port budget of 30 % of the cycle at each end.
 
@@ -723,10 +723,10 @@ The stream that follows a grant takes at least K/128 cycles, so the write is
 made before the completion is presented as long as the verdict is taken
 within that time.
 
-A passed word holds an output buffer until its grant or its kill, so no more
-than two writes can be owed at a time. The arbiter still holds the CRC source
-while the owed entries and the passing verdicts in stage 1 and 2 would fill
-both entries, so that a load never finds the table full.
+A passed word holds one of the two output buffers until its grant or its
+kill, so two entries are enough for normal traffic. The arbiter still holds
+the CRC source while the owed entries and the passing verdicts in stage 1 and
+2 would fill both entries, so that a load never finds the table full.
 
 ``tvn_seq_checker`` asserts that every owed write comes from a pass at tiers
 1 to 4 and finds a free entry, and that every history write belongs to a
