@@ -193,6 +193,9 @@ module tvn_ms_control
 
   always_ff @(posedge clk) begin
     issue <= issue_next;
+    if (!rst_n) begin
+      issue.valid <= 1'b0;
+    end
   end
 
   // stop rule
