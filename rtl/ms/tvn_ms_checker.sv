@@ -1,5 +1,6 @@
 module tvn_ms_checker
   import tvn_pkg::*;
+  import tvn_ms_schedule_pkg::*;
   import tvn_ms_pkg::*;
 #(
     parameter int unsigned Z = 512
@@ -232,6 +233,32 @@ module tvn_ms_checker
   read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) issue.valid |->
       pending[issue.slot][issue.col] == '0);
+
+  // every block written back was issued since reset
+  write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) write_block.valid |->
+      pending[write_block.slot][write_block.col] != '0);
+
+  // The phase-two delay keeps its valid bits apart from the rest of each block, so its
+  // output is compared with a copy of the issued blocks delayed in flops.
+  block_t delayed[PhaseTwoDelay];
+
+  always_ff @(posedge clk) begin
+    delayed[0] <= issue;
+    for (int k = 1; k < PhaseTwoDelay; k++) begin
+      delayed[k] <= delayed[k-1];
+    end
+    if (!rst_n) begin
+      for (int k = 0; k < PhaseTwoDelay; k++) begin
+        delayed[k].valid <= 1'b0;
+      end
+    end
+  end
+
+  phase_two_delay_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_read_block.valid == delayed[PhaseTwoDelay-1].valid &&
+      (!q_read_block.valid || q_read_block == delayed[PhaseTwoDelay-1]));
 
   // q buffer banks are single port
   q_banks_differ :
