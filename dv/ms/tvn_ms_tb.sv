@@ -427,10 +427,17 @@ module tvn_ms_tb;
   endfunction
 
   // source side, slot H on hard_out and slot S on soft_out
+  logic hard_header_ready;
+  logic soft_header_ready;
+
+  // as in the output unit, no header is taken in a kill cycle
+  assign hard_out.header_ready = hard_header_ready && !kill.valid;
+  assign soft_out.header_ready = soft_header_ready && !kill.valid;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      hard_out.header_ready <= (random_word() % 100) < 60;
-      hard_out.data_ready   <= (random_word() % 100) < 75;
+      hard_header_ready   <= (random_word() % 100) < 60;
+      hard_out.data_ready <= (random_word() % 100) < 75;
       if (hard_out.header_valid && hard_out.header_ready) check_header(0, hard_out.header);
       if (hard_out.data_valid && hard_out.data_ready) begin
         check_beat(0, hard_out.data, hard_out.data_last, hard_out.corrected);
@@ -440,8 +447,8 @@ module tvn_ms_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      soft_out.header_ready <= (random_word() % 100) < 60;
-      soft_out.data_ready   <= (random_word() % 100) < 75;
+      soft_header_ready   <= (random_word() % 100) < 60;
+      soft_out.data_ready <= (random_word() % 100) < 75;
       if (soft_out.header_valid && soft_out.header_ready) check_header(1, soft_out.header);
       if (soft_out.data_valid && soft_out.data_ready) begin
         check_beat(1, soft_out.data, soft_out.data_last, soft_out.corrected);
