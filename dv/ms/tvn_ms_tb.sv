@@ -108,8 +108,11 @@ module tvn_ms_tb;
     forever #5 clk = !clk;
   end
 
+  // the count runs on through the one-cycle resets of the reset phases
+  bit first_reset_done = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) cycle <= 0;
+    if (!rst_n && !first_reset_done) cycle <= 0;
     else cycle <= cycle + 1;
   end
 
@@ -675,6 +678,141 @@ module tvn_ms_tb;
     end
   end
 
+  // one-cycle resets
+  typedef enum int {
+    ResetInLoad,
+    ResetInIssue,
+    ResetAtBoundary,
+    ResetInWriteBack,
+    ResetInReadout
+  } reset_point_e;
+
+  localparam int unsigned ResetPoints = 5;
+
+  int resets_applied[ResetPoints];
+  int resets_with_issue;
+  int resets_with_write_back;
+
+  // Called at a falling edge. The scheduler is reset with the core, so every input is
+  // idle from the reset edge on.
+  task automatic pulse_reset();
+    rst_n <= 1'b0;
+    load.valid <= 1'b0;
+    ctrl.start_valid <= 1'b0;
+    kill.valid <= 1'b0;
+    @(negedge clk);
+    rst_n <= 1'b1;
+    #1;
+    if (ctrl.slot_free != 2'b11 || !ctrl.start_ready || ctrl.result_valid || kill.busy != '0 ||
+        load.ready || hard_out.header_valid || soft_out.header_valid || hard_out.data_valid ||
+        soft_out.data_valid) begin
+      error("core not idle in the first cycle after a one-cycle reset");
+    end
+  endtask
+
+  // Waits at falling edges for the point of the job's decode. Returns a step after the
+  // edge, once the drivers have settled.
+  task automatic wait_reset_point(reset_point_e point, ms_job job, int column, int iteration,
+                                  int index, int offset, int delay, int beats);
+    int waited = 0;
+    bit reached = 1'b0;
+    while (!reached) begin
+      @(negedge clk);
+      #1;
+      if (job.finished) begin
+        error($sformatf("job %0d: finished before reset point %0d", job.id, point));
+      end
+      case (point)
+        ResetInLoad: begin
+          if (column < 0) begin
+            reached = ctrl.start_valid && ctrl.start_slot == job.slot && ctrl.start_ready;
+          end else begin
+            reached = load.valid && load.ready && load.slot == job.slot && int'(load.col) == column;
+          end
+        end
+        ResetInIssue: begin
+          reached = dut.u_control.issuing && dut.u_control.current == job.slot &&
+              int'(dut.u_control.entry_iteration) == iteration &&
+              int'(dut.u_control.index) >= index && dut.issue_next.valid;
+        end
+        // the first 39 entries of every iteration are idle, so an offset from 0 to 38
+        // falls between the blocks of two iterations
+        ResetAtBoundary: begin
+          reached = dut.u_control.issuing && dut.u_control.current == job.slot &&
+              (offset >= 0 ? int'(dut.u_control.entry_iteration) == iteration + 1 &&
+               int'(dut.u_control.index) == offset :
+               int'(dut.u_control.entry_iteration) == iteration &&
+               int'(dut.u_control.index) == ScheduleLength + offset);
+        end
+        ResetInWriteBack: begin
+          if (dut.u_control.reads_done[job.slot] &&
+              int'(dut.u_control.iter_issued[job.slot]) == job.limit &&
+              dut.u_control.state[job.slot] != tvn_ms_pkg::SlotFree) begin
+            waited++;
+          end
+          reached = waited == delay;
+        end
+        default: begin
+          if (beats < 0) begin
+            reached = job.slot ? soft_out.header_valid : hard_out.header_valid;
+          end else begin
+            reached = job.header_taken && job.beats >= beats;
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // A decode is cut by a one-cycle reset at its point, and ordinary decodes follow.
+  // Nothing of the cut jobs may come out after the reset, so they leave the slots.
+  task automatic run_reset_phase(reset_point_e point, int level);
+    bit slot = random_word() % 2;
+    kind_e kind = point == ResetInReadout ? KindClean : KindGarbage;
+    int limit = point == ResetInWriteBack ? random_range(2, 4) : 20;
+    int column = random_range(-1, 71);
+    int iteration = random_range(1, 3);
+    int index = random_range(39, ScheduleLength - 1);
+    int offset = random_range(-2, 38);
+    int delay = random_range(1, 40);
+    int beats = random_range(-1, InfoColumns - 1);
+    ms_job job;
+    ms_job other = null;
+
+    set_beta(3);
+    job = new_job(kind, 0, slot, limit, 3);
+    if (point != ResetInReadout && random_word() % 2 == 0) begin
+      other = slot ? new_job(KindHard, level, 1'b0, 20, 3) : new_job(KindSoft, 150, 1'b1, 20, 3);
+    end
+
+    fork
+      begin
+        fork
+          run_job(job);
+          if (other != null) run_job(other);
+        join_none
+        wait_reset_point(point, job, column, iteration, index, offset, delay, beats);
+        disable fork;
+      end
+    join
+
+    resets_applied[point]++;
+    if (dut.issue_next.valid) resets_with_issue++;
+    if (dut.delay_valid != '0 || dut.q_read_block.valid || dut.write_stage[1].valid ||
+        dut.write_stage[2].valid || dut.write_stage[3].valid) begin
+      resets_with_write_back++;
+    end
+    job.finished = 1'b1;
+    if (other != null) other.finished = 1'b1;
+    active[0] = null;
+    active[1] = null;
+    load_lock = new(1);
+    kill_lock = new(1);
+    pulse_reset();
+
+    run_mixed(KindHard, level, 3, 3, 0);
+    wait_idle();
+  endtask
+
   task automatic run_scenarios();
     ms_job job;
     ms_job soft_job;
@@ -794,6 +932,13 @@ module tvn_ms_tb;
       run_mixed(KindSoft, 130, 5, beta, 0);
       run_mixed(KindHard, 500, 4, beta, 0);
     end
+
+    // one-cycle resets at every point twice
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int point = 0; point < ResetPoints; point++) begin
+        run_reset_phase(reset_point_e'(point), hard_base + hard_step);
+      end
+    end
     wait_idle();
   endtask
 
@@ -821,6 +966,7 @@ module tvn_ms_tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    first_reset_done = 1'b1;
 
     fork
       for (int round = 0; round < rounds; round++) begin
@@ -858,6 +1004,11 @@ module tvn_ms_tb;
         "ms_z%0d: full-confidence wrong cells, %0d decodes corrected and %0d failed, %0d saturated APP writes",
         Z, strong_successes, strong_failures, saturated_writes);
     $display("ms_z%0d: %0d preemptions in mid-decode", Z, preemptions);
+    $display(
+        "ms_z%0d: one-cycle resets, %0d in the load, %0d in issue, %0d between iterations, %0d in write-back, %0d in the readout, %0d with a block issued and %0d with blocks in phase two",
+        Z, resets_applied[ResetInLoad], resets_applied[ResetInIssue],
+        resets_applied[ResetAtBoundary], resets_applied[ResetInWriteBack],
+        resets_applied[ResetInReadout], resets_with_issue, resets_with_write_back);
     if (period_count > 0) begin
       $display(
           "ms_z%0d: iteration period %0d to %0d cycles, mean %.1f over %0d back-to-back iterations",
@@ -869,7 +1020,11 @@ module tvn_ms_tb;
     if (results_checked == 0 || decisions_checked == 0 || kills_dropped == 0 ||
         kills_after_result == 0 || streams_after_kill == 0 || preemptions == 0 ||
         kills_at_start == 0 || kills_in_load == 0 || kills_after_last == 0 ||
-        strong_successes == 0 || strong_failures == 0 || saturated_writes == 0) begin
+        strong_successes == 0 || strong_failures == 0 || saturated_writes == 0 ||
+        resets_applied[ResetInLoad] == 0 || resets_applied[ResetInIssue] == 0 ||
+        resets_applied[ResetAtBoundary] == 0 || resets_applied[ResetInWriteBack] == 0 ||
+        resets_applied[ResetInReadout] == 0 || resets_with_issue == 0 ||
+        resets_with_write_back == 0) begin
       error("a scenario did not run");
     end
     if (errors == 0) $display("ms_z%0d: PASS", Z);
