@@ -1355,6 +1355,14 @@ its three regions in one store addressed by region and position, and the
 phase-two delay keeps its valid bits in flops and the rest of each block in a
 register file written every cycle and read 35 entries behind the write.
 
+Reset clears the valid bit of every stage of the block pipeline, the issued
+block included, and the pointer of the phase-two delay, so a reset of any
+length drops every block in flight and none is written back after it. The
+register file wrapper clears its registered write enable as well, so the write
+of the first cycle after a reset is lost. This is harmless because the block
+issued in that cycle is not valid. The checker compares every block that
+leaves the delay with a copy of the issued blocks delayed in flops.
+
 Register copies
 ^^^^^^^^^^^^^^^
 
