@@ -17,7 +17,7 @@ GLS_IDLE_CYCLES ?= 500
 GLS_TB_TESTS ?= clean hard write rebuild
 
 # the top-level testbench files, listed here because tb.mk is read after this file
-# TVN_GLS leaves out the monitors of tb_start_wait and tb_sweep_wait, which probe inside tvn_top
+# TVN_GLS leaves out the monitors that probe inside tvn_top
 GLS_TB_PACKAGES := rtl/common/tvn_pkg.sv dv/model/tvn_model_dpi_pkg.sv dv/tb/tvn_tb_pkg.sv
 GLS_TB_FILES := $(GLS_TB_PACKAGES) dv/tb/tvn_tb_top.sv $(wildcard dv/tb/*.svh)
 GLS_TB_C := dv/model/tvn_model.c dv/model/tvn_model_dpi.c

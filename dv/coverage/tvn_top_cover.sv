@@ -267,6 +267,8 @@ module tvn_top_cover
   // reset in flight
   reset_reads_outstanding :
   cover property (@(posedge clk) rst_n && reads_allocated ##1 !rst_n);
+  reset_pulse_in_min_sum :
+  cover property (@(posedge clk) rst_n && ms_busy != '0 ##1 !rst_n ##1 rst_n);
 
   // backpressure
   fcmd_backpressure :

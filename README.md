@@ -209,8 +209,9 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only within the unit layouts, and paths between units
   are timed only against the port delays.
-- `tb_start_wait` and `tb_sweep_wait` cannot run at gate level, because their
-  monitors probe interfaces inside `tvn_top` that the netlist does not have.
+- `tb_start_wait`, `tb_sweep_wait` and `tb_min_sum_reset` cannot run at gate
+  level, because their monitors probe interfaces inside `tvn_top` that the
+  netlist does not have.
 - The flop loads of the min-sum core were counted at Z = 128 only, and the
   Z = 512 figures are worked out from the copies.
 - The write traffic beside the reads in `tb_throughput_z512` and
