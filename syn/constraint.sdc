@@ -54,7 +54,7 @@ arrive 1620 read_lookup.entry
 arrive 2250 hard_buf.alloc_valid
 
 # output arbitration
-arrive 1380 bypass.header_valid ms_ctrl.start_valid
+arrive 1380 bypass.header_valid ms_ctrl.start_valid hard_buf.syndrome_valid
 arrive 1980 bypass.header_ready ms_hard.header_ready ms_soft.header_ready \
   rebuilt.header_ready
 
