@@ -2355,9 +2355,10 @@ arrival. The receiver's layout takes the net from then, so its input delay is
 the arrival. The two sides of every boundary therefore add up to one cycle.
 ``syn/unit_top.py`` writes the ``tvn_top`` net of each port of a unit top
 beside it (``port_nets.tcl``). A port of the block itself keeps 30 % of the
-period on the far side, in the unit layouts as in synthesis. The minimum
-delay of a net between units is 20 ps on both sides, as a hold requirement on
-the sender and an assumption of the receiver.
+period on the far side, in the unit layouts as in synthesis. Every port has
+a minimum delay of 20 ps. A receiver therefore assumes that a net changes no
+earlier than 20 ps after the clock, and the hold check of the sender's output
+asks for 20 ps less than the 50 ps clock uncertainty, which is more.
 
 A net that leaves a flop of its sender through little logic arrives at 40 %
 of the period (1,250 ps), which leaves the receiver the larger share, because
@@ -2616,7 +2617,85 @@ use it.
 Unit layouts
 ~~~~~~~~~~~~
 
-The units ran by ``make pnr UNITS=<unit> PNR_CORES=2`` at commits da4adf8 (the
+With the port budgets the units ran by ``make pnr UNITS=<unit>``, side by
+side on one machine of eight cores and 24 GB. The register block, the
+tracker and the output unit ran at commit 09ba247 with ``PNR_CORES=1``, the
+rebuild unit at the same commit with ``PNR_CORES=3``, and the statistics unit
+at commit dc598a9 with ``PNR_CORES=1``. The RTL of each of these units is the
+same at both commits. Cells exclude fill, tap and tie cells, the run time is
+the wall time of all steps, and the memory is that of the largest step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Setup slack, slow / fast corner
+     - Hold slack, slow / fast corner
+     - Unrouted nets
+     - DRC violations
+     - Run time, peak memory
+NEW_ROWS
+
+The register block misses setup on the path from ``config_bus_idle`` to
+``prdata``. The idle flag is formed in the context manager from the busy
+flags of every unit, the rebuild unit forms its busy flags from a transfer
+on ``accumulate``, and the register block returns the flag in ``STATUS``
+through its read multiplexer in the same cycle, so the path crosses four
+units between a flop of the output unit and the APB port. Its budget cannot
+close, and the register block takes the shortfall (*Port budgets*). The
+rebuild unit misses fast-corner hold by 1.4 ps at three write pins of its
+member RAM and an accumulator register file, after the hold repairs met their
+20 ps margin on estimated wires. Its worst setup path is the loop from
+``peer_req_valid`` through the sequencer back to ``peer_req_ready``, at
++6.8 ps.
+
+The other layouts did not reach their final report. The table gives the
+timing on the global-route estimate, after both hold repairs, where the
+run reached it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Runs
+     - Setup / hold slack after global routing
+     - Worst setup path after global routing
+   * - Recovery sequencer (``tvn_seq``), commit e9721cd, ``PNR_CORES=3``
+     - stopped in the second iteration of detailed routing, with 1,504
+       violations left
+     - +14.6 / +20.0 ps
+     - ``read_alloc_ready`` to ``peer_req_ready``
+   * - Context manager (``tvn_ctx``), commit dc598a9, ``PNR_CORES=2``
+     - stopped at the start of detailed routing, a first run stopped before
+       it
+     - -5.2 / +20.0 ps
+     - ``read_lookup_id`` to ``read_lookup_entry``
+   * - Syndrome unit (``tvn_syn``), commit dc598a9, ``PNR_CORES=2``
+     - stopped at the start of detailed routing, a first run stopped before
+       it
+     - -67.3 / -20.1 ps
+     - ``kill_gen`` to ``hard_buf_syndrome_valid``, a net that had no budget
+       of its own in that run and arrived at 1,250 ps
+   * - LLR mapper (``tvn_llr``), commits 09ba247 and dc598a9
+     - both ended in detailed routing when the machine ran out of memory
+     - +33.8 / +20.2 ps
+     -
+
+The scheduler, the assembler, the encoder and the parts of the min-sum core
+have not been laid out with the port budgets. After synthesis, with an ideal
+clock and no wires, their worst setup slack under the budgets is +98.3 ps in
+the scheduler (``kill_gen`` to ``bypass_header_valid``), +52.7 ps in the
+assembler (``reserve_tag`` to ``reserve_ready``), +870.7 ps in the encoder and
++679.3 ps in the min-sum core at Z = 64.
+
+Earlier layouts
+^^^^^^^^^^^^^^^
+
+The rows below are of layouts under the earlier SDC, which gave every port of
+a unit top 30 % of the period at both ends, so that the two sides of a
+boundary did not add up to one cycle. They ran by ``make pnr UNITS=<unit> PNR_CORES=2`` at commits da4adf8 (the
 first six rows), c4d5e6b (assembler, context manager and scheduler) and 3624b3d
 (sequencer). The two min-sum blocks ran side by side by their own targets
 (``build/flow_z32_tvn_ms_datapath/summary.txt`` and the same for the slot
