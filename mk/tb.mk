@@ -38,6 +38,9 @@ TB_Z64_TESTS += rebuild_slots rebuild_kill rebuild_reset rebuild_grant rebuild_o
 	random_rebuild start_wait_rebuild sweep_wait_rebuild rebuild_fail_kill
 TB_Z512_TESTS += rebuild_latency
 
+# offset history after a kill
+TB_Z64_TESTS += history_cancel history_timeout
+
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))
 TEST_BUILDS_FIRST += $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(TB_BARE)/Vtvn_tb_top
@@ -136,6 +139,9 @@ TB_SEED_sweep_wait_rebuild := 137
 TB_SEED_rebuild_latency := 138
 TB_SEED_rebuild_fail_kill := 139
 TB_SEED_rebuild_time := 140
+
+TB_SEED_history_cancel := 141
+TB_SEED_history_timeout := 142
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)

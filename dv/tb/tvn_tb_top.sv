@@ -744,6 +744,7 @@ module tvn_tb_top;
   `include "tvn_tb_rebuild_tests.svh"
   `include "tvn_tb_rebuild_meet_tests.svh"
   `include "tvn_tb_rebuild_time_tests.svh"
+  `include "tvn_tb_history_tests.svh"
 
   initial begin
     rst_n = 1'b0;
