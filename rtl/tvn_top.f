@@ -18,6 +18,7 @@ rtl/common/tvn_llr_load_if.sv
 rtl/common/tvn_ms_ctrl_if.sv
 rtl/common/tvn_source_if.sv
 rtl/common/tvn_commit_if.sv
+rtl/common/tvn_committed_if.sv
 rtl/common/tvn_crc_result_if.sv
 rtl/common/tvn_config_if.sv
 rtl/common/tvn_table_if.sv
@@ -53,6 +54,7 @@ rtl/seq/tvn_seq_retry_table.sv
 rtl/seq/tvn_seq_reserve.sv
 rtl/seq/tvn_seq_issue.sv
 rtl/seq/tvn_seq_ladder.sv
+rtl/seq/tvn_seq_history.sv
 rtl/seq/tvn_seq_arbiter.sv
 rtl/seq/tvn_seq_records.sv
 rtl/seq/tvn_seq.sv
