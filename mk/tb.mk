@@ -43,6 +43,9 @@ TB_Z64_TESTS += min_sum_reset
 TB_BARE_TESTS += min_sum_reset
 TB_Z512_TESTS += min_sum_reset
 
+# offset history after a kill
+TB_Z64_TESTS += history_cancel history_timeout
+
 TESTS += tb_selftest $(addprefix tb_,$(TB_Z64_TESTS)) $(addsuffix _z512,$(addprefix tb_,$(TB_Z512_TESTS))) \
 	$(addsuffix _bare,$(addprefix tb_,$(TB_BARE_TESTS)))
 TEST_BUILDS_FIRST += $(TB_Z64)/Vtvn_tb_top $(TB_Z512)/Vtvn_tb_top $(TB_BARE)/Vtvn_tb_top
@@ -142,6 +145,8 @@ TB_SEED_rebuild_latency := 138
 TB_SEED_rebuild_fail_kill := 139
 TB_SEED_rebuild_time := 140
 TB_SEED_min_sum_reset := 141
+TB_SEED_history_cancel := 141
+TB_SEED_history_timeout := 142
 
 $(TB_CODE_HEADER): rtl/common/tvn_code_pkg.sv dv/model/tvn_code.py
 	@mkdir -p $(dir $@)
