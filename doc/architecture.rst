@@ -2384,6 +2384,19 @@ chain needs it. The chains are these:
   core at 2,100 ps, because the reset crosses its parent's core past the
   blocks.
 
+Two chains cannot be given what their units need. The idle flag is returned
+in ``STATUS`` through the register block's read multiplexer in the same
+cycle, so a transfer on ``accumulate`` reaches ``prdata`` through four units,
+and the register block takes the shortfall. The read-ID lookup reaches
+``fdata_tready`` through three units, and the syndrome unit takes its
+shortfall. Either chain closes only with a register on it, which moves the
+cycle in which the block answers at its ports.
+
+The event flags of four units are merged by an OR gate in ``tvn_top``, which
+lies in no unit layout. The senders' ``*_events`` nets and the register
+block's ``all_events`` net both arrive at 1,250 ps, so that gate is timed by
+neither side.
+
 The blocks of the min-sum core keep 30 % of the period on every pin, because
 the parent times the block pins on each block's own timing model.
 
@@ -2608,6 +2621,19 @@ hold before clock-tree synthesis. The block's floorplan takes a macro halo of
 stopped on a narrow M2 channel between macros (PDN-0179). The rebuild unit
 was added after the budgets were set and has none.
 
+With the owed history writes, the reset of the min-sum core's issued block
+and the driving cell and load of the SDC, both sizes were synthesized again
+at commit dc598a9. ``make synth`` at Z = 512 (72 minutes on a loaded
+machine, 5.9 GB) gives 1,217,190 cells and 552 macros, 26,603 of the cells in
+the sequencer. Its worst setup slack is +255.6 ps on the ``fdata_tready``
+path, through the read-ID lookup of the context manager, and no endpoint
+fails. ``prdata`` has +511.4 ps, the reset paths have +346.4 ps, and the
+worst hold slack before clock-tree synthesis is -52.3 ps on the tracker path
+named above. ``make pnr-block-synth`` at Z = 64 (13 minutes, 1.7 GB) gives
+262,424 cells and 110 macros, 26,294 of the cells in the sequencer and
+32,002 in the rebuild unit. Its floorplan timing has +273.4 ps of setup
+slack, from ``rst_n`` to a flop of the rebuild unit, and -52.3 ps of hold.
+
 Each kept register copy is an instance of ``tvn_keep_copy``, because Yosys
 merges bits of one register that take the same input even when the register is
 kept. The row select of a RAM wrapper without registered inputs stays in the
@@ -2621,9 +2647,16 @@ With the port budgets the units ran by ``make pnr UNITS=<unit>``, side by
 side on one machine of eight cores and 24 GB. The register block, the
 tracker and the output unit ran at commit 09ba247 with ``PNR_CORES=1``, the
 rebuild unit at the same commit with ``PNR_CORES=3``, and the statistics unit
-at commit dc598a9 with ``PNR_CORES=1``. The RTL of each of these units is the
-same at both commits. Cells exclude fill, tap and tie cells, the run time is
-the wall time of all steps, and the memory is that of the largest step.
+at commit dc598a9 with ``PNR_CORES=1``, its run time including about 35
+minutes in which it was held to make room in memory. The RTL of each of these units is the
+same at both commits. These runs gave every output between units a minimum
+delay of -20 ps, so that its hold check asked for 70 ps where the SDC now
+asks for 30 ps, and their hold figures are the more conservative for it.
+Cells exclude fill, tap and tie cells, the run time is the wall time of all
+steps, and the memory is that of the largest step. The worst setup path of
+the tracker is ``sweep_reserve_tag`` to ``sweep_reserve_ready`` and that of
+the output unit ``bypass_header_valid`` to ``ms_hard_header_ready``, both
+port to port under the budgets of their chains.
 
 .. list-table::
    :header-rows: 1
@@ -2636,7 +2669,46 @@ the wall time of all steps, and the memory is that of the largest step.
      - Unrouted nets
      - DRC violations
      - Run time, peak memory
-NEW_ROWS
+   * - Register block (``tvn_regs``)
+     - 7,076
+     - 0
+     - -411.7 / -183.3 ps
+     - +63.8 / +14.8 ps
+     - 0 of 7,750
+     - 0
+     - 38 min, 2.7 GB
+   * - Tracker (``tvn_trk``)
+     - 6,144
+     - 4
+     - +25.3 / +197.3 ps
+     - +63.5 / +13.5 ps
+     - 0 of 6,722
+     - 0
+     - 38 min, 3.0 GB
+   * - Output unit (``tvn_out``)
+     - 8,211
+     - 2
+     - +138.3 / +358.8 ps
+     - +69.1 / +3.4 ps
+     - 0 of 9,006
+     - 0
+     - 45 min, 5.5 GB
+   * - Rebuild unit (``tvn_rbd``)
+     - 38,877
+     - 8
+     - +6.8 / +181.9 ps
+     - +67.0 / -1.4 ps
+     - 0 of 39,755
+     - 0
+     - 80 min, 12.6 GB
+   * - Statistics (``tvn_stats``)
+     - 9,446
+     - 1
+     - +284.5 / +662.0 ps
+     - +75.6 / +11.8 ps
+     - 0 of 9,629
+     - 0
+     - 87 min, 3.6 GB
 
 The register block misses setup on the path from ``config_bus_idle`` to
 ``prdata``. The idle flag is formed in the context manager from the busy
@@ -2677,7 +2749,9 @@ run reached it.
        it
      - -67.3 / -20.1 ps
      - ``kill_gen`` to ``hard_buf_syndrome_valid``, a net that had no budget
-       of its own in that run and arrived at 1,250 ps
+       of its own in that run and arrived at 1,250 ps. The hold figure is of
+       the feed-through from ``fdata_tid`` to ``read_lookup_id`` under the
+       70 ps of that run.
    * - LLR mapper (``tvn_llr``), commits 09ba247 and dc598a9
      - both ended in detailed routing when the machine ran out of memory
      - +33.8 / +20.2 ps
@@ -2695,8 +2769,8 @@ Earlier layouts
 
 The rows below are of layouts under the earlier SDC, which gave every port of
 a unit top 30 % of the period at both ends, so that the two sides of a
-boundary did not add up to one cycle. They ran by ``make pnr UNITS=<unit> PNR_CORES=2`` at commits da4adf8 (the
-first six rows), c4d5e6b (assembler, context manager and scheduler) and 3624b3d
+boundary did not add up to one cycle. They ran by
+``make pnr UNITS=<unit> PNR_CORES=2`` at commits da4adf8 (the first six rows), c4d5e6b (assembler, context manager and scheduler) and 3624b3d
 (sequencer). The two min-sum blocks ran side by side by their own targets
 (``build/flow_z32_tvn_ms_datapath/summary.txt`` and the same for the slot
 memory) at commit fd0112d, and their timing models per corner were written
@@ -2716,10 +2790,9 @@ takes 12.9 GB, so it should not share the machine with another layout. The
 sequencer ran by ``make pnr UNITS=tvn_seq PNR_CORES=4`` at commit 34b853b,
 with the rebuild tier and the plan file. Its worst setup path at the slow
 corner runs from ``rst_n`` to ``peer_req_ready``, port to port under the
-port budgets, with +30.0 ps. The context manager, the scheduler, the min-sum
+port delays, with +30.0 ps. The context manager, the scheduler, the min-sum
 core, the output unit, the register block and the statistics unit changed
-for the rebuild after their rows were measured and have not been laid out
-again.
+for the rebuild after their rows here were measured.
 
 .. list-table::
    :header-rows: 1
@@ -2921,16 +2994,21 @@ on top of the 50 ps clock uncertainty.
 Open points
 ~~~~~~~~~~~
 
-* The worst setup path of the min-sum parent is the reset net across its core
-  to a ready output (+105.1 ps after extraction, -3.8 ps on the global-route
-  estimate), where seven hold buffers sit on ``rst_n``.
-* Fast-corner hold is thin at register-file pins in some units (slot memory
-  +0.7 ps, context manager +1.8 ps, scheduler +6.4 ps, output unit +10.1 ps,
-  tracker +11.5 ps) and at a datapath input in the min-sum parent (+3.7 ps). A margin of 40 ps stops the repair of the output unit at
-  the buffer limit, and no layout at 30 ps has finished.
+* The worst setup path of the min-sum parent in its earlier layout is the
+  reset net across its core to a ready output (+105.1 ps after extraction,
+  -3.8 ps on the global-route estimate), where seven hold buffers sit on
+  ``rst_n``.
+* Fast-corner hold is thin at register-file pins in some units (output unit
+  +3.4 ps and rebuild unit -1.4 ps with the port budgets, slot memory +0.7 ps
+  and scheduler +6.4 ps in their earlier layouts) and at a datapath input in
+  the min-sum parent (+3.7 ps). A margin of 40 ps stopped the repair of the
+  output unit at the buffer limit, and no layout at 30 ps has finished.
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
-  synthesis is repaired only in the unit layouts, and paths between units are
-  timed only against the port delays.
+  synthesis is repaired only in the unit layouts. Paths between units are
+  timed against the port budgets, without the wires between units.
+* The idle flag and the read-ID lookup cross three and four units in one
+  cycle, and their port budgets do not add up to what the units need
+  (*Port budgets*, *Unit layouts*).
 * Hold at the pins of the min-sum blocks is checked only in the parent,
   against the timing model of each block at each corner, and never on one
   netlist of the whole core.

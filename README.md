@@ -159,10 +159,14 @@ modules, and commit c639eba added the write-path encoder and its registers.
 The commits from c3bca01 to 3700333 added the cross-die parity rebuild, with
 the rebuild unit and changes to the sequencer, the context manager, the
 scheduler, the min-sum core, the output unit, the registers and the
-statistics. A figure is of the RTL of its commit, the unit layouts of earlier
-commits ran on the release RTL of their unit, and a figure whose commit is
-not recorded is of the release RTL. The figures of tests in `make test` were
-taken again from the CI run of 8088be8, where they did not change. Targets at Z = 512 are the
+statistics. Commit 40bae10 resets the valid bit of the min-sum core's
+issued block, and commits f6b78c8 and 6236e6b hold the history write of a
+request until its output grant. A figure is of the RTL of its commit, the
+unit layouts of earlier commits ran on the release RTL of their unit, and a
+figure whose commit is not recorded is of the release RTL. The figures of
+tests in `make test` were taken from the CI run of 8088be8. Every test of
+`make test` passed again at dc598a9, and the two tests of the offset history
+after a kill, added later, pass at d4269db. Targets at Z = 512 are the
 product's, and the conditions are those of the test.
 
 | Figure | Required | Measured | Measured by | Commit |
@@ -182,19 +186,20 @@ product's, and the conditions are those of the test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4 in the C model (*Decoding specification*, Measured figures) | `make bf_figures` | 4e38b0e |
 | Min-sum iteration length | | 314 cycles, 41 of them idle (*Microarchitecture*, Min-sum core) | `make test-ms_schedule` | fc34f08 |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
-| Synthesis at Z = 64 | | 262,001 cells (14,111 in the encoder, 32,222 in the rebuild unit, 25,418 in the sequencer against its budget of 30,000) and 110 macros (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | 4fb9a2b |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +377.3 ps at the floorplan with an ideal clock, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | 4fb9a2b |
-| Synthesis at Z = 512 | | 1,219,637 cells (70,672 in the encoder, 36,021 in the rebuild unit, 25,130 in the sequencer) and 552 macros (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | 4fb9a2b |
-| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +295.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, 502 of the worst 3,000 endpoints in the rebuild unit, the worst of them at +1,159.7 ps | `make synth` | 4fb9a2b |
-| Unit layout | every unit passes (*Microarchitecture*, Flow) | all twelve units pass: eleven at Z = 64, and the min-sum core at Z = 32 as its datapath, its slot memory and their parent, every net routed with no DRC violation and fast-corner hold from +0.7 to +18.5 ps (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit> PNR_CORES=2`, `make pnr-ms` | da4adf8, c4d5e6b and 3624b3d for the units, 34b853b for the sequencer with the rebuild tier, c639eba for the encoder, fd0112d for the min-sum blocks, fddaf51 for the parent |
-| Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 38,459 cells and 8 macros, every net routed, no DRC violation, setup +556.5 / +906.6 ps and hold +64.4 / +1.4 ps at the slow / fast corner, 58 min at 12.9 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=4` | a805fc4 |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of 4fb9a2b |
-| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of 4fb9a2b |
-| Line and branch coverage of `rtl/` | 90 % | 97.1 % of lines and 97.9 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.0 % and 96.7 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every cover point hit, the 22 of the rebuild among them | `make coverage` | 8088be8 |
-| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | 8088be8 |
-| Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`) | `python3 scripts/mutants.py run` in `bash .ci/run` | 8088be8 |
+| Synthesis at Z = 64 | | 262,424 cells (14,296 in the encoder, 32,002 in the rebuild unit, 26,294 in the sequencer against its budget of 30,000) and 110 macros, 13 min at 1.7 GB (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | dc598a9 |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +273.4 ps at the floorplan with an ideal clock, from `rst_n` to a flop of the rebuild unit, with the driving cell and load of the SDC, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | dc598a9 |
+| Synthesis at Z = 512 | | 1,217,190 cells (26,603 in the sequencer) and 552 macros, 72 min at 5.9 GB on a loaded machine (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | dc598a9 |
+| Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +255.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, +511.4 ps on `prdata`, +346.4 ps on the reset paths, and -52.3 ps of hold before clock-tree synthesis | `make synth` | dc598a9 |
+| Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the tracker, the output unit and the statistics unit pass. The register block misses setup by 411.7 ps and the rebuild unit misses fast-corner hold by 1.4 ps. The sequencer, the context manager, the syndrome unit and the LLR mapper did not finish. The scheduler, the assembler, the encoder and the min-sum core were not laid out again (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>` | 09ba247, e9721cd for the sequencer, dc598a9 for the context manager, the syndrome unit and the statistics unit |
+| Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 38,877 cells and 8 macros, every net routed, no DRC violation, setup +6.8 / +181.9 ps and hold +67.0 / -1.4 ps at the slow / fast corner, 80 min at 12.6 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=3` | 09ba247 |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of dc598a9 |
+| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass, 19 min at 7.0 GB with the reset check (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of dc598a9 |
+| Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.6 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | dc598a9 |
+| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | dc598a9 |
+| Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 13.7 min with four jobs | `python3 scripts/mutants.py run --jobs 4` | dc598a9 |
 | CI wall time | half an hour on eight cores | 1,930 s on eight cores, two of them shared with the two-core run below for most of the test stage, 120 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 8088be8 |
 | CI wall time on two cores | two hours | 4,507 s under `taskset -c 6,7`, 120 tests, every stage passed, beside a layout and the eight-core run | `bash .ci/run` | c05f476 |
+| CI stages with the two mends | every stage passes | lint 48 s, elab 16 s, formal 147 s, test 1,509 s (123 passed, 0 failed), coverage 5 s, under `taskset -c 0-5` beside layouts and synthesis, with the mutant stage run apart (row above) because the machine ran short of memory. The two offset-history tests were merged after it and pass at d4269db with `tb_min_sum_reset`, `tb_history` and `tb_cancel` | `bash .ci/run`, `make test-<name>` | dc598a9, d4269db |
 
 ## Known issues
 
@@ -203,13 +208,16 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - Hold at the pins of the min-sum blocks is checked only in the parent's
   layout, against each block's timing model, because the core is too large to
   lay out as one netlist.
-- Fast-corner hold after routing is thin in some units (+0.7 ps in the min-sum
-  slot memory, +1.8 ps in the context manager, +3.7 ps in the min-sum parent),
-  because the stock flow repairs no hold after detailed routing
-  (*Microarchitecture*, Hold after routing).
+- Fast-corner hold after routing is thin in some units (+3.4 ps in the
+  output unit, and +0.7 ps in the min-sum slot memory and +3.7 ps in the
+  min-sum parent of their earlier layouts), because the stock flow repairs no
+  hold after detailed routing (*Microarchitecture*, Hold after routing).
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
-  synthesis is repaired only within the unit layouts, and paths between units
-  are timed only against the port delays.
+  synthesis is repaired only within the unit layouts. A path between units is
+  timed in each unit's layout against the port budgets, which add up to one
+  cycle at every boundary (*Microarchitecture*, Port budgets), but the wires
+  between units, the OR of the event flags in `tvn_top` and the skew of one
+  clock tree across the block are not timed.
 - `tb_start_wait`, `tb_sweep_wait` and `tb_min_sum_reset` cannot run at gate
   level, because their monitors probe interfaces inside `tvn_top` that the
   netlist does not have.
@@ -229,14 +237,30 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with the
   block, as the *Interface specification*, Reset, requires.
-- The context manager, the scheduler, the min-sum core, the output unit,
-  the register block and the statistics unit changed for the rebuild and
-  have not been laid out again. Their layout rows are of their
-  earlier RTL, and their new paths are timed only by `make synth` and
-  `make pnr-block-synth`.
-- The sequencer's layout closes setup at the slow corner with +30.0 ps, on
-  the port-to-port path from `rst_n` to `peer_req_ready`, which the port
-  budgets of the unit layout bound rather than a path between flops.
+- The register block's layout misses setup by 411.7 ps at the slow corner on
+  the path from `config_bus_idle` to `prdata`. The idle flag crosses four
+  units in one cycle, from a transfer on `accumulate` through the rebuild
+  unit's busy flags and the context manager's idle flag to the APB read data,
+  and its port budgets cannot add up (*Microarchitecture*, Port budgets).
+  The read-ID lookup chain from `fdata_tid` through the context manager back
+  to `fdata_tready` is short in the same way: after synthesis the syndrome
+  unit misses its share by 16.2 ps, and the context manager's global route
+  misses its share by 5.2 ps.
+- The rebuild unit's layout misses fast-corner hold by 1.4 ps at three write
+  pins of its member RAM and an accumulator register file, and it was not
+  run a second time. Its setup slack on the loop from `peer_req_valid`
+  through the sequencer back to `peer_req_ready` is +6.8 ps.
+- The layouts of the sequencer, the context manager, the syndrome unit and
+  the LLR mapper with the port budgets did not finish. The sequencer's run
+  was stopped in detailed routing at +14.6 ps of setup on its global route,
+  the context manager's and the syndrome unit's runs were stopped to make
+  room in memory for others, and both runs of the LLR mapper ran out of
+  memory.
+- The scheduler, the assembler, the encoder and the min-sum core have not
+  been laid out with the port budgets, and their layout rows are of earlier
+  RTL and the earlier SDC. The min-sum core changed for the reset of its
+  issued block, and the scheduler, the context manager and the statistics
+  unit changed for the rebuild.
 - The scheduler unit test's minimum counts depend on its random traffic.
   `sched_unit_512` falls short of its minimum of jobs killed in their
   submission cycle at seed 4 (2 against 5), and `make test` runs it on
@@ -267,3 +291,14 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - The 32-bit counter wrap and the statistics saturation are proved at the unit
   level only (*Microarchitecture*, Formal proofs), because a top-level test
   would take 2^32 counted events.
+- The history write of a request is made before its completion is presented
+  only while the sequencer takes the request's CRC verdict within the K/128
+  cycles of its stream, which its arbitration does not bound.
+- `tb_rebuild_grant` checks the first data beat within three cycles of the
+  grant, one cycle tighter than the four of the *Interface specification*,
+  Cycle budget, so a grant in the cycle its watchdog fires would fail it.
+- With the owed history writes in its random stream, the sequencer unit test
+  on seed 12, which `make test` does not run, holds no sweep result in the
+  rebuild run of its sweep-result flood and fails that check.
+- Layouts started side by side each write the port list of the unit tops, so
+  a later `make pnr` of a unit can find its top stale and synthesize it again.
