@@ -241,7 +241,8 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   the path from `config_bus_idle` to `prdata`. The idle flag crosses four
   units in one cycle, from a transfer on `accumulate` through the rebuild
   unit's busy flags and the context manager's idle flag to the APB read data,
-  and its port budgets cannot add up (*Microarchitecture*, Port budgets).
+  and no split of the cycle lets every unit on it close (*Microarchitecture*,
+  Port budgets).
   The read-ID lookup chain from `fdata_tid` through the context manager back
   to `fdata_tready` is short in the same way: after synthesis the syndrome
   unit misses its share by 16.2 ps, and the context manager's global route
