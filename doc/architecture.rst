@@ -118,7 +118,9 @@ Unit interfaces
    * - ``tvn_read_lookup_if``
      - syn to ctx
      - The tracker entry of ``id`` is returned in the same cycle.
-       ``free_valid`` frees a read ID at the last beat of its burst.
+       ``id`` is ``fdata_tid``, wired in ``tvn_top`` from the port, so the
+       lookup spends none of its cycle in the syndrome unit. ``free_valid``
+       frees a read ID at the last beat of its burst.
    * - ``tvn_read_done_if``
      - syn to seq
      - One event per burst that was not dropped, with its result and
@@ -2371,10 +2373,10 @@ chain needs it. The chains are these:
 * The ready of every event source of the sequencer is formed from the valid
   and tag of every source, about 1,000 ps after synthesis. The sources arrive
   at 930 ps and the readies at 2,470 ps.
-* The read ID of a flash burst goes from the syndrome unit to the context
-  manager and its entry comes back, which closes ``fdata_tready`` and
-  ``hard_buf.alloc_valid``. The ID arrives at 1,060 ps and the entry at
-  1,620 ps.
+* The read ID of a flash burst goes from the port to the context manager
+  and its entry goes to the syndrome unit, which closes ``fdata_tready`` and
+  ``hard_buf.alloc_valid``. The ID arrives with the port, at 940 ps, and the
+  entry at 1,555 ps.
 * The kill interface arrives at 930 ps. The busy flags that the rebuild unit
   forms from a transfer on ``accumulate`` arrive at 1,520 ps, and the idle
   flag that the context manager forms from them arrives at 2,130 ps.

@@ -48,9 +48,9 @@ arrive 2130 config_bus.idle
 arrive 930 kill_* accumulate.*
 arrive 1190 read_alloc.ready
 
-# read ID lookup of a flash burst
-arrive 1060 read_lookup.id
-arrive 1620 read_lookup.entry
+# read ID lookup of a flash burst, its ID wired from the block port
+arrive 940 read_lookup.id
+arrive 1555 read_lookup.entry
 arrive 2250 hard_buf.alloc_valid
 
 # output arbitration

@@ -152,7 +152,7 @@ module tb_syn;
 
   // read tracker of the context manager
   read_entry_t entries[ReadIdCount];
-  assign read_lookup.entry = entries[read_lookup.id];
+  assign read_lookup.entry = entries[fdata_tid];
 
   // buffer pool of the scheduler
   buffer_state_e buffer_state[HardBufCount];

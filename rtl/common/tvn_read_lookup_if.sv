@@ -7,6 +7,7 @@ interface tvn_read_lookup_if;
   logic free_valid;
   read_id_t free_id;
 
-  modport syn(output id, input entry, output free_valid, output free_id);
+  // id is the flash port's TID, wired at the top
+  modport syn(input entry, output free_valid, output free_id);
   modport ctx(input id, output entry, input free_valid, input free_id);
 endinterface

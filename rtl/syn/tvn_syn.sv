@@ -180,8 +180,6 @@ module tvn_syn
   // read ID lookup, held while a hard first beat waits for a buffer
   // The tracker clears an entry a cycle after the last beat of its burst, so a burst that
   // follows at once with the same read ID is taken as one of a free ID here.
-  assign read_lookup.id = fdata_tid;
-
   always_comb begin
     tracker_entry = read_lookup.entry;
     if (id_free_valid && id_free_id == fdata_tid) begin

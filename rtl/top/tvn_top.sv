@@ -80,6 +80,11 @@ module tvn_top
   tvn_outcome_if outcome ();
   tvn_read_alloc_if read_alloc ();
   tvn_read_lookup_if read_lookup ();
+
+  // The tracker takes the lookup ID straight from the port, so the syndrome unit's
+  // share of the lookup cycle goes to the returned entry.
+  assign read_lookup.id = fdata_tid;
+
   tvn_read_done_if read_done ();
   tvn_hard_buf_if #(.Z(Z)) hard_buf ();
   tvn_job_if job ();
