@@ -43,6 +43,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS:%_typ.lib=%_BC.lib)
 # corner, so both repairs aim 20 ps past zero. A trial at 30 ps stopped in the register
 # block at the stock buffer limit and has not been repeated with the limit below.
 export HOLD_SLACK_MARGIN = 20
+# Detailed routing took up to 21.4 ps of fast-corner hold at the write pins of the
+# rebuild unit's member RAM and accumulator register files, so its repairs aim at 30 ps.
+ifeq ($(UNIT),tvn_rbd)
+export HOLD_SLACK_MARGIN = 30
+endif
 
 # Repair may add buffers up to this share of the instances, against 20 % in the
 # stock flow. Every input of a unit top has 20 ps of hold delay against 50 ps of
