@@ -287,7 +287,10 @@ read-level tracker and the rebuild unit. While any of them returns the busy
 bit of a tag, a new request of that tag is not started and ``STATUS.IDLE``
 stays low. The rebuild unit holds the bit of a tag while one of its slots is
 owned by that tag, so a request on the tag of a cancelled, timed-out or failed
-rebuild starts only once the slot has been released.
+rebuild starts only once the slot has been released. The idle flag takes the
+busy bits from a register and leaves the context manager from flops, which
+lets the register block's read multiplexer and write refusal fit in their
+cycle.
 
 The request fields in the register file are 43 bits a tag, ``stripe_enable``
 and ``stripe_index`` included, and the start request carries both to the

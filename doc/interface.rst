@@ -1097,13 +1097,14 @@ every request.
      - RO
      - 0x1
      - Bit 0 is ``IDLE``, set when no tag is busy, no read ID is allocated
-       and no work of a finished request is left in the block. Bits 13:8
-       hold the number of busy tags. A decode of a cancelled or timed-out
-       request is dropped at its next iteration boundary, so ``IDLE`` can
-       return up to 512 cycles after the last completion has been taken and
-       the last burst has ended. Peer decodes of a failed rebuild that are
-       already queued run to their end. Up to five peer codewords can wait
-       for or be in a hard decode, each taking at most
+       and no work of a finished request is left in the block. It rises one
+       cycle after the last of these ends. Bits 13:8 hold the number of busy
+       tags. A decode of a cancelled or timed-out request is dropped at its
+       next iteration boundary, so ``IDLE`` can return up to 512 cycles after
+       the last completion has been taken and the last burst has ended. Peer
+       decodes of a failed rebuild that are already queued run to their end.
+       Up to five peer codewords can wait for or be in a hard decode, each
+       taking at most
        314 I + K/128 + 1,000 cycles with I the hard iteration limit in use,
        so ``IDLE`` can return up to 5 (314 I + K/128 + 1,000) cycles after
        that point (30,280 at Z = 64 with the reset value of

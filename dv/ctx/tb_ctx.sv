@@ -209,6 +209,7 @@ module tb_ctx;
   int timeout_completions;
   longint stall_cycles;
   logic [Tags-1:0] busy_prev;
+  bit quiet_prev;
   bit cpl_held;
   bit start_held;
 
@@ -277,6 +278,7 @@ module tb_ctx;
   int n_discard_request_multi;
   int n_stats;
   int n_idle_new_units;
+  int n_idle_late;
   int n_accept_seen;
   int n_rebuild_done;
   int n_rebuild_fail;
@@ -428,6 +430,7 @@ module tb_ctx;
     cpl_held = 1'b0;
     start_held = 1'b0;
     busy_prev = '0;
+    quiet_prev = 1'b1;
   endfunction
 
   // a terminal event set on an active context, grant handled by the caller
@@ -585,6 +588,7 @@ module tb_ctx;
     bit cpl_take;
     int cpl_tag;
     logic [Tags-1:0] busy_now;
+    bit quiet_now;
 
     if (!rst_n) begin
       if (cmd_tready || cpl_tvalid || alloc_if.ready || commit_if.req_ready || outcome_if.ready ||
@@ -616,9 +620,17 @@ module tb_ctx;
       end
       if (alloc_if.ready !== any_free) fail("read allocation ready disagrees with free IDs");
       if (alloc_if.ready && reads[alloc_if.read_id].valid) fail("allocated read ID is in use");
-      if (config_if.idle !== (busy_tag_count() == 0 && !any_valid && busy_now == '0)) begin
-        fail($sformatf("idle %0d with %0d busy tags", config_if.idle, busy_tag_count()));
+      // IDLE rises one cycle after the last busy tag, read ID and unit busy bit have ended
+      quiet_now = busy_tag_count() == 0 && !any_valid && busy_now == '0;
+      if (config_if.idle !== (busy_tag_count() == 0 && !any_valid && quiet_prev)) begin
+        fail($sformatf(
+             "idle %0d with %0d busy tags, quiet the cycle before %0d",
+             config_if.idle,
+             busy_tag_count(),
+             quiet_prev
+             ));
       end
+      if (quiet_now && !quiet_prev) n_idle_late++;
       if (busy_tag_count() == 0 && !any_valid
           && (kill_asm.busy | kill_trk.busy | kill_rbd.busy) != '0
           && (kill_seq.busy | kill_syn.busy | kill_sched.busy | kill_ms.busy | kill_out.busy) == '0) begin
@@ -1063,7 +1075,8 @@ module tb_ctx;
     end
 
     if (!cpl_tready) stall_cycles++;
-    busy_prev = busy_now;
+    busy_prev  = busy_now;
+    quiet_prev = quiet_now;
   endfunction
 
   // stimulus for the next cycle
@@ -1754,6 +1767,7 @@ module tb_ctx;
              n_discard_request, n_discard_request_multi, n_stats);
     $display("idle cycles held only by the assembler, tracker or rebuild busy bits %0d",
              n_idle_new_units);
+    $display("cycles with nothing busy and idle still low from the cycle before %0d", n_idle_late);
     $display("accept pulses %0d, rebuilt completions %0d, saturated reads_used %0d", n_accept_seen,
              n_rebuild_done, n_saturated);
     $display("failed rebuilds counted %0d, their outcomes dropped after the end %0d",
@@ -1781,6 +1795,7 @@ module tb_ctx;
     need("discard requests over several reads", n_discard_request_multi, 2);
     need("statistics events", n_stats, 100);
     need("cycles held from idle by the assembler, tracker or rebuild unit", n_idle_new_units, 8);
+    need("cycles of idle held one cycle late", n_idle_late, 8);
     need("accept pulses", n_accept_seen, 200);
     need("rebuilt completions", n_rebuild_done, 4);
     need("failed rebuilds counted", n_rebuild_fail, 20);

@@ -160,6 +160,7 @@ module tvn_ctx
   tag_t committed_tag_q;
   gen_t committed_gen_q;
   logic tracker_allocated;
+  logic idle_last_cycle;
   logic accept_valid_q;
   tag_t accept_tag_q;
   stripe_t accept_stripe_q;
@@ -652,8 +653,18 @@ module tvn_ctx
   );
 
   // status toward the registers
-  // a killed request can leave work in a unit after its completion, so idle waits for it
-  assign config_bus.idle = !(|tag_busy) && !tracker_allocated && !(|unit_busy);
+  // A killed request can leave work in a unit after its completion, so idle waits for it. The
+  // unit term is registered to keep the busy paths off the register block. It misses no work,
+  // because a unit becomes busy only for a busy tag or with work held in the cycle before.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_last_cycle <= 1'b1;
+    end else begin
+      idle_last_cycle <= !(|tag_busy) && !tracker_allocated && !(|unit_busy);
+    end
+  end
+
+  assign config_bus.idle = idle_last_cycle && !(|tag_busy) && !tracker_allocated;
 
   always_comb begin
     config_bus.busy_count = '0;
