@@ -42,9 +42,8 @@ arrive 2470 start.ready read_done.ready decode_result.ready crc_result.ready swe
   peer.req_ready
 arrive 930 start.* read_done.* decode_result.* crc_result.* sweep.result_* peer.req_*
 
-# kill, unit busy and the idle flag
+# kill and unit busy, which the idle flag takes from a register
 arrive 1520 kill_*.busy
-arrive 2130 config_bus.idle
 arrive 930 kill_* accumulate.*
 arrive 1190 read_alloc.ready
 
