@@ -2380,22 +2380,15 @@ chain needs it. The chains are these:
   and its entry goes to the syndrome unit, which closes ``fdata_tready`` and
   ``hard_buf.alloc_valid``. The ID arrives with the port, at 940 ps, and the
   entry at 1,555 ps.
-* The kill interface arrives at 930 ps. The busy flags that the rebuild unit
-  forms from a transfer on ``accumulate`` arrive at 1,520 ps, and the idle
-  flag that the context manager forms from them arrives at 2,130 ps.
+* The kill interface arrives at 930 ps, and the busy flags that the units
+  form from it and from their inputs (the rebuild unit's from a transfer on
+  ``accumulate``) at 1,520 ps. The context manager takes the busy flags into
+  a register for the idle flag, which leaves it from flops at 1,250 ps.
 * The arbitration of the output unit answers the header valids of its four
   sources at 1,980 ps.
 * Outputs that the reset closes arrive at 1,700 ps, and those of the min-sum
   core at 2,100 ps, because the reset crosses its parent's core past the
   blocks.
-
-Two chains cannot be given what their units need. The idle flag is returned
-in ``STATUS`` through the register block's read multiplexer in the same
-cycle, so a transfer on ``accumulate`` reaches ``prdata`` through four units,
-and the register block takes the shortfall. The read-ID lookup reaches
-``fdata_tready`` through three units, and the syndrome unit takes its
-shortfall. Either chain closes only with a register on it, which moves the
-cycle in which the block answers at its ports.
 
 The event flags of four units are merged by an OR gate in ``tvn_top``, which
 lies in no unit layout. The senders' ``*_events`` nets and the register
