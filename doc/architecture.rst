@@ -2386,6 +2386,9 @@ chain needs it. The chains are these:
   a register for the idle flag, which leaves it from flops at 1,250 ps.
 * The arbitration of the output unit answers the header valids of its four
   sources at 1,980 ps.
+* The tag and generation of a soft-read reservation leave flops of the
+  sequencer and arrive at 930 ps, because the assembler matches them against
+  the kill interface before it answers at 1,530 ps.
 * Outputs that the reset closes arrive at 1,700 ps, and those of the min-sum
   core at 2,100 ps, because the reset crosses its parent's core past the
   blocks.

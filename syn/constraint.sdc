@@ -60,6 +60,7 @@ arrive 1980 bypass.header_ready ms_hard.header_ready ms_soft.header_ready \
 # reservations
 arrive 1630 rbd_reserve.ready rbd_reserve.grant
 arrive 1460 rbd_regs.slot_busy rbd_regs.stripe_busy
+arrive 930 soft_reserve.tag soft_reserve.gen
 arrive 1530 soft_reserve.ready
 arrive 1550 soft_read.req_ready
 arrive 1640 sweep.reserve_ready
