@@ -2348,7 +2348,11 @@ A unit passes when every net is routed, detailed routing leaves no DRC
 violation, and the setup and hold slack after extraction are zero or more at
 both corners. ``make pnr`` prints these figures in one table and fails when a
 unit fails or a figure is missing, and ``make pnr-summary`` prints the table
-from the layouts already run.
+from the layouts already run. ``make pnr-retime`` times the finished layouts
+again at both corners on their own extracted wires under the SDC of the tree
+(``syn/retime.tcl``), for a port budget that changed after a layout ran. It
+reproduces the final report's slacks under the SDC of the layout, and it is
+valid only while the unit's RTL is that of its layout.
 
 Port budgets
 ~~~~~~~~~~~~

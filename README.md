@@ -138,6 +138,7 @@ from Debian, both of which `.ci/run` installs.
 | `make pnr-block-synth` | The whole block at Z = 64 to synthesis and floorplan timing |
 | `make pnr` | OpenROAD flow to the final report, unit by unit from the same `syn/config.mk` and SDC (`UNITS=tvn_llr` lays out one), every unit at Z = 64 but the min-sum core, which is laid out at Z = 32 in three parts as `make pnr-ms` does |
 | `make pnr-summary` | One table of the unit layouts already run, failing for any unit without a finished layout |
+| `make pnr-retime` | The finished unit layouts timed again at both corners under the SDC of the tree, failing on a negative slack or a missing layout |
 | `make pnr-ms` | The min-sum core at Z = 32 to the final report, its datapath and slot memory as blocks and then their parent |
 | `make pnr-ms-floorplan` | Synthesis and floorplan of the three parts of the min-sum core at Z = 32 |
 | `make gls` | Reset check in Icarus from unknown state (`make gls-reset`), then `tb clean`, `tb hard`, `tb write` and `tb rebuild` in Verilator (`make gls-tb`), on the Z = 64 netlist of `make pnr-block-synth` (outside CI) |
