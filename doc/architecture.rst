@@ -2392,7 +2392,10 @@ chain needs it. The chains are these:
   sources at 1,980 ps.
 * The tag and generation of a soft-read reservation leave flops of the
   sequencer and arrive at 930 ps, because the assembler matches them against
-  the kill interface before it answers at 1,530 ps.
+  the kill interface before it answers at 1,530 ps. The buffer of a
+  soft-read column request leaves a flop of the scheduler and arrives at
+  930 ps in the same way, because the assembler matches it against its
+  pipeline before it answers at 1,550 ps.
 * Outputs that the reset closes arrive at 1,700 ps, and those of the min-sum
   core at 2,100 ps, because the reset crosses its parent's core past the
   blocks.

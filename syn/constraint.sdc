@@ -62,6 +62,7 @@ arrive 1630 rbd_reserve.ready rbd_reserve.grant
 arrive 1460 rbd_regs.slot_busy rbd_regs.stripe_busy
 arrive 930 soft_reserve.tag soft_reserve.gen
 arrive 1530 soft_reserve.ready
+arrive 930 soft_read.req_buf
 arrive 1550 soft_read.req_ready
 arrive 1640 sweep.reserve_ready
 
