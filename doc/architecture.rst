@@ -2641,6 +2641,13 @@ named above. ``make pnr-block-synth`` at Z = 64 (13 minutes, 1.7 GB) gives
 262,424 cells and 110 macros, 26,294 of the cells in the sequencer and
 32,002 in the rebuild unit. Its floorplan timing has +273.4 ps of setup
 slack, from ``rst_n`` to a flop of the rebuild unit, and -52.3 ps of hold.
+With the idle flag's register and the read-ID lookup wired from the port,
+``make pnr-block-synth`` at commit e7e8087 (17 minutes, 1.7 GB) gives 264,041
+cells and 110 macros, 26,147 of the cells in the sequencer and 32,420 in the
+rebuild unit. Its floorplan timing has +246.8 ps of setup slack, from
+``fdata_tid`` through the lookup to ``fdata_tready``, and -52.3 ps of hold on
+the tracker path named above. The Z = 512 synthesis has not been run on that
+RTL.
 
 Each kept register copy is an instance of ``tvn_keep_copy``, because Yosys
 merges bits of one register that take the same input even when the register is

@@ -162,7 +162,9 @@ the rebuild unit and changes to the sequencer, the context manager, the
 scheduler, the min-sum core, the output unit, the registers and the
 statistics. Commit 40bae10 resets the valid bit of the min-sum core's
 issued block, and commits f6b78c8 and 6236e6b hold the history write of a
-request until its output grant. A figure is of the RTL of its commit, the
+request until its output grant. Commit 3bcc0fe takes the unit-busy term of
+the idle flag from a register, and commit e7b3cfc wires the read-ID lookup
+from the flash port to the context manager. A figure is of the RTL of its commit, the
 unit layouts of earlier commits ran on the release RTL of their unit, and a
 figure whose commit is not recorded is of the release RTL. The figures of
 tests in `make test` were taken from the CI run of 8088be8. Every test of
@@ -187,8 +189,8 @@ product's, and the conditions are those of the test.
 | Codewords leaving the bit-flipping decoder at raw BER 1e-3 | under 1 in 1,000 | 8.0e-4 in the C model (*Decoding specification*, Measured figures) | `make bf_figures` | 4e38b0e |
 | Min-sum iteration length | | 314 cycles, 41 of them idle (*Microarchitecture*, Min-sum core) | `make test-ms_schedule` | fc34f08 |
 | Flash input rate at Z = 512 | one beat a cycle | 4,608 beats in 4,608 cycles, hard, sweep and soft bursts in turn | `make test-syn_unit` | fc34f08 |
-| Synthesis at Z = 64 | | 262,424 cells (14,296 in the encoder, 32,002 in the rebuild unit, 26,294 in the sequencer against its budget of 30,000) and 110 macros, 13 min at 1.7 GB (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | dc598a9 |
-| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +273.4 ps at the floorplan with an ideal clock, from `rst_n` to a flop of the rebuild unit, with the driving cell and load of the SDC, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | dc598a9 |
+| Synthesis at Z = 64 | | 264,041 cells (15,255 in the encoder, 32,420 in the rebuild unit, 26,147 in the sequencer against its budget of 30,000) and 110 macros, 17 min at 1.7 GB (*Microarchitecture*, Cells and timing after synthesis) | `make pnr-block-synth` | e7e8087 |
+| Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +246.8 ps at the floorplan with an ideal clock, from `fdata_tid` to `fdata_tready` through the read-ID lookup, with the driving cell and load of the SDC, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | e7e8087 |
 | Synthesis at Z = 512 | | 1,217,190 cells (26,603 in the sequencer) and 552 macros, 72 min at 5.9 GB on a loaded machine (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | dc598a9 |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +255.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, +511.4 ps on `prdata`, +346.4 ps on the reset paths, and -52.3 ps of hold before clock-tree synthesis | `make synth` | dc598a9 |
 | Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the tracker, the output unit and the statistics unit pass. The register block misses setup by 411.7 ps and the rebuild unit misses fast-corner hold by 1.4 ps. The sequencer, the context manager, the syndrome unit and the LLR mapper did not finish. The scheduler, the assembler, the encoder and the min-sum core were not laid out again (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>` | 09ba247, e9721cd for the sequencer, dc598a9 for the context manager, the syndrome unit and the statistics unit |
@@ -238,16 +240,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with the
   block, as the *Interface specification*, Reset, requires.
-- The register block's layout misses setup by 411.7 ps at the slow corner on
-  the path from `config_bus_idle` to `prdata`. The idle flag crosses four
-  units in one cycle, from a transfer on `accumulate` through the rebuild
-  unit's busy flags and the context manager's idle flag to the APB read data,
-  and no split of the cycle lets every unit on it close (*Microarchitecture*,
-  Port budgets).
-  The read-ID lookup chain from `fdata_tid` through the context manager back
-  to `fdata_tready` is short in the same way: after synthesis the syndrome
-  unit misses its share by 16.2 ps, and the context manager's global route
-  misses its share by 5.2 ps.
 - The rebuild unit's layout misses fast-corner hold by 1.4 ps at three write
   pins of its member RAM and an accumulator register file, and it was not
   run a second time. Its setup slack on the loop from `peer_req_valid`
