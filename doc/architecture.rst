@@ -2446,9 +2446,10 @@ The table gives the settings that differ from the stock flow.
      - ``fake.*``
      - The fake macros have no GDS.
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps
+     - 20 ps, 30 ps in the rebuild unit
      - Detailed routing takes up to 19.4 ps of fast-corner hold, and nothing
-       repairs it afterwards.
+       repairs it afterwards. At the write pins of the rebuild unit's macros
+       it took 21.4 ps.
    * - ``REPAIR_BUFFER_PERCENT``
      - 50 % (stock 20 %), given to both repairs by ``syn/hold_repair.tcl``
      - Unit inputs and register-file write pins need more hold buffers than
@@ -2658,25 +2659,27 @@ use it.
 Unit layouts
 ~~~~~~~~~~~~
 
-With the port budgets the units ran by ``make pnr UNITS=<unit>``, side by
-side on one machine of eight cores and 24 GB. The register block, the
-tracker and the output unit ran at commit 09ba247 with ``PNR_CORES=1``, the
-rebuild unit at the same commit with ``PNR_CORES=3``, and the statistics unit
-at commit dc598a9 with ``PNR_CORES=1``, its run time including about 35
-minutes in which it was held to make room in memory. The RTL of each of these units is the
-same at both commits. These runs gave every output between units a minimum
-delay of -20 ps, so that its hold check asked for 70 ps where the SDC now
-asks for 30 ps, and their hold figures are the more conservative for it.
-Cells exclude fill, tap and tie cells, the run time is the wall time of all
-steps, and the memory is that of the largest step. The worst setup path of
-the tracker is ``sweep_reserve_tag`` to ``sweep_reserve_ready`` and that of
-the output unit ``bypass_header_valid`` to ``ms_hard_header_ready``, both
-port to port under the budgets of their chains.
+With the port budgets the units ran by ``make pnr UNITS=<unit>
+PNR_CORES=<cores>``, side by side on one machine of eight cores and 24 GB.
+The RTL of each unit is unchanged since the commit of its row. The
+SDC changed after some of the layouts, for the idle flag, the read-ID lookup
+and the two soft-read budgets (*Port budgets*), and ``make pnr-retime`` timed
+the sequencer, the assembler, the context manager and the register block
+again under the final SDC. The table gives those figures, which are the
+layouts' own for every unit but the assembler. The tracker, the output unit
+and the statistics unit ran with a minimum delay of -20 ps on every output
+between units, so that its hold check asked for 70 ps where the SDC now asks
+for 30 ps, and their hold figures are the more conservative for it. Their
+ports have the same budgets in the final SDC. Cells exclude fill, tap and tie
+cells, the run time is the wall time of all steps, and the memory is that of
+the largest step. The statistics unit's run time includes about 35 minutes
+in which it was held to make room in memory.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Commit, cores
      - Cells
      - Macros
      - Setup slack, slow / fast corner
@@ -2685,14 +2688,16 @@ port to port under the budgets of their chains.
      - DRC violations
      - Run time, peak memory
    * - Register block (``tvn_regs``)
-     - 7,076
+     - 97f4785, 1
+     - 6,869
      - 0
-     - -411.7 / -183.3 ps
-     - +63.8 / +14.8 ps
-     - 0 of 7,750
+     - +141.3 / +490.8 ps
+     - +71.3 / +16.4 ps
+     - 0 of 7,541
      - 0
-     - 38 min, 2.7 GB
+     - 28 min, 2.9 GB
    * - Tracker (``tvn_trk``)
+     - 09ba247, 1
      - 6,144
      - 4
      - +25.3 / +197.3 ps
@@ -2701,6 +2706,7 @@ port to port under the budgets of their chains.
      - 0
      - 38 min, 3.0 GB
    * - Output unit (``tvn_out``)
+     - 09ba247, 1
      - 8,211
      - 2
      - +138.3 / +358.8 ps
@@ -2708,15 +2714,8 @@ port to port under the budgets of their chains.
      - 0 of 9,006
      - 0
      - 45 min, 5.5 GB
-   * - Rebuild unit (``tvn_rbd``)
-     - 38,877
-     - 8
-     - +6.8 / +181.9 ps
-     - +67.0 / -1.4 ps
-     - 0 of 39,755
-     - 0
-     - 80 min, 12.6 GB
    * - Statistics (``tvn_stats``)
+     - dc598a9, 1
      - 9,446
      - 1
      - +284.5 / +662.0 ps
@@ -2724,60 +2723,77 @@ port to port under the budgets of their chains.
      - 0 of 9,629
      - 0
      - 87 min, 3.6 GB
+   * - Assembler (``tvn_asm``)
+     - e47c0df, 2
+     - 14,135
+     - 12
+     - +293.2 / +430.9 ps
+     - +64.7 / +10.1 ps
+     - 0 of 15,800
+     - 0
+     - 45 min, 7.0 GB
+   * - Context manager (``tvn_ctx``)
+     - 97f4785, 2
+     - 28,550
+     - 1
+     - +26.8 / +117.6 ps
+     - +71.1 / +0.4 ps
+     - 0 of 29,093
+     - 0
+     - 68 min, 9.6 GB
+   * - Recovery sequencer (``tvn_seq``)
+     - e47c0df, 3
+     - 32,137
+     - 12
+     - +49.0 / +522.2 ps
+     - +86.0 / +15.8 ps
+     - 0 of 33,798
+     - 0
+     - 60 min, 11.4 GB
+   * - Rebuild unit (``tvn_rbd``)
+     - e7e8087, 3
+     - 42,199
+     - 8
+     - +6.0 / +186.0 ps
+     - +99.9 / +1.8 ps
+     - 0 of 43,075
+     - 0
+     - 79 min, 13.7 GB
 
-The register block misses setup on the path from ``config_bus_idle`` to
-``prdata``. The idle flag is formed in the context manager from the busy
-flags of every unit, the rebuild unit forms its busy flags from a transfer
-on ``accumulate``, and the register block returns the flag in ``STATUS``
-through its read multiplexer in the same cycle, so the path crosses four
-units between a flop of the output unit and the APB port. Its budget cannot
-close, and the register block takes the shortfall (*Port budgets*). The
-rebuild unit misses fast-corner hold by 1.4 ps at three write pins of its
-member RAM and an accumulator register file, after the hold repairs met their
-20 ps margin on estimated wires. Its worst setup path is the loop from
-``peer_req_valid`` through the sequencer back to ``peer_req_ready``, at
-+6.8 ps.
+The assembler's layout ran with 1,250 ps for the soft-read reservation's tag
+and generation and the soft-read request's buffer, and its final report
+missed setup by 13.3 ps at the slow corner from ``reserve_gen`` to
+``reserve_ready``. Under the final SDC, in which both leave flops of their
+senders and arrive at 930 ps, its worst setup path is ``kill_tag`` to
+``reserve_ready``. The worst setup path of the context manager is the read-ID
+lookup from ``read_lookup_id`` to ``read_lookup_entry``, that of the
+sequencer runs from ``read_alloc_ready`` to ``peer_req_ready``, and that of
+the register block from ``paddr`` to ``prdata``. The tracker's is
+``sweep_reserve_tag`` to ``sweep_reserve_ready`` and the output unit's
+``bypass_header_valid`` to ``ms_hard_header_ready``, all port to port under
+the budgets of their chains. The fast-corner hold of the context manager is
++0.4 ps at a write address pin of its request register file, after the hold
+repairs met their 20 ps margin on estimated wires.
 
-The other layouts did not reach their final report. The table gives the
-timing on the global-route estimate, after both hold repairs, where the
-run reached it.
+The rebuild unit's hold repairs aim at 30 ps (*Flow settings*), and its
+fast-corner hold is +1.8 ps at a write data pin of an accumulator register
+file. Its worst setup path runs from ``peer_req_ready`` to a flop of a
+rebuild slot, at +6.0 ps, the end of the loop from ``peer_req_valid``
+through the sequencer.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Runs
-     - Setup / hold slack after global routing
-     - Worst setup path after global routing
-   * - Recovery sequencer (``tvn_seq``), commit e9721cd, ``PNR_CORES=3``
-     - stopped in the second iteration of detailed routing, with 1,504
-       violations left
-     - +14.6 / +20.0 ps
-     - ``read_alloc_ready`` to ``peer_req_ready``
-   * - Context manager (``tvn_ctx``), commit dc598a9, ``PNR_CORES=2``
-     - stopped at the start of detailed routing, a first run stopped before
-       it
-     - -5.2 / +20.0 ps
-     - ``read_lookup_id`` to ``read_lookup_entry``
-   * - Syndrome unit (``tvn_syn``), commit dc598a9, ``PNR_CORES=2``
-     - stopped at the start of detailed routing, a first run stopped before
-       it
-     - -67.3 / -20.1 ps
-     - ``kill_gen`` to ``hard_buf_syndrome_valid``, a net that had no budget
-       of its own in that run and arrived at 1,250 ps. The hold figure is of
-       the feed-through from ``fdata_tid`` to ``read_lookup_id`` under the
-       70 ps of that run.
-   * - LLR mapper (``tvn_llr``), commits 09ba247 and dc598a9
-     - both ended in detailed routing when the machine ran out of memory
-     - +33.8 / +20.2 ps
-     -
-
-The scheduler, the assembler, the encoder and the parts of the min-sum core
-have not been laid out with the port budgets. After synthesis, with an ideal
-clock and no wires, their worst setup slack under the budgets is +98.3 ps in
-the scheduler (``kill_gen`` to ``bypass_header_valid``), +52.7 ps in the
-assembler (``reserve_tag`` to ``reserve_ready``), +870.7 ps in the encoder and
-+679.3 ps in the min-sum core at Z = 64.
+The syndrome unit and the LLR mapper have two layout runs each with the port
+budgets, and neither reached its final report. Both runs of the syndrome unit
+were stopped to make room in memory. Their global route gave -67.3 ps of
+setup from ``kill_gen`` to ``hard_buf_syndrome_valid``, a net that had no
+budget of its own in those runs. Both runs of the LLR mapper ended in
+detailed routing when the machine ran out of memory, after a global route
+with +33.8 ps of setup and +20.2 ps of hold. The scheduler, the encoder and
+the parts of the min-sum core have not been laid out with the port budgets.
+After synthesis, with an ideal clock and no wires, the worst setup slack
+under the final budgets is +61.4 ps in the syndrome unit (``read_lookup_entry``
+to ``fdata_tready``), +98.3 ps in the scheduler (``kill_gen`` to
+``bypass_header_valid``), +870.7 ps in the encoder and +679.3 ps in the
+min-sum core at Z = 64.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^
@@ -3013,17 +3029,18 @@ Open points
   reset net across its core to a ready output (+105.1 ps after extraction,
   -3.8 ps on the global-route estimate), where seven hold buffers sit on
   ``rst_n``.
-* Fast-corner hold is thin at register-file pins in some units (output unit
-  +3.4 ps and rebuild unit -1.4 ps with the port budgets, slot memory +0.7 ps
-  and scheduler +6.4 ps in their earlier layouts) and at a datapath input in
-  the min-sum parent (+3.7 ps). A margin of 40 ps stopped the repair of the
-  output unit at the buffer limit, and no layout at 30 ps has finished.
+* Fast-corner hold is thin at register-file pins in some units (context
+  manager +0.4 ps, rebuild unit +1.8 ps and output unit +3.4 ps with the
+  port budgets, slot memory +0.7 ps and scheduler +6.4 ps in their earlier
+  layouts) and at a datapath input in the min-sum parent (+3.7 ps). A margin
+  of 40 ps stopped the repair of the output unit at the buffer limit, and
+  only the rebuild unit has been laid out at 30 ps.
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only in the unit layouts. Paths between units are
   timed against the port budgets, without the wires between units.
-* The idle flag and the read-ID lookup cross three and four units in one
-  cycle, and their port budgets do not add up to what the units need
-  (*Port budgets*, *Unit layouts*).
+* The syndrome unit, the LLR mapper, the scheduler, the encoder and the
+  min-sum core have no finished layout with the port budgets (*Unit
+  layouts*).
 * Hold at the pins of the min-sum blocks is checked only in the parent,
   against the timing model of each block at each corner, and never on one
   netlist of the whole core.

@@ -193,8 +193,8 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +246.8 ps at the floorplan with an ideal clock, from `fdata_tid` to `fdata_tready` through the read-ID lookup, with the driving cell and load of the SDC, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | e7e8087 |
 | Synthesis at Z = 512 | | 1,217,190 cells (26,603 in the sequencer) and 552 macros, 72 min at 5.9 GB on a loaded machine (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | dc598a9 |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +255.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, +511.4 ps on `prdata`, +346.4 ps on the reset paths, and -52.3 ps of hold before clock-tree synthesis | `make synth` | dc598a9 |
-| Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the tracker, the output unit and the statistics unit pass. The register block misses setup by 411.7 ps and the rebuild unit misses fast-corner hold by 1.4 ps. The sequencer, the context manager, the syndrome unit and the LLR mapper did not finish. The scheduler, the assembler, the encoder and the min-sum core were not laid out again (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>` | 09ba247, e9721cd for the sequencer, dc598a9 for the context manager, the syndrome unit and the statistics unit |
-| Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 38,877 cells and 8 macros, every net routed, no DRC violation, setup +6.8 / +181.9 ps and hold +67.0 / -1.4 ps at the slow / fast corner, 80 min at 12.6 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=3` | 09ba247 |
+| Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the register block, the tracker, the output unit, the statistics unit, the assembler, the context manager, the sequencer and the rebuild unit pass at both corners, every net routed and no DRC violation, the assembler when timed again under the final budgets. The syndrome unit and the LLR mapper have no finished layout after two runs each, and the scheduler, the encoder and the min-sum core were not laid out with the budgets (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>`, `make pnr-retime` | 09ba247 to e7e8087 by unit |
+| Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 42,199 cells and 8 macros, every net routed, no DRC violation, setup +6.0 / +186.0 ps and hold +99.9 / +1.8 ps at the slow / fast corner, 79 min at 13.7 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=3` | e7e8087 |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of dc598a9 |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass, 19 min at 7.0 GB with the reset check (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of dc598a9 |
 | Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.6 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | dc598a9 |
@@ -211,10 +211,11 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - Hold at the pins of the min-sum blocks is checked only in the parent's
   layout, against each block's timing model, because the core is too large to
   lay out as one netlist.
-- Fast-corner hold after routing is thin in some units (+3.4 ps in the
-  output unit, and +0.7 ps in the min-sum slot memory and +3.7 ps in the
-  min-sum parent of their earlier layouts), because the stock flow repairs no
-  hold after detailed routing (*Microarchitecture*, Hold after routing).
+- Fast-corner hold after routing is thin in some units (+0.4 ps in the
+  context manager, +1.8 ps in the rebuild unit, +3.4 ps in the output unit,
+  and +0.7 ps in the min-sum slot memory and +3.7 ps in the min-sum parent of
+  their earlier layouts), because the stock flow repairs no hold after
+  detailed routing (*Microarchitecture*, Hold after routing).
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only within the unit layouts. A path between units is
   timed in each unit's layout against the port budgets, which add up to one
@@ -240,21 +241,30 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - A stale burst after a reset is checked only by `tb_reset` and
   `tb_meet_reset`, because the stress tests reset their channel model with the
   block, as the *Interface specification*, Reset, requires.
-- The rebuild unit's layout misses fast-corner hold by 1.4 ps at three write
-  pins of its member RAM and an accumulator register file, and it was not
-  run a second time. Its setup slack on the loop from `peer_req_valid`
-  through the sequencer back to `peer_req_ready` is +6.8 ps.
-- The layouts of the sequencer, the context manager, the syndrome unit and
-  the LLR mapper with the port budgets did not finish. The sequencer's run
-  was stopped in detailed routing at +14.6 ps of setup on its global route,
-  the context manager's and the syndrome unit's runs were stopped to make
-  room in memory for others, and both runs of the LLR mapper ran out of
-  memory.
-- The scheduler, the assembler, the encoder and the min-sum core have not
-  been laid out with the port budgets, and their layout rows are of earlier
-  RTL and the earlier SDC. The min-sum core changed for the reset of its
-  issued block, and the scheduler, the context manager and the statistics
-  unit changed for the rebuild.
+- The syndrome unit and the LLR mapper have no finished layout with the port
+  budgets. Both runs of the syndrome unit were stopped to make room in
+  memory, the best at -67.3 ps of setup on its global route, on a net that
+  had no budget of its own then. Both runs of the LLR mapper ran out of
+  memory in detailed routing, after +33.8 ps of setup on the global route.
+  After synthesis the syndrome unit has +61.4 ps under the final budgets.
+- The scheduler, the encoder and the min-sum core have not been laid out
+  with the port budgets, because their layouts take 8.5 to 22.8 GB. Their
+  layout rows are of the earlier SDC, and those of the scheduler and the
+  min-sum core of earlier RTL. After synthesis
+  under the final budgets their worst setup slack is +98.3 ps, +870.7 ps
+  and +679.3 ps.
+- The assembler's layout missed setup by 13.3 ps under its SDC, in which the
+  soft-read reservation's tag and generation and the soft-read request's
+  buffer arrived at 1,250 ps. They leave flops of their senders, and the
+  final SDC gives them 930 ps, under which the same layout passes
+  (`make pnr-retime`). A second run ran out of memory in detailed routing.
+- The layouts of the sequencer and the assembler (e47c0df) and of the
+  context manager and the register block (97f4785) ran before the last
+  edits of the port budgets, and they are shown under the final SDC by
+  `make pnr-retime`, with the same figures but for the assembler.
+- `make synth` at Z = 512 has not been run on the RTL with the idle flag's
+  register and the read-ID lookup wired from the port, and its row is of
+  dc598a9.
 - The scheduler unit test's minimum counts depend on its random traffic.
   `sched_unit_512` falls short of its minimum of jobs killed in their
   submission cycle at seed 4 (2 against 5), and `make test` runs it on
