@@ -292,7 +292,9 @@ owned by that tag, so a request on the tag of a cancelled, timed-out or failed
 rebuild starts only once the slot has been released. The idle flag takes the
 busy bits from a register and leaves the context manager from flops, which
 lets the register block's read multiplexer and write refusal fit in their
-cycle.
+cycle. This holds because a unit becomes busy only for a busy tag or with
+work it or another unit held the cycle before. ``tvn_top_checker``, bound to
+``tvn_top``, asserts that no unit is busy while the flag is set.
 
 The request fields in the register file are 43 bits a tag, ``stripe_enable``
 and ``stripe_index`` included, and the start request carries both to the
@@ -2382,8 +2384,8 @@ chain needs it. The chains are these:
   at 930 ps and the readies at 2,470 ps.
 * The read ID of a flash burst goes from the port to the context manager
   and its entry goes to the syndrome unit, which closes ``fdata_tready`` and
-  ``hard_buf.alloc_valid``. The ID arrives with the port, at 940 ps, and the
-  entry at 1,555 ps.
+  ``hard_buf.alloc_valid``. The ID arrives just after the port's 937.5 ps, at
+  940 ps, and the entry at 1,555 ps.
 * The kill interface arrives at 930 ps, and the busy flags that the units
   form from it and from their inputs (the rebuild unit's from a transfer on
   ``accumulate``) at 1,520 ps. The context manager takes the busy flags into
@@ -2668,8 +2670,8 @@ the sequencer, the assembler, the context manager and the register block
 again under the final SDC. The table gives those figures, which are the
 layouts' own for every unit but the assembler. The tracker, the output unit
 and the statistics unit ran with a minimum delay of -20 ps on every output
-between units, so that its hold check asked for 70 ps where the SDC now asks
-for 30 ps, and their hold figures are the more conservative for it. Their
+between units, so that their hold checks asked for 70 ps where the SDC now
+asks for 30 ps, and their hold figures are the more conservative for it. Their
 ports have the same budgets in the final SDC. Cells exclude fill, tap and tie
 cells, the run time is the wall time of all steps, and the memory is that of
 the largest step. The statistics unit's run time includes about 35 minutes
@@ -2783,17 +2785,17 @@ through the sequencer.
 
 The syndrome unit and the LLR mapper have two layout runs each with the port
 budgets, and neither reached its final report. Both runs of the syndrome unit
-were stopped to make room in memory. Their global route gave -67.3 ps of
-setup from ``kill_gen`` to ``hard_buf_syndrome_valid``, a net that had no
-budget of its own in those runs. Both runs of the LLR mapper ended in
+were stopped to make room in memory, the first before global routing. The
+second run's global route gave -67.3 ps of setup from ``kill_gen`` to
+``hard_buf_syndrome_valid``, a net that had no budget of its own then. Both runs of the LLR mapper ended in
 detailed routing when the machine ran out of memory, after a global route
 with +33.8 ps of setup and +20.2 ps of hold. The scheduler, the encoder and
 the parts of the min-sum core have not been laid out with the port budgets.
-After synthesis, with an ideal clock and no wires, the worst setup slack
-under the final budgets is +61.4 ps in the syndrome unit (``read_lookup_entry``
+After synthesis, in the floorplan report of ``make pnr UNITS=<unit>`` with
+an ideal clock and no wires, the worst setup slack under the final budgets
+is +61.4 ps in the syndrome unit (``read_lookup_entry``
 to ``fdata_tready``), +98.3 ps in the scheduler (``kill_gen`` to
-``bypass_header_valid``), +870.7 ps in the encoder and +679.3 ps in the
-min-sum core at Z = 64.
+``bypass_header_valid``) and +870.7 ps in the encoder.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^

@@ -262,22 +262,26 @@ pnr-units: $(foreach unit,$(PNR_WHOLE_UNITS),$(call pnr_folder,$(unit))/summary.
 
 # Finished layouts timed again at both corners on their own extracted wires, under
 # the SDC of the tree, for port budgets that changed after a layout ran. The unit's
-# RTL must be that of its layout.
-.PHONY: pnr-retime
-pnr-retime:
-	@status=0; for unit in $(PNR_WHOLE_UNITS); do \
+# RTL must be that of its layout. The flow line names $(MAKE) only through this
+# variable, so that make -n prints it and runs nothing.
+PNR_RETIME_RUN = status=0; for unit in $(PNR_WHOLE_UNITS); do \
 	  folder=$(CURDIR)/$(BUILD)/flow_z$(PNR_Z)_$$unit; \
-	  report=$$folder/reports/asap7/$${unit}_z$(PNR_Z)/z$(PNR_Z)/retime_summary.txt; \
-	  rm -f $$report; \
+	  reports=$$folder/reports/asap7/$${unit}_z$(PNR_Z)/z$(PNR_Z); \
+	  rm -f $$reports/retime_summary.txt $$reports/retime_setup.rpt $$reports/retime_worst_setup.rpt; \
 	  if [ -f $$folder/results/asap7/$${unit}_z$(PNR_Z)/z$(PNR_Z)/6_final.spef ]; then \
 	    nice $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	      WORK_HOME=$$folder FLOW_VARIANT=z$(PNR_Z) Z=$(PNR_Z) UNIT=$$unit UNIT_TOP=$$folder/top.sv \
 	      NUM_CORES=1 RUN_SCRIPT=$(CURDIR)/syn/retime.tcl RUN_LOG_NAME_STEM=retime run \
 	      >$$folder/retime.log 2>&1; \
 	  fi; \
-	  if [ -f $$report ]; then echo "$$unit $$(cat $$report)"; else echo "$$unit FAIL no finished layout or timing"; fi; \
-	  grep -q '^PASS' $$report 2>/dev/null || status=1; \
+	  if [ -f $$reports/retime_summary.txt ]; then echo "$$unit $$(cat $$reports/retime_summary.txt)"; \
+	  else echo "$$unit FAIL no finished layout or timing"; fi; \
+	  grep -q '^PASS' $$reports/retime_summary.txt 2>/dev/null || status=1; \
 	done; exit $$status
+
+.PHONY: pnr-retime
+pnr-retime:
+	@$(PNR_RETIME_RUN)
 
 # the table of the layouts already run, a unit without a summary failing
 .PHONY: pnr-summary

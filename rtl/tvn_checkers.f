@@ -15,6 +15,7 @@ rtl/stats/tvn_stats_checker.sv
 rtl/stats/tvn_stats_group_checker.sv
 rtl/syn/tvn_syn_checker.sv
 rtl/trk/tvn_trk_checker.sv
+rtl/top/tvn_top_checker.sv
 rtl/asm/tvn_asm_bind.sv
 rtl/bf/tvn_bf_bind.sv
 rtl/ctx/tvn_ctx_bind.sv
@@ -29,3 +30,4 @@ rtl/seq/tvn_seq_bind.sv
 rtl/stats/tvn_stats_bind.sv
 rtl/syn/tvn_syn_bind.sv
 rtl/trk/tvn_trk_bind.sv
+rtl/top/tvn_top_bind.sv

@@ -81,10 +81,6 @@ module tvn_top
   tvn_read_alloc_if read_alloc ();
   tvn_read_lookup_if read_lookup ();
 
-  // The tracker takes the lookup ID straight from the port, so the syndrome unit's
-  // share of the lookup cycle goes to the returned entry.
-  assign read_lookup.id = fdata_tid;
-
   tvn_read_done_if read_done ();
   tvn_hard_buf_if #(.Z(Z)) hard_buf ();
   tvn_job_if job ();
@@ -131,6 +127,10 @@ module tvn_top
   tvn_event_if out_events ();
   tvn_event_if rbd_events ();
   tvn_event_if all_events ();
+
+  // The tracker takes the lookup ID straight from the port, so the syndrome unit's
+  // share of the lookup cycle goes to the returned entry.
+  assign read_lookup.id = fdata_tid;
 
   // event merge
   assign all_events.events = ctx_events.events | syn_events.events

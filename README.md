@@ -243,16 +243,17 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   block, as the *Interface specification*, Reset, requires.
 - The syndrome unit and the LLR mapper have no finished layout with the port
   budgets. Both runs of the syndrome unit were stopped to make room in
-  memory, the best at -67.3 ps of setup on its global route, on a net that
-  had no budget of its own then. Both runs of the LLR mapper ran out of
+  memory, and the second gave -67.3 ps of setup on its global route, on a
+  net that had no budget of its own then. Both runs of the LLR mapper ran out of
   memory in detailed routing, after +33.8 ps of setup on the global route.
-  After synthesis the syndrome unit has +61.4 ps under the final budgets.
+  In the floorplan report of `make pnr UNITS=tvn_syn`, after synthesis, the
+  syndrome unit has +61.4 ps under the final budgets.
 - The scheduler, the encoder and the min-sum core have not been laid out
   with the port budgets, because their layouts take 8.5 to 22.8 GB. Their
   layout rows are of the earlier SDC, and those of the scheduler and the
-  min-sum core of earlier RTL. After synthesis
-  under the final budgets their worst setup slack is +98.3 ps, +870.7 ps
-  and +679.3 ps.
+  min-sum core of earlier RTL. In the floorplan report of `make pnr`, after
+  synthesis under the final budgets, the worst setup slack is +98.3 ps in
+  the scheduler and +870.7 ps in the encoder.
 - The assembler's layout missed setup by 13.3 ps under its SDC, in which the
   soft-read reservation's tag and generation and the soft-read request's
   buffer arrived at 1,250 ps. They leave flops of their senders, and the
