@@ -3157,7 +3157,11 @@ sees unknown control outputs. ``tb clean`` (14,097 cycles), ``tb hard``
 (16,613 cycles, 47 requests at tier 0 and one at tier 1) and ``tb write``
 (27 packets, 9,270 cycles) pass as before, and ``tb rebuild`` passes with
 two rebuilds from 14 peer reads, every rebuilt word equal to the data
-written to the lost member, in 34,071 cycles.
+written to the lost member, in 34,071 cycles. On the netlist of commit
+e7e8087, with the idle flag's register and the read-ID lookup wired from the
+port, both resets and the four tests pass again and the run without reset
+sees unknown control outputs, in 38 minutes at 7.0 GB beside layouts and a
+CI run (Verilator 1,849 s).
 
 After reset ``out_tlast`` stays unknown while ``out_tvalid`` is low, because
 it is read from the output skid buffer, whose payload is not reset. The

@@ -195,8 +195,8 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +255.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, +511.4 ps on `prdata`, +346.4 ps on the reset paths, and -52.3 ps of hold before clock-tree synthesis | `make synth` | dc598a9 |
 | Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the register block, the tracker, the output unit, the statistics unit, the assembler, the context manager, the sequencer and the rebuild unit pass at both corners, every net routed and no DRC violation, the assembler when timed again under the final budgets. The syndrome unit and the LLR mapper have no finished layout after two runs each, and the scheduler, the encoder and the min-sum core were not laid out with the budgets (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>`, `make pnr-retime` | 09ba247 to e7e8087 by unit |
 | Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 42,199 cells and 8 macros, every net routed, no DRC violation, setup +6.0 / +186.0 ps and hold +99.9 / +1.8 ps at the slow / fast corner, 79 min at 13.7 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=3` | e7e8087 |
-| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of dc598a9 |
-| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass, 19 min at 7.0 GB with the reset check (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of dc598a9 |
+| Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of e7e8087 |
+| Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass, 38 min at 7.0 GB with the reset check, beside layouts and a CI run (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of e7e8087 |
 | Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.6 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | dc598a9 |
 | Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | dc598a9 |
 | Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 13.7 min with four jobs | `python3 scripts/mutants.py run --jobs 4` | dc598a9 |
@@ -299,6 +299,10 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - The history write of a request is made before its completion is presented
   only while the sequencer takes the request's CRC verdict within the K/128
   cycles of its stream, which its arbitration does not bound.
+- A kill in the cycle in which the output unit takes a rebuilt word's header
+  sends the rebuild slot to release while the word may still be read from
+  its accumulator. Whether the output unit's own kill drop always covers
+  that word has not been checked by a test or a proof.
 - `tb_rebuild_grant` checks the first data beat within three cycles of the
   grant, one cycle tighter than the four of the *Interface specification*,
   Cycle budget, so a grant in the cycle its watchdog fires would fail it.
