@@ -168,8 +168,7 @@ from the flash port to the context manager. A figure is of the RTL of its commit
 unit layouts of earlier commits ran on the release RTL of their unit, and a
 figure whose commit is not recorded is of the release RTL. The figures of
 tests in `make test` were taken from the CI run of 8088be8. Every test of
-`make test` passed again at dc598a9, and the two tests of the offset history
-after a kill, added later, pass at d4269db. Targets at Z = 512 are the
+`make test` passed again in the CI runs of 7bca3d3 and e30a94b. Targets at Z = 512 are the
 product's, and the conditions are those of the test.
 
 | Figure | Required | Measured | Measured by | Commit |
@@ -197,12 +196,12 @@ product's, and the conditions are those of the test.
 | Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 42,199 cells and 8 macros, every net routed, no DRC violation, setup +6.0 / +186.0 ps and hold +99.9 / +1.8 ps at the slow / fast corner, 79 min at 13.7 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=3` | e7e8087 |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of e7e8087 |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass, 38 min at 7.0 GB with the reset check, beside layouts and a CI run (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of e7e8087 |
-| Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.6 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | dc598a9 |
-| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | dc598a9 |
-| Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 13.7 min with four jobs | `python3 scripts/mutants.py run --jobs 4` | dc598a9 |
+| Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.7 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | e30a94b |
+| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | e30a94b |
+| Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 8.7 min with eight jobs | `python3 scripts/mutants.py run` in `bash .ci/run` | e30a94b |
 | CI wall time | half an hour on eight cores | 1,930 s on eight cores, two of them shared with the two-core run below for most of the test stage, 120 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 8088be8 |
 | CI wall time on two cores | two hours | 4,507 s under `taskset -c 6,7`, 120 tests, every stage passed, beside a layout and the eight-core run | `bash .ci/run` | c05f476 |
-| CI stages with the two mends | every stage passes | lint 48 s, elab 16 s, formal 147 s, test 1,509 s (123 passed, 0 failed), coverage 5 s, under `taskset -c 0-5` beside layouts and synthesis, with the mutant stage run apart (row above) because the machine ran short of memory. The two offset-history tests were merged after it and pass at d4269db with `tb_min_sum_reset`, `tb_history` and `tb_cancel` | `bash .ci/run`, `make test-<name>` | dc598a9, d4269db |
+| CI stages on the final RTL | every stage passes | lint 47 s, elab 17 s, formal 154 s, test 1,095 s (125 passed, 0 failed), coverage 6 s, mutants 525 s, 1,844 s in all, on a clean clone with an empty HOME, beside a few top-level tests in its first 15 minutes. A run of 7bca3d3, before the top-level idle checker, took 2,021 s beside a layout and gate-level simulation, with 125 tests passed | `bash .ci/run` | e30a94b, 7bca3d3 |
 
 ## Known issues
 
