@@ -199,7 +199,7 @@ product's, and the conditions are those of the test.
 | Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.7 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | e30a94b |
 | Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | e30a94b |
 | Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 8.7 min with eight jobs | `python3 scripts/mutants.py run` in `bash .ci/run` | e30a94b |
-| CI wall time | half an hour on eight cores | 1,930 s on eight cores, two of them shared with the two-core run below for most of the test stage, 120 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 8088be8 |
+| CI wall time | half an hour on eight cores | 1,844 s on eight cores, 44 s over, beside a few top-level tests in its first 15 minutes, 125 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | e30a94b |
 | CI wall time on two cores | two hours | 4,507 s under `taskset -c 6,7`, 120 tests, every stage passed, beside a layout and the eight-core run | `bash .ci/run` | c05f476 |
 | CI stages on the final RTL | every stage passes | lint 47 s, elab 17 s, formal 154 s, test 1,095 s (125 passed, 0 failed), coverage 6 s, mutants 525 s, 1,844 s in all, on a clean clone with an empty HOME, beside a few top-level tests in its first 15 minutes. A run of 7bca3d3, before the top-level idle checker, took 2,021 s beside a layout and gate-level simulation, with 125 tests passed | `bash .ci/run` | e30a94b, 7bca3d3 |
 
