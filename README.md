@@ -262,6 +262,8 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   context manager and the register block (97f4785) ran before the last
   edits of the port budgets, and they are shown under the final SDC by
   `make pnr-retime`, with the same figures but for the assembler.
+- The CI run on eight cores takes 1,844 s, 44 s over its half hour, most of
+  it in the 125 top-level and unit tests of `make test`.
 - `make synth` at Z = 512 has not been run on the RTL with the idle flag's
   register and the read-ID lookup wired from the port, and its row is of
   dc598a9.
