@@ -160,6 +160,7 @@ module tvn_ctx
   tag_t committed_tag_q;
   gen_t committed_gen_q;
   logic tracker_allocated;
+  logic requests_idle;
   logic idle_last_cycle;
   logic accept_valid_q;
   tag_t accept_tag_q;
@@ -656,15 +657,17 @@ module tvn_ctx
   // A killed request can leave work in a unit after its completion, so idle waits for it. The
   // unit term is registered to keep the busy paths off the register block. It misses no work,
   // because a unit becomes busy only for a busy tag or with work held in the cycle before.
+  assign requests_idle = !(|tag_busy) && !tracker_allocated;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       idle_last_cycle <= 1'b1;
     end else begin
-      idle_last_cycle <= !(|tag_busy) && !tracker_allocated && !(|unit_busy);
+      idle_last_cycle <= requests_idle && !(|unit_busy);
     end
   end
 
-  assign config_bus.idle = idle_last_cycle && !(|tag_busy) && !tracker_allocated;
+  assign config_bus.idle = idle_last_cycle && requests_idle;
 
   always_comb begin
     config_bus.busy_count = '0;

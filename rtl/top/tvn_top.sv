@@ -80,7 +80,6 @@ module tvn_top
   tvn_outcome_if outcome ();
   tvn_read_alloc_if read_alloc ();
   tvn_read_lookup_if read_lookup ();
-
   tvn_read_done_if read_done ();
   tvn_hard_buf_if #(.Z(Z)) hard_buf ();
   tvn_job_if job ();
