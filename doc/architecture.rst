@@ -1710,7 +1710,8 @@ The CRC runs over all K bits and is compared with the CRC-32 residue
 0xC704DD7B, which equals comparing the computed CRC with the stored one.
 Descrambling and the buffer write take one stage, the data part of the CRC
 update the next, then a 32-bit loop stage. The first output beat follows the
-grant by three cycles, and ``done_valid`` follows the last beat by one. A
+grant response by three cycles, four after the context manager's grant, and
+``done_valid`` follows the last beat by one. A
 source is admitted only while the two-entry verdict queue has room, and never
 in a cycle with a kill pulse. A kill while a commit request is outstanding is
 left to the grant or refusal.

@@ -2,9 +2,12 @@
 
 localparam int RebuildSlots = 2;
 
-// A release follows a kill by at most K/128 + 8 cycles, and a granted request presents its
-// first data beat within three cycles of the grant (Interface specification, Parity rebuild
-// and Cycle budget).
+// A release follows a kill by at most max(K/128, 64) + 8 cycles, and a granted request
+// presents its first data beat within four cycles of the context manager's grant (Interface
+// specification, Parity rebuild and Cycle budget). The release is checked only after kills
+// that found no rebuilt word moving into the output unit, whose 64 columns are the only term
+// above K/128, so its bound is K/128 + 8. The first beat is timed from the grant response,
+// which the output unit sees a cycle after the grant, so its bound is three.
 localparam int RebuildReleaseBound = OutBeats + 8;
 localparam int GrantBeatBound = 3;
 
@@ -89,8 +92,7 @@ int transfer_overlap;
 int start_beside_peer;
 int sweep_beside_peer;
 
-// the kill that ended an owner is checked against the release bound, unless the rebuilt
-// word was moving into the output unit, which has no such bound
+// kill that ended an owner, against the release bound
 function automatic void slot_release(int slot, longint now);
   rebuild_event_t freed;
   freed = slot_owner[slot];
@@ -1227,7 +1229,7 @@ task automatic test_rebuild_grant();
   $display("tb rebuild_grant: %0d transfers, %0d rebuilt requests, %0d accumulate beats beside a commit",
            rebuild_transfers.size(), rebuilt, transfer_overlap);
   expect_that(grant_late == 0 && transfer_overlap == 0,
-              "every grant streams within three cycles and no peer word moves beside a commit");
+              "every grant response streams within three cycles and no peer word moves beside a commit");
   expect_that(rebuilt == GrantRebuilds, $sformatf("every rebuild completes OK (%0d of %0d)",
                                                   rebuilt, GrantRebuilds));
   expect_that(grant_checked >= GrantReads / 2 && transfer_after_stream >= GrantMeetMin, $sformatf(

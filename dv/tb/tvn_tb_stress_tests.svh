@@ -32,8 +32,9 @@ typedef enum int {
 // bound, taken this many cycles ahead of the access.
 localparam int StressSettle = 16;
 
-// The first output beat follows the commit within three cycles, and two more cycles cover
-// the cycle in which the watchdog is said to fire.
+// The first output beat follows the grant response within three cycles, four after the
+// context manager's grant, and two more cycles cover the cycle in which the watchdog is said
+// to fire.
 localparam int CommitLead = 3;
 localparam int FireSlack = 2;
 

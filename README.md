@@ -304,9 +304,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   sends the rebuild slot to release while the word may still be read from
   its accumulator. Whether the output unit's own kill drop always covers
   that word has not been checked by a test or a proof.
-- `tb_rebuild_grant` checks the first data beat within three cycles of the
-  grant, one cycle tighter than the four of the *Interface specification*,
-  Cycle budget, so a grant in the cycle its watchdog fires would fail it.
 - With the owed history writes in its random stream, the sequencer unit test
   on seed 12, which `make test` does not run, holds no sweep result in the
   rebuild run of its sweep-result flood and fails that check.
