@@ -726,14 +726,29 @@ generation arrives. Ready entries are written one a cycle, the lower entry
 first, from a register toward the tracker. The write therefore reaches the
 tracker 2 cycles after the notice, or 4 cycles after the verdict is taken when
 the notice came first, and one cycle later when the other entry goes first.
-The stream that follows a grant takes at least K/128 cycles, so the write is
-made before the completion is presented as long as the verdict is taken
-within that time.
 
-A passed word holds one of the two output buffers until its grant or its
-kill, so two entries are enough for normal traffic. The arbiter still holds
-the CRC source while the owed entries and the passing verdicts in stage 1 and
-2 would fill both entries, so that a load never finds the table full.
+A passed word holds one of the two output buffers until its grant, its refusal
+or its kill, and an owed entry of a refused word stays until the kill that
+follows the refusal, so two entries are enough for normal traffic. The
+arbiter still holds the CRC source while the owed entries and the passing
+verdicts in stage 1 and 2 would fill both entries, so that a load never finds
+the table full.
+
+The write is made before the completion is presented at both sizes, because
+the verdict's wait at the arbiter is bounded. The job and outcome queues are
+drained every cycle, so they never close the arbiter. The output unit fills
+one buffer at a time over 64 columns, so the verdict ahead of a word's own was
+pushed at least 65 cycles earlier and has been taken, and every owed entry of
+an earlier word has been written or dropped by its kill. The CRC source
+therefore has room, and the round robin takes the verdict within 14 cycles of
+waiting. That figure includes the start and sweep holds, which move the
+pointer back. Only the request's own decode result can still be offered with
+the same tag, and holding the verdict behind it in stage 1 raises the wait to
+26 cycles. Counted from the cycle P in which the output unit pushes the
+verdict, the take comes by P + 27 and the write by P + 32. The earliest grant
+is at P + 2, the first beat at P + 6 and the last at P + 5 + K/128, and the
+completion is presented at P + 9 + K/128 at the earliest, which is 9 cycles
+after the latest write at Z = 64 and 233 cycles after it at Z = 512.
 
 ``tvn_seq_checker`` asserts that every owed write comes from a pass at tiers
 1 to 4 and finds a free entry, and that every history write belongs to a

@@ -297,9 +297,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
 - The 32-bit counter wrap and the statistics saturation are proved at the unit
   level only (*Microarchitecture*, Formal proofs), because a top-level test
   would take 2^32 counted events.
-- The history write of a request is made before its completion is presented
-  only while the sequencer takes the request's CRC verdict within the K/128
-  cycles of its stream, which its arbitration does not bound.
 - A kill in the cycle in which the output unit takes a rebuilt word's header
   sends the rebuild slot to release while the word may still be read from
   its accumulator. Whether the output unit's own kill drop always covers
