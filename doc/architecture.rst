@@ -2750,6 +2750,15 @@ in which it was held to make room in memory.
      - 0 of 15,800
      - 0
      - 45 min, 7.0 GB
+   * - Write-path encoder (``tvn_enc``)
+     - 1bd9a85, 3
+     - 16,387
+     - 0
+     - +722.8 / +978.3 ps
+     - +69.2 / +16.5 ps
+     - 0 of 16,438
+     - 0
+     - 25 min, 6.3 GB
    * - Context manager (``tvn_ctx``)
      - 97f4785, 2
      - 28,550
@@ -2777,6 +2786,15 @@ in which it was held to make room in memory.
      - 0 of 43,075
      - 0
      - 79 min, 13.7 GB
+   * - Scheduler with the bit-flipping decoder (``tvn_sched``)
+     - 1bd9a85, 4
+     - 48,619
+     - 7
+     - +34.2 / +225.2 ps
+     - +76.9 / +15.7 ps
+     - 0 of 49,631
+     - 0
+     - 60 min, 17.6 GB
 
 The assembler's layout ran with 1,250 ps for the soft-read reservation's tag
 and generation and the soft-read request's buffer, and its final report
@@ -2799,19 +2817,22 @@ file. Its worst setup path runs from ``peer_req_ready`` to a flop of a
 rebuild slot, at +6.0 ps, the end of the loop from ``peer_req_valid``
 through the sequencer.
 
+The scheduler's worst setup path runs from ``kill_gen`` to
+``bypass_header_valid``, port to port, and its fast-corner hold is at an
+enabled flop of the bit-flipping core that loads its own output. Its detailed
+routing takes 17.6 GB, so it should not share the machine with another large
+layout. The encoder's worst setup path has 722.8 ps to spare.
+
 The syndrome unit and the LLR mapper have two layout runs each with the port
 budgets, and neither reached its final report. Both runs of the syndrome unit
 were stopped to make room in memory, the first before global routing. The
 second run's global route gave -67.3 ps of setup from ``kill_gen`` to
 ``hard_buf_syndrome_valid``, a net that had no budget of its own then. Both runs of the LLR mapper ended in
 detailed routing when the machine ran out of memory, after a global route
-with +33.8 ps of setup and +20.2 ps of hold. The scheduler, the encoder and
-the parts of the min-sum core have not been laid out with the port budgets.
-After synthesis, in the floorplan report of ``make pnr UNITS=<unit>`` with
-an ideal clock and no wires, the worst setup slack under the final budgets
-is +61.4 ps in the syndrome unit (``read_lookup_entry``
-to ``fdata_tready``), +98.3 ps in the scheduler (``kill_gen`` to
-``bypass_header_valid``) and +870.7 ps in the encoder.
+with +33.8 ps of setup and +20.2 ps of hold. After synthesis, in the
+floorplan report of ``make pnr UNITS=tvn_syn`` with an ideal clock and no
+wires, the syndrome unit has +61.4 ps of setup slack under the final budgets,
+from ``read_lookup_entry`` to ``fdata_tready``.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^
@@ -3033,11 +3054,11 @@ clock-tree synthesis and after global routing. After the second, up to four
 more passes run when legalization and rerouting leave less than 10 ps. Nothing
 repairs hold after detailed routing, and extraction took up to 16.2 ps of
 fast-corner hold in the LLR mapper and 19.4 ps in the slot memory. The thinnest
-fast-corner endpoints are of two kinds. In the LLR mapper (+15.8 ps) and the
-statistics unit (+18.5 ps) they are enabled flops that load their own output
-through one gate, with launch and capture on the same clock path. In the slot
-memory, the context manager, the scheduler, the output unit and the tracker
-they are write-data or address pins of register files. All of these slacks lie
+fast-corner endpoints are of two kinds. In the LLR mapper (+15.8 ps), the
+statistics unit (+18.5 ps) and the scheduler (+15.7 ps) they are enabled flops
+that load their own output through one gate, with launch and capture on the
+same clock path. In the slot memory, the context manager, the output unit and
+the tracker they are write-data or address pins of register files. All of these slacks lie
 on top of the 50 ps clock uncertainty.
 
 Open points
@@ -3049,16 +3070,15 @@ Open points
   ``rst_n``.
 * Fast-corner hold is thin at register-file pins in some units (context
   manager +0.4 ps, rebuild unit +1.8 ps and output unit +3.4 ps with the
-  port budgets, slot memory +0.7 ps and scheduler +6.4 ps in their earlier
-  layouts) and at a datapath input in the min-sum parent (+3.7 ps). A margin
+  port budgets, slot memory +0.7 ps in its earlier layout) and at a datapath
+  input in the min-sum parent (+3.7 ps). A margin
   of 40 ps stopped the repair of the output unit at the buffer limit, and
   only the rebuild unit has been laid out at 30 ps.
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only in the unit layouts. Paths between units are
   timed against the port budgets, without the wires between units.
-* The syndrome unit, the LLR mapper, the scheduler, the encoder and the
-  min-sum core have no finished layout with the port budgets (*Unit
-  layouts*).
+* The syndrome unit, the LLR mapper and the min-sum core have no finished
+  layout with the port budgets (*Unit layouts*).
 * Hold at the pins of the min-sum blocks is checked only in the parent,
   against the timing model of each block at each corner, and never on one
   netlist of the whole core.
