@@ -2795,6 +2795,15 @@ in which it was held to make room in memory.
      - 0 of 49,631
      - 0
      - 60 min, 17.6 GB
+   * - Min-sum datapath (``tvn_ms_datapath``), Z = 32
+     - 1bd9a85, 2
+     - 35,961
+     - 0
+     - +1,227.1 / +1,710.2 ps
+     - +75.7 / +13.4 ps
+     - 0 of 36,967
+     - 0
+     - 85 min, 11.9 GB
 
 The assembler's layout ran with 1,250 ps for the soft-read reservation's tag
 and generation and the soft-read request's buffer, and its final report
@@ -2821,7 +2830,19 @@ The scheduler's worst setup path runs from ``kill_gen`` to
 ``bypass_header_valid``, port to port, and its fast-corner hold is at an
 enabled flop of the bit-flipping core that loads its own output. Its detailed
 routing takes 17.6 GB, so it should not share the machine with another large
-layout. The encoder's worst setup path has 722.8 ps to spare.
+layout.
+
+The min-sum datapath ran as the first step of ``make pnr-ms``
+(``make build/flow_z32_tvn_ms_datapath/summary.txt``), from the synthesis and
+floorplan that ``make pnr-ms-floorplan`` had written at the same commit, so
+its run time leaves out those 4 minutes. It shared the machine with a CI run
+and the slot memory's layout. The slot memory and the parent have no finished
+layout with the port budgets. The parent's detailed routing took 22.8 GB in
+its earlier layout, part of it in swap, which leaves it no room beside another
+run on this machine of 24 GB without swap. In the floorplan report of ``make
+pnr-ms-floorplan`` under the final budgets, with an ideal clock and no wires,
+the worst setup slack is +1,388.3 ps in the datapath, +1,840.3 ps in the slot
+memory and +684.5 ps in the parent.
 
 The syndrome unit and the LLR mapper have two layout runs each with the port
 budgets, and neither reached its final report. Both runs of the syndrome unit
@@ -3077,8 +3098,9 @@ Open points
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only in the unit layouts. Paths between units are
   timed against the port budgets, without the wires between units.
-* The syndrome unit, the LLR mapper and the min-sum core have no finished
-  layout with the port budgets (*Unit layouts*).
+* The syndrome unit, the LLR mapper, the min-sum slot memory and the
+  min-sum parent have no finished layout with the port budgets (*Unit
+  layouts*).
 * Hold at the pins of the min-sum blocks is checked only in the parent,
   against the timing model of each block at each corner, and never on one
   netlist of the whole core.

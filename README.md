@@ -168,7 +168,7 @@ from the flash port to the context manager. A figure is of the RTL of its commit
 unit layouts of earlier commits ran on the release RTL of their unit, and a
 figure whose commit is not recorded is of the release RTL. The figures of
 tests in `make test` were taken from the CI run of 8088be8. Every test of
-`make test` passed again in the CI runs of 7bca3d3 and e30a94b. Targets at Z = 512 are the
+`make test` passed again in the CI runs of 7bca3d3, e30a94b and eda22be. Targets at Z = 512 are the
 product's, and the conditions are those of the test.
 
 | Figure | Required | Measured | Measured by | Commit |
@@ -192,16 +192,16 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +246.8 ps at the floorplan with an ideal clock, from `fdata_tid` to `fdata_tready` through the read-ID lookup, with the driving cell and load of the SDC, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | e7e8087 |
 | Synthesis at Z = 512 | | 1,217,190 cells (26,603 in the sequencer) and 552 macros, 72 min at 5.9 GB on a loaded machine (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | dc598a9 |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +255.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, +511.4 ps on `prdata`, +346.4 ps on the reset paths, and -52.3 ps of hold before clock-tree synthesis | `make synth` | dc598a9 |
-| Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the register block, the tracker, the output unit, the statistics unit, the assembler, the encoder, the context manager, the sequencer, the rebuild unit and the scheduler pass at both corners, every net routed and no DRC violation, the assembler when timed again under the final budgets. The syndrome unit and the LLR mapper have no finished layout after two runs each, and the min-sum core was not laid out with the budgets (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>`, `make pnr-retime` | 09ba247 to 1bd9a85 by unit |
+| Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the register block, the tracker, the output unit, the statistics unit, the assembler, the encoder, the context manager, the sequencer, the rebuild unit, the scheduler and the min-sum datapath pass at both corners, every net routed and no DRC violation, the assembler when timed again under the final budgets. The syndrome unit and the LLR mapper have no finished layout after two runs each, and of the min-sum core only the datapath block has a layout with the budgets (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>`, `make pnr-retime` | 09ba247 to 1bd9a85 by unit |
 | Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 42,199 cells and 8 macros, every net routed, no DRC violation, setup +6.0 / +186.0 ps and hold +99.9 / +1.8 ps at the slow / fast corner, 79 min at 13.7 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=3` | e7e8087 |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of e7e8087 |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass, 38 min at 7.0 GB with the reset check, beside layouts and a CI run (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of e7e8087 |
-| Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.7 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | e30a94b |
-| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | e30a94b |
-| Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 8.7 min with eight jobs | `python3 scripts/mutants.py run` in `bash .ci/run` | e30a94b |
-| CI wall time | half an hour on eight cores | 1,844 s on eight cores, 44 s over, beside a few top-level tests in its first 15 minutes, 125 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | e30a94b |
+| Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.7 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | eda22be |
+| Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | eda22be |
+| Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 10.5 min with eight jobs | `python3 scripts/mutants.py run` in `bash .ci/run` | eda22be |
+| CI wall time | half an hour on eight cores | 1,850 s on eight cores, 50 s over, beside the layouts of two min-sum blocks, 125 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | eda22be |
 | CI wall time on two cores | two hours | 4,507 s under `taskset -c 6,7`, 120 tests, every stage passed, beside a layout and the eight-core run | `bash .ci/run` | c05f476 |
-| CI stages on the final RTL | every stage passes | lint 47 s, elab 17 s, formal 154 s, test 1,095 s (125 passed, 0 failed), coverage 6 s, mutants 525 s, 1,844 s in all, on a clean clone with an empty HOME, beside a few top-level tests in its first 15 minutes. A run of 7bca3d3, before the top-level idle checker, took 2,021 s beside a layout and gate-level simulation, with 125 tests passed | `bash .ci/run` | e30a94b, 7bca3d3 |
+| CI stages on the final RTL | every stage passes | lint 35 s, elab 13 s, formal 108 s, test 1,060 s (125 passed, 0 failed), coverage 4 s, mutants 630 s, 1,850 s in all, on a clean clone with an empty HOME, beside the layouts of two min-sum blocks. A run of e30a94b took 1,844 s beside a few top-level tests | `bash .ci/run` | eda22be, e30a94b |
 
 ## Known issues
 
@@ -247,10 +247,12 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   memory in detailed routing, after +33.8 ps of setup on the global route.
   In the floorplan report of `make pnr UNITS=tvn_syn`, after synthesis, the
   syndrome unit has +61.4 ps under the final budgets.
-- The min-sum core has not been laid out with the port budgets, because its
-  parent's layout took 22.8 GB, and its row is of the earlier SDC and RTL.
-  In the floorplan report of `make pnr-ms-floorplan`, after synthesis under
-  the final budgets, the worst setup slack is +1,388.3 ps in the datapath,
+- Of the min-sum core only the datapath block has been laid out with the
+  port budgets. The slot memory and the parent have no finished layout,
+  because the parent's detailed routing took 22.8 GB in its earlier layout
+  and the three parts take several hours in turn. Their rows are of the
+  earlier SDC and RTL. In the floorplan report of `make pnr-ms-floorplan`,
+  after synthesis under the final budgets, the worst setup slack is
   +1,840.3 ps in the slot memory and +684.5 ps in the parent.
 - The assembler's layout missed setup by 13.3 ps under its SDC, in which the
   soft-read reservation's tag and generation and the soft-read request's
@@ -261,7 +263,7 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   context manager and the register block (97f4785) ran before the last
   edits of the port budgets, and they are shown under the final SDC by
   `make pnr-retime`, with the same figures but for the assembler.
-- The CI run on eight cores takes 1,844 s, 44 s over its half hour, most of
+- The CI run on eight cores takes 1,850 s, 50 s over its half hour, most of
   it in the 125 top-level and unit tests of `make test`.
 - `make synth` at Z = 512 has not been run on the RTL with the idle flag's
   register and the read-ID lookup wired from the port, and its row is of
