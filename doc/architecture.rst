@@ -2804,6 +2804,15 @@ in which it was held to make room in memory.
      - 0 of 36,967
      - 0
      - 85 min, 11.9 GB
+   * - Min-sum slot memory (``tvn_ms_slot_memory``), Z = 32
+     - 1bd9a85, 2
+     - 21,579
+     - 6
+     - +1,613.3 / +1,774.2 ps
+     - +72.8 / -4.5 ps
+     - 0 of 22,643
+     - 0
+     - 116 min, 10.3 GB
 
 The assembler's layout ran with 1,250 ps for the soft-read reservation's tag
 and generation and the soft-read request's buffer, and its final report
@@ -2835,14 +2844,18 @@ layout.
 The min-sum datapath ran as the first step of ``make pnr-ms``
 (``make build/flow_z32_tvn_ms_datapath/summary.txt``), from the synthesis and
 floorplan that ``make pnr-ms-floorplan`` had written at the same commit, so
-its run time leaves out those 4 minutes. It shared the machine with a CI run
-and the slot memory's layout. The slot memory and the parent have no finished
-layout with the port budgets. The parent's detailed routing took 22.8 GB in
-its earlier layout, part of it in swap, which leaves it no room beside another
-run on this machine of 24 GB without swap. In the floorplan report of ``make
-pnr-ms-floorplan`` under the final budgets, with an ideal clock and no wires,
-the worst setup slack is +1,388.3 ps in the datapath, +1,840.3 ps in the slot
-memory and +684.5 ps in the parent.
+its run time leaves out those 4 minutes. The slot memory ran the same way
+beside it and a CI run, and was held for 4 minutes to make room in memory. It
+misses fast-corner hold by 4.5 ps at five write-data pins of one register file
+(``wdata_in`` of the first 128 x 64 tile), from -4.5 to -0.4 ps, where its
+earlier layout had +0.7 ps. The parent has no
+layout with the port budgets. Its detailed routing took 22.8 GB in its earlier
+layout, part of it in swap, which leaves it no room beside another run on
+this machine of 24 GB without swap, and it needs the final abstracts of both
+blocks. In the floorplan report of ``make pnr-ms-floorplan`` under the final
+budgets, with an ideal clock and no wires, the worst setup slack is
++1,388.3 ps in the datapath, +1,840.3 ps in the slot memory and +684.5 ps in
+the parent.
 
 The syndrome unit and the LLR mapper have two layout runs each with the port
 budgets, and neither reached its final report. Both runs of the syndrome unit
@@ -3091,16 +3104,16 @@ Open points
   ``rst_n``.
 * Fast-corner hold is thin at register-file pins in some units (context
   manager +0.4 ps, rebuild unit +1.8 ps and output unit +3.4 ps with the
-  port budgets, slot memory +0.7 ps in its earlier layout) and at a datapath
-  input in the min-sum parent (+3.7 ps). A margin
+  port budgets, and -4.5 ps in the slot memory) and at a datapath input in
+  the min-sum parent (+3.7 ps in its earlier layout). A margin
   of 40 ps stopped the repair of the output unit at the buffer limit, and
   only the rebuild unit has been laid out at 30 ps.
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only in the unit layouts. Paths between units are
   timed against the port budgets, without the wires between units.
-* The syndrome unit, the LLR mapper, the min-sum slot memory and the
-  min-sum parent have no finished layout with the port budgets (*Unit
-  layouts*).
+* The syndrome unit, the LLR mapper and the min-sum parent have no finished
+  layout with the port budgets, and the min-sum slot memory misses
+  fast-corner hold by 4.5 ps (*Unit layouts*).
 * Hold at the pins of the min-sum blocks is checked only in the parent,
   against the timing model of each block at each corner, and never on one
   netlist of the whole core.
