@@ -1726,10 +1726,9 @@ The CRC runs over all K bits and is compared with the CRC-32 residue
 Descrambling and the buffer write take one stage, the data part of the CRC
 update the next, then a 32-bit loop stage. The first output beat follows the
 grant response by three cycles, four after the context manager's grant, and
-``done_valid`` follows the last beat by one. A
-source is admitted only while the two-entry verdict queue has room, and never
-in a cycle with a kill pulse. A kill while a commit request is outstanding is
-left to the grant or refusal.
+``done_valid`` follows the last beat by one. A source is admitted only while
+the two-entry verdict queue has room, and never in a cycle with a kill pulse.
+A kill while a commit request is outstanding is left to the grant or refusal.
 
 The bypass, min-sum hard and rebuilt sources are hard sources and take turns.
 After one of them is admitted, the waiting sources that follow it in the
@@ -2848,9 +2847,8 @@ its run time leaves out those 4 minutes. The slot memory ran the same way
 beside it and a CI run, and was held for 4 minutes to make room in memory. It
 misses fast-corner hold by 4.5 ps at five write-data pins of one register file
 (``wdata_in`` of the first 128 x 64 tile), from -4.5 to -0.4 ps, where its
-earlier layout had +0.7 ps. The parent has no
-layout with the port budgets. Its detailed routing took 22.8 GB in its earlier
-layout, part of it in swap, which leaves it no room beside another run on
+earlier layout had +0.7 ps. The parent has no layout with the port budgets.
+Its detailed routing took 22.8 GB in its earlier layout, part of it in swap, which leaves it no room beside another run on
 this machine of 24 GB without swap, and it needs the final abstracts of both
 blocks. In the floorplan report of ``make pnr-ms-floorplan`` under the final
 budgets, with an ideal clock and no wires, the worst setup slack is
@@ -3092,8 +3090,8 @@ fast-corner endpoints are of two kinds. In the LLR mapper (+15.8 ps), the
 statistics unit (+18.5 ps) and the scheduler (+15.7 ps) they are enabled flops
 that load their own output through one gate, with launch and capture on the
 same clock path. In the slot memory, the context manager, the output unit and
-the tracker they are write-data or address pins of register files. All of these slacks lie
-on top of the 50 ps clock uncertainty.
+the tracker they are write-data or address pins of register files. All of
+these slacks lie on top of the 50 ps clock uncertainty.
 
 Open points
 ~~~~~~~~~~~
@@ -3104,10 +3102,10 @@ Open points
   ``rst_n``.
 * Fast-corner hold is thin at register-file pins in some units (context
   manager +0.4 ps, rebuild unit +1.8 ps and output unit +3.4 ps with the
-  port budgets, and -4.5 ps in the slot memory) and at a datapath input in
-  the min-sum parent (+3.7 ps in its earlier layout). A margin
-  of 40 ps stopped the repair of the output unit at the buffer limit, and
-  only the rebuild unit has been laid out at 30 ps.
+  port budgets) and at a datapath input in the min-sum parent (+3.7 ps in
+  its earlier layout). A margin of 40 ps stopped the repair of the output
+  unit at the buffer limit, and only the rebuild unit has been laid out at
+  30 ps.
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only in the unit layouts. Paths between units are
   timed against the port budgets, without the wires between units.

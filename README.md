@@ -212,8 +212,9 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   lay out as one netlist.
 - Fast-corner hold after routing is thin in some units (+0.4 ps in the
   context manager, +1.8 ps in the rebuild unit, +3.4 ps in the output unit,
-  and +3.7 ps in the min-sum parent of its earlier layout), because the stock flow repairs no hold after
-  detailed routing (*Microarchitecture*, Hold after routing).
+  and +3.7 ps in the min-sum parent of its earlier layout), because the stock
+  flow repairs no hold after detailed routing (*Microarchitecture*, Hold
+  after routing).
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only within the unit layouts. A path between units is
   timed in each unit's layout against the port budgets, which add up to one
