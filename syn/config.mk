@@ -48,6 +48,11 @@ export HOLD_SLACK_MARGIN = 20
 ifeq ($(UNIT),tvn_rbd)
 export HOLD_SLACK_MARGIN = 30
 endif
+# At the write-data pins of the min-sum slot memory's register files it took 24.5 ps,
+# from +20.0 ps after the last repair to -4.5 ps after extraction, so its repairs aim at 35 ps.
+ifeq ($(UNIT),tvn_ms_slot_memory)
+export HOLD_SLACK_MARGIN = 35
+endif
 
 # Repair may add buffers up to this share of the instances, against 20 % in the
 # stock flow. Every input of a unit top has 20 ps of hold delay against 50 ps of
