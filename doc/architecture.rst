@@ -2463,10 +2463,11 @@ The table gives the settings that differ from the stock flow.
      - ``fake.*``
      - The fake macros have no GDS.
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps, 30 ps in the rebuild unit
-     - Detailed routing takes up to 19.4 ps of fast-corner hold, and nothing
-       repairs it afterwards. At the write pins of the rebuild unit's macros
-       it took 21.4 ps.
+     - 20 ps, 30 ps in the rebuild unit, 35 ps in the min-sum slot memory
+     - Nothing repairs hold after detailed routing, which with extraction took
+       21.4 ps of fast-corner hold at the macro write pins of the rebuild unit
+       and 24.5 ps at the register-file write pins of the slot memory, both at
+       a margin of 20 ps.
    * - ``REPAIR_BUFFER_PERCENT``
      - 50 % (stock 20 %), given to both repairs by ``syn/hold_repair.tcl``
      - Unit inputs and register-file write pins need more hold buffers than
@@ -2804,14 +2805,14 @@ in which it was held to make room in memory.
      - 0
      - 85 min, 11.9 GB
    * - Min-sum slot memory (``tvn_ms_slot_memory``), Z = 32
-     - 1bd9a85, 2
-     - 21,579
+     - b8017b3, 4
+     - 25,001
      - 6
-     - +1,613.3 / +1,774.2 ps
-     - +72.8 / -4.5 ps
-     - 0 of 22,643
+     - +1,612.9 / +1,777.0 ps
+     - +97.4 / +3.4 ps
+     - 0 of 26,065
      - 0
-     - 116 min, 10.3 GB
+     - 53 min, 11.1 GB
 
 The assembler's layout ran with 1,250 ps for the soft-read reservation's tag
 and generation and the soft-read request's buffer, and its final report
@@ -2843,11 +2844,15 @@ layout.
 The min-sum datapath ran as the first step of ``make pnr-ms``
 (``make build/flow_z32_tvn_ms_datapath/summary.txt``), from the synthesis and
 floorplan that ``make pnr-ms-floorplan`` had written at the same commit, so
-its run time leaves out those 4 minutes. The slot memory ran the same way
-beside it and a CI run, and was held for 4 minutes to make room in memory. It
-misses fast-corner hold by 4.5 ps at five write-data pins of one register file
-(``wdata_in`` of the first 128 x 64 tile), from -4.5 to -0.4 ps, where its
-earlier layout had +0.7 ps. The parent has no layout with the port budgets.
+its run time leaves out those 4 minutes. The slot memory's hold repairs aim
+at 35 ps (*Flow settings*). Its run by the same target went on from the
+synthesis, floorplan and placement of its run at 1bd9a85 on 2 cores, which
+the margin does not change, since the flow first uses it in clock-tree
+synthesis. Its run time is the 3 minutes of those steps and the 50 minutes
+from clock-tree synthesis on. The worst hold slack was +19.5 ps on
+global-route wires after the repair, legalization and routing, and +3.4 ps at
+the fast corner after extraction, at ``wdata_in[7]`` of the first 128 x 64
+register file. The parent has no layout with the port budgets.
 Its detailed routing took 22.8 GB in its earlier layout, part of it in swap, which leaves it no room beside another run on
 this machine of 24 GB without swap, and it needs the final abstracts of both
 blocks. In the floorplan report of ``make pnr-ms-floorplan`` under the final
@@ -3081,17 +3086,21 @@ datapath's fast model.
 Hold after routing
 ~~~~~~~~~~~~~~~~~~
 
-Both hold repairs aim at 20 ps on estimated parasitics at both corners, after
-clock-tree synthesis and after global routing. After the second, up to four
-more passes run when legalization and rerouting leave less than 10 ps. Nothing
-repairs hold after detailed routing, and extraction took up to 16.2 ps of
-fast-corner hold in the LLR mapper and 19.4 ps in the slot memory. The thinnest
-fast-corner endpoints are of two kinds. In the LLR mapper (+15.8 ps), the
-statistics unit (+18.5 ps) and the scheduler (+15.7 ps) they are enabled flops
-that load their own output through one gate, with launch and capture on the
-same clock path. In the slot memory, the context manager, the output unit and
-the tracker they are write-data or address pins of register files. All of
-these slacks lie on top of the 50 ps clock uncertainty.
+Both hold repairs aim at the margin of *Flow settings* on estimated
+parasitics at both corners, after clock-tree synthesis and after global
+routing. After the second, up to four more passes run when legalization and
+rerouting leave less than half the margin. Nothing repairs hold after
+detailed routing, and routing with extraction took 24.5 ps of fast-corner
+hold at the register-file write pins of the slot memory laid out at 20 ps,
+and 21.4 ps at the macro write pins of the rebuild unit. In the layouts with
+the port budgets the thinnest fast-corner endpoints are write-data or
+write-address pins of register files in the context manager (+0.4 ps), the
+rebuild unit (+1.8 ps), the slot memory (+3.4 ps), the output unit
+(+3.4 ps) and the tracker (+13.5 ps). In the scheduler (+15.7 ps) it is an
+enabled flop that loads its own output through one gate, with launch and
+capture on the same clock path, and in the encoder (+16.5 ps) and the
+min-sum datapath (+13.4 ps) a flop fed from another flop through one to
+three cells. All of these slacks lie on top of the 50 ps clock uncertainty.
 
 Open points
 ~~~~~~~~~~~
@@ -3101,17 +3110,17 @@ Open points
   -3.8 ps on the global-route estimate), where seven hold buffers sit on
   ``rst_n``.
 * Fast-corner hold is thin at register-file pins in some units (context
-  manager +0.4 ps, rebuild unit +1.8 ps and output unit +3.4 ps with the
-  port budgets) and at a datapath input in the min-sum parent (+3.7 ps in
-  its earlier layout). A margin of 40 ps stopped the repair of the output
-  unit at the buffer limit, and only the rebuild unit has been laid out at
-  30 ps.
+  manager +0.4 ps, rebuild unit +1.8 ps, output unit and min-sum slot memory
+  +3.4 ps with the port budgets) and at a datapath input in the min-sum
+  parent (+3.7 ps in its earlier layout). A margin of 40 ps stopped the
+  repair of the output unit at the buffer limit, and only the rebuild unit
+  (30 ps) and the slot memory (35 ps) have been laid out at a larger margin
+  than 20 ps.
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only in the unit layouts. Paths between units are
   timed against the port budgets, without the wires between units.
 * The syndrome unit, the LLR mapper and the min-sum parent have no finished
-  layout with the port budgets, and the min-sum slot memory misses
-  fast-corner hold by 4.5 ps (*Unit layouts*).
+  layout with the port budgets (*Unit layouts*).
 * Hold at the pins of the min-sum blocks is checked only in the parent,
   against the timing model of each block at each corner, and never on one
   netlist of the whole core.
