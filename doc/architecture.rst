@@ -2464,10 +2464,11 @@ The table gives the settings that differ from the stock flow.
      - The fake macros have no GDS.
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps, 30 ps in the rebuild unit, 35 ps in the min-sum slot memory
-     - Nothing repairs hold after detailed routing, which with extraction took
-       21.4 ps of fast-corner hold at the macro write pins of the rebuild unit
-       and 24.5 ps at the register-file write pins of the slot memory, both at
-       a margin of 20 ps.
+     - Nothing repairs hold after detailed routing. At a margin of 20 ps,
+       routing and extraction took up to 21.4 ps of fast-corner hold at the
+       macro write pins of the rebuild unit. In the slot memory the worst
+       fast-corner slack fell from +20.0 ps to -4.5 ps, at the write-data
+       pins of a register file.
    * - ``REPAIR_BUFFER_PERCENT``
      - 50 % (stock 20 %), given to both repairs by ``syn/hold_repair.tcl``
      - Unit inputs and register-file write pins need more hold buffers than
@@ -2847,8 +2848,8 @@ floorplan that ``make pnr-ms-floorplan`` had written at the same commit, so
 its run time leaves out those 4 minutes. The slot memory's hold repairs aim
 at 35 ps (*Flow settings*). Its run by the same target went on from the
 synthesis, floorplan and placement of its run at 1bd9a85 on 2 cores, which
-the margin does not change, since the flow first uses it in clock-tree
-synthesis. Its run time is the 3 minutes of those steps and the 50 minutes
+the margin does not change, because the repair in the floorplan step is for
+setup alone and hold is first repaired in clock-tree synthesis. Its run time is the 3 minutes of those steps and the 50 minutes
 from clock-tree synthesis on. The worst hold slack was +19.5 ps on
 global-route wires after the repair, legalization and routing, and +3.4 ps at
 the fast corner after extraction, at ``wdata_in[7]`` of the first 128 x 64
@@ -3090,14 +3091,16 @@ Both hold repairs aim at the margin of *Flow settings* on estimated
 parasitics at both corners, after clock-tree synthesis and after global
 routing. After the second, up to four more passes run when legalization and
 rerouting leave less than half the margin. Nothing repairs hold after
-detailed routing, and routing with extraction took 24.5 ps of fast-corner
-hold at the register-file write pins of the slot memory laid out at 20 ps,
-and 21.4 ps at the macro write pins of the rebuild unit. In the layouts with
+detailed routing. Routing and extraction took up to 21.4 ps of fast-corner
+hold at the macro write pins of the rebuild unit laid out at 20 ps. In the
+slot memory the worst fast-corner slack fell from +20.0 ps on global-route
+wires to -4.5 ps after extraction at 20 ps, and from +19.5 ps to +3.4 ps at
+35 ps, at the write-data pins of its register files. In the layouts with
 the port budgets the thinnest fast-corner endpoints are write-data or
 write-address pins of register files in the context manager (+0.4 ps), the
 rebuild unit (+1.8 ps), the slot memory (+3.4 ps), the output unit
 (+3.4 ps) and the tracker (+13.5 ps). In the scheduler (+15.7 ps) it is an
-enabled flop that loads its own output through one gate, with launch and
+enabled flop that loads its own output through two cells, with launch and
 capture on the same clock path, and in the encoder (+16.5 ps) and the
 min-sum datapath (+13.4 ps) a flop fed from another flop through one to
 three cells. All of these slacks lie on top of the 50 ps clock uncertainty.

@@ -37,19 +37,20 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS:%_typ.lib=%_WC.lib)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS:%_typ.lib=%_BC.lib)
 
-# hold is repaired after clock-tree synthesis and again after global routing, on
-# estimated wires at both corners, and nothing repairs it after detailed routing;
-# the extracted wires of the final layout take up to 16.2 ps of hold at the fast
-# corner, so both repairs aim 20 ps past zero. A trial at 30 ps stopped in the register
-# block at the stock buffer limit and has not been repeated with the limit below.
+# Hold is repaired after clock-tree synthesis and again after global routing, on
+# estimated wires at both corners, and nothing repairs it after detailed routing.
+# Both repairs aim 20 ps past zero for the fast-corner hold that the extracted wires
+# of the final layout take. A trial at 30 ps stopped in the register block at the
+# stock buffer limit and has not been repeated with the limit below.
 export HOLD_SLACK_MARGIN = 20
 # Detailed routing took up to 21.4 ps of fast-corner hold at the write pins of the
 # rebuild unit's member RAM and accumulator register files, so its repairs aim at 30 ps.
 ifeq ($(UNIT),tvn_rbd)
 export HOLD_SLACK_MARGIN = 30
 endif
-# At the write-data pins of the min-sum slot memory's register files it took 24.5 ps,
-# from +20.0 ps after the last repair to -4.5 ps after extraction, so its repairs aim at 35 ps.
+# In the min-sum slot memory the worst hold slack fell from +20.0 ps after the last
+# repair to -4.5 ps after extraction, at the write-data pins of a register file, so its
+# repairs aim at 35 ps.
 ifeq ($(UNIT),tvn_ms_slot_memory)
 export HOLD_SLACK_MARGIN = 35
 endif
