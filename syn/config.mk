@@ -54,6 +54,12 @@ endif
 ifeq ($(UNIT),tvn_ms_slot_memory)
 export HOLD_SLACK_MARGIN = 35
 endif
+# In the min-sum parent the worst hold slack fell from +20.1 ps after the last repair
+# to -16.6 ps after extraction, at inputs of a slot memory block whose clock arrives
+# over long wires, so its repairs aim at 50 ps.
+ifeq ($(UNIT),tvn_ms)
+export HOLD_SLACK_MARGIN = 50
+endif
 
 # Repair may add buffers up to this share of the instances, against 20 % in the
 # stock flow. Every input of a unit top has 20 ps of hold delay against 50 ps of
