@@ -2463,12 +2463,14 @@ The table gives the settings that differ from the stock flow.
      - ``fake.*``
      - The fake macros have no GDS.
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps, 30 ps in the rebuild unit, 35 ps in the min-sum slot memory
+     - 20 ps, 30 ps in the rebuild unit, 35 ps in the min-sum slot memory,
+       50 ps in the min-sum parent
      - Nothing repairs hold after detailed routing. At a margin of 20 ps,
        routing and extraction took up to 21.4 ps of fast-corner hold at the
        macro write pins of the rebuild unit. In the slot memory the worst
        fast-corner slack fell from +20.0 ps to -4.5 ps, at the write-data
-       pins of a register file.
+       pins of a register file, and in the parent from +20.1 ps to -16.6 ps,
+       at inputs of a slot memory block.
    * - ``REPAIR_BUFFER_PERCENT``
      - 50 % (stock 20 %), given to both repairs by ``syn/hold_repair.tcl``
      - Unit inputs and register-file write pins need more hold buffers than
@@ -2814,6 +2816,15 @@ in which it was held to make room in memory.
      - 0 of 26,065
      - 0
      - 53 min, 11.1 GB
+   * - Min-sum parent (``tvn_ms``), Z = 32
+     - 96cb094, 3
+     - 19,759
+     - 21
+     - +110.4 / +535.8 ps
+     - +69.2 / +2.2 ps
+     - 0 of 23,839
+     - 0
+     - 111 min, 24.2 GB
 
 The assembler's layout ran with 1,250 ps for the soft-read reservation's tag
 and generation and the soft-read request's buffer, and its final report
@@ -2853,13 +2864,16 @@ setup alone and hold is first repaired in clock-tree synthesis. Its run time is 
 from clock-tree synthesis on. The worst hold slack was +19.5 ps on
 global-route wires after the repair, legalization and routing, and +3.4 ps at
 the fast corner after extraction, at ``wdata_in[7]`` of the first 128 x 64
-register file. The parent has no layout with the port budgets.
-Its detailed routing took 22.8 GB in its earlier layout, part of it in swap, which leaves it no room beside another run on
-this machine of 24 GB without swap, and it needs the final abstracts of both
-blocks. In the floorplan report of ``make pnr-ms-floorplan`` under the final
-budgets, with an ideal clock and no wires, the worst setup slack is
-+1,388.3 ps in the datapath, +1,840.3 ps in the slot memory and +684.5 ps in
-the parent.
+register file.
+
+The parent ran by its own target, with both block summaries taken as made
+(``make -o <block summaries> build/flow_z32_tvn_ms_parent/summary.txt``), from
+the final timing models of the two blocks. Its hold repairs aim at 50 ps
+(*Flow settings*). Its run went on from the synthesis, floorplan and
+placement of its run at b8017b3 on 4 cores, which the margin does not change,
+and its run time is the 6 minutes of those steps and the 105 minutes from
+clock-tree synthesis on. Its detailed routing takes 24.2 GB of the machine's
+24.7 GB, so it must have the machine to itself (*Min-sum parent*).
 
 The syndrome unit and the LLR mapper have two layout runs each with the port
 budgets, and neither reached its final report. Both runs of the syndrome unit
@@ -2871,6 +2885,50 @@ with +33.8 ps of setup and +20.2 ps of hold. After synthesis, in the
 floorplan report of ``make pnr UNITS=tvn_syn`` with an ideal clock and no
 wires, the syndrome unit has +61.4 ps of setup slack under the final budgets,
 from ``read_lookup_entry`` to ``fdata_tready``.
+
+Min-sum parent
+^^^^^^^^^^^^^^
+
+The parent's core is 431 um square at 30 % utilization. The two slot memory
+blocks (138 um square) sit side by side in its lower half, 52 um from each
+other and from the core edges, and the datapath block (117 um square) is
+centred 59 um above them. The parent's own cells and 18 register files are
+placed around the blocks, so its flops are spread over the whole core.
+
+Each block's timing model carries the block's own clock tree as clock-tree path
+arcs, from 121 to 147 ps at the fast corner and from 204 to 260 ps at the
+slow corner in the datapath, and from 133 to 183 ps and from 219 to 319 ps in
+the slot memory. The stock flow reads the slow model at both corners, which at
+the fast corner asks 80 to 130 ps too much hold at a block input and makes a
+block output as much too late, so the parent reads each block's model of the
+corner that it times.
+
+The clock tree of the parent, as the stock flow builds it, routes around the
+blocks. On the same placement with block models taken after the blocks' global
+routing, the leaf that clocks the ``decision_s3`` flops of the soft readout was
+reached through two wire buffers, which the repair of long clock nets adds
+after the tree is balanced, with 178 ps of wire delay at the fast corner. That
+leaf received the clock 270 ps after the leaf of the ``decision_s2`` flops that
+feed it, and hold repair after clock-tree synthesis stopped at -218.5 ps on
+that path, with three buffers on it. Built across the blocks
+(``-no_obstruction_aware``), the tree keeps its buffers on the direct path and
+placement moves each one that lands on a block to the nearest free site. On
+those models the worst hold slack before repair rose from -270.4 ps to -146.0
+ps and the total from -88,988 ps to -18,899 ps.
+
+With the final block models the layout starts its hold repair after
+clock-tree synthesis at -187.5 ps (total -13,071 ps over 1,552 endpoints) and
+ends it at +50.0 ps with 6,470 buffers. Global routing ends with no overflow
+after 10 extra iterations, and the hold repair after it meets the margin with
+43 more buffers and finds no setup violation. The worst fast-corner hold
+after extraction is +2.2 ps, at ``load_app[116]`` of the second slot memory
+from the input ``load_llr[58]``, timed with the slot memory's fast model.
+The clock reaches that block through two long wires, of 62 ps and 38 ps at
+the fast corner, and the block inputs lose more hold in routing than the
+flops of the parent, which all have +20.7 ps or more. The worst setup path runs from
+``rst_n`` to ``load_ready`` at +110.4 ps, an input-to-output path with the
+port delays of the SDC at both ends, because ``rst_n`` reaches every flop of
+the parent and closes its ready outputs in reset.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^
@@ -3039,51 +3097,6 @@ which ran out of memory. The worst setup path of the sequencer runs from
 ``rst_n`` to a ready output (``crc_result_ready``), bound on both sides by the
 port delays of the unit top.
 
-Min-sum parent
-^^^^^^^^^^^^^^
-
-The parent's core is 431 um square at 30 % utilization. The two slot memory
-blocks (138 um square) sit side by side in its lower half, 52 um from each
-other and from the core edges, and the datapath block (117 um square) is
-centred 59 um above them. The parent's own 8,141 cells and 18 register files
-are placed around the blocks, so its flops are spread over the whole core.
-
-Each block's timing model carries the block's own clock tree as clock-tree path
-arcs, from 121 to 150 ps at the fast corner and from 205 to 264 ps at the
-slow corner in the datapath, and from 132 to 187 ps and from 219 to 321 ps in
-the slot memory. The stock flow reads the slow model at both corners, which at
-the fast corner asks 80 to 130 ps too much hold at a block input and makes a
-block output as much too late, so the parent reads each block's model of the
-corner that it times.
-
-The clock tree of the parent, as the stock flow builds it, routes around the
-blocks. On the same placement with block models taken after the blocks' global
-routing, the leaf that clocks the ``decision_s3`` flops of the soft readout was
-reached through two wire buffers, which the repair of long clock nets adds
-after the tree is balanced, with 178 ps of wire delay at the fast corner. That
-leaf received the clock 270 ps after the leaf of the ``decision_s2`` flops that
-feed it, and hold repair after clock-tree synthesis stopped at -218.5 ps on
-that path, with three buffers on it. Built across the blocks
-(``-no_obstruction_aware``), the tree keeps its buffers on the direct path and
-placement moves each one that lands on a block to the nearest free site. On
-those models the worst hold slack before repair rose from -270.4 ps to -146.0
-ps and the total from -88,988 ps to -18,899 ps. With the final block models
-the layout starts its repair after clock-tree synthesis at -106.5 ps (total
--14,449 ps over 1,301 endpoints) and ends it at +6.5 ps with 2,024 buffers.
-
-Global routing ends with no overflow after 12 extra iterations, and the hold
-repair after it meets the 20 ps margin with 61 more buffers. The global-route
-estimate then gives -3.8 ps of setup at the slow corner on the path from
-``rst_n`` to ``load_ready``, an input-to-output path with the port delays of
-the SDC at both ends, on which the reset passes seven hold buffers (191 ps) and
-four buffers of a long wire across the core (456 ps), because ``rst_n`` reaches
-every flop of the parent and closes its ready outputs in reset. After
-extraction the same kind of path (``rst_n`` to ``hard_out_data_valid``) is the
-worst setup path, at +105.1 ps. Detailed routing peaked at 22.8 GB, part of it
-in swap. The worst fast-corner hold after extraction is +3.7 ps, at
-a block input (``update_ahead[21]`` of the datapath), timed with the
-datapath's fast model.
-
 Hold after routing
 ~~~~~~~~~~~~~~~~~~
 
@@ -3095,11 +3108,14 @@ detailed routing. Routing and extraction took up to 21.4 ps of fast-corner
 hold at the macro write pins of the rebuild unit laid out at 20 ps. In the
 slot memory the worst fast-corner slack fell from +20.0 ps on global-route
 wires to -4.5 ps after extraction at 20 ps, and from +19.5 ps to +3.4 ps at
-35 ps, at the write-data pins of its register files. In the layouts with
+35 ps, at the write-data pins of its register files. In the min-sum parent
+it fell from +20.1 ps to -16.6 ps at 20 ps, and from +50.0 ps to +2.2 ps at
+50 ps, at inputs of a slot memory block. In the layouts with
 the port budgets the thinnest fast-corner endpoints are write-data or
 write-address pins of register files in the context manager (+0.4 ps), the
 rebuild unit (+1.8 ps), the slot memory (+3.4 ps), the output unit
-(+3.4 ps) and the tracker (+13.5 ps). In the scheduler (+15.7 ps) it is an
+(+3.4 ps) and the tracker (+13.5 ps), and in the min-sum parent an input
+of a slot memory block (+2.2 ps). In the scheduler (+15.7 ps) it is an
 enabled flop that loads its own output through two cells, with launch and
 capture on the same clock path, and in the encoder (+16.5 ps) and the
 min-sum datapath (+13.4 ps) a flop fed from another flop through one to
@@ -3108,22 +3124,18 @@ three cells. All of these slacks lie on top of the 50 ps clock uncertainty.
 Open points
 ~~~~~~~~~~~
 
-* The worst setup path of the min-sum parent in its earlier layout is the
-  reset net across its core to a ready output (+105.1 ps after extraction,
-  -3.8 ps on the global-route estimate), where seven hold buffers sit on
-  ``rst_n``.
 * Fast-corner hold is thin at register-file pins in some units (context
   manager +0.4 ps, rebuild unit +1.8 ps, output unit and min-sum slot memory
-  +3.4 ps with the port budgets) and at a datapath input in the min-sum
-  parent (+3.7 ps in its earlier layout). A margin of 40 ps stopped the
-  repair of the output unit at the buffer limit, and only the rebuild unit
-  (30 ps) and the slot memory (35 ps) have been laid out at a larger margin
-  than 20 ps.
+  +3.4 ps with the port budgets) and at a slot memory input in the min-sum
+  parent (+2.2 ps). A margin of 40 ps stopped the repair of the output unit
+  at the buffer limit, and only the rebuild unit (30 ps), the slot memory
+  (35 ps) and the min-sum parent (50 ps) have been laid out at a larger
+  margin than 20 ps.
 * The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only in the unit layouts. Paths between units are
   timed against the port budgets, without the wires between units.
-* The syndrome unit, the LLR mapper and the min-sum parent have no finished
-  layout with the port budgets (*Unit layouts*).
+* The syndrome unit and the LLR mapper have no finished layout with the port
+  budgets (*Unit layouts*).
 * Hold at the pins of the min-sum blocks is checked only in the parent,
   against the timing model of each block at each corner, and never on one
   netlist of the whole core.

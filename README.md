@@ -192,7 +192,7 @@ product's, and the conditions are those of the test.
 | Setup slack at Z = 64 after synthesis, slow corner | 0 or more | +246.8 ps at the floorplan with an ideal clock, from `fdata_tid` to `fdata_tready` through the read-ID lookup, with the driving cell and load of the SDC, and -52.3 ps of hold before clock-tree synthesis | `make pnr-block-synth` | e7e8087 |
 | Synthesis at Z = 512 | | 1,217,190 cells (26,603 in the sequencer) and 552 macros, 72 min at 5.9 GB on a loaded machine (*Microarchitecture*, Cells and timing after synthesis) | `make synth` | dc598a9 |
 | Setup slack at Z = 512 after synthesis, data paths, slow corner | 0 or more | +255.6 ps with an ideal clock on `fdata_tready`, no failing endpoint, +511.4 ps on `prdata`, +346.4 ps on the reset paths, and -52.3 ps of hold before clock-tree synthesis | `make synth` | dc598a9 |
-| Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the register block, the tracker, the output unit, the statistics unit, the assembler, the encoder, the context manager, the sequencer, the rebuild unit, the scheduler and the min-sum datapath and slot memory pass at both corners, every net routed and no DRC violation, the assembler when timed again under the final budgets. The syndrome unit and the LLR mapper have no finished layout after two runs each, and the min-sum parent has no layout with the budgets (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>`, `make pnr-retime` | 09ba247 to b8017b3 by unit |
+| Unit layout with the port budgets | every unit passes (*Microarchitecture*, Flow) | the register block, the tracker, the output unit, the statistics unit, the assembler, the encoder, the context manager, the sequencer, the rebuild unit, the scheduler and the three parts of the min-sum core (datapath, slot memory and parent) pass at both corners, every net routed and no DRC violation, the assembler when timed again under the final budgets. The syndrome unit and the LLR mapper have no finished layout after two runs each (*Microarchitecture*, Unit layouts) | `make pnr UNITS=<unit>`, `make pnr-ms`, `make pnr-retime` | 09ba247 to 96cb094 by unit |
 | Layout of the rebuild unit at Z = 64 | routed, no DRC violation, setup and hold 0 or more | 42,199 cells and 8 macros, every net routed, no DRC violation, setup +6.0 / +186.0 ps and hold +99.9 / +1.8 ps at the slow / fast corner, 79 min at 13.7 GB (*Microarchitecture*, Unit layouts) | `make pnr UNITS=tvn_rbd PNR_CORES=3` | e7e8087 |
 | Gate-level reset from unknown state, Z = 64 netlist | every control output known after reset | known after a one-cycle and an eight-cycle reset, unknown without reset (*Microarchitecture*, Gate-level simulation) | `make gls-reset` | netlist of e7e8087 |
 | Gate-level top-level tests, Z = 64 netlist | one test passes | `tb clean`, `tb hard`, `tb write` and `tb rebuild` pass, 38 min at 7.0 GB with the reset check, beside layouts and a CI run (*Microarchitecture*, Gate-level simulation) | `make gls-tb` | netlist of e7e8087 |
@@ -211,11 +211,10 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   layout, against each block's timing model, because the core is too large to
   lay out as one netlist.
 - Fast-corner hold after routing is thin in some units (+0.4 ps in the
-  context manager, +1.8 ps in the rebuild unit, +3.4 ps in the output unit
-  and the min-sum slot memory, and +3.7 ps in the min-sum parent of its
-  earlier layout), because the stock
-  flow repairs no hold after detailed routing (*Microarchitecture*, Hold
-  after routing).
+  context manager, +1.8 ps in the rebuild unit, +2.2 ps in the min-sum
+  parent, +3.4 ps in the output unit and the min-sum slot memory), because
+  the stock flow repairs no hold after detailed routing (*Microarchitecture*,
+  Hold after routing).
 - The whole block is not laid out, so its -52.3 ps of hold before clock-tree
   synthesis is repaired only within the unit layouts. A path between units is
   timed in each unit's layout against the port budgets, which add up to one
@@ -248,12 +247,9 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   memory in detailed routing, after +33.8 ps of setup on the global route.
   In the floorplan report of `make pnr UNITS=tvn_syn`, after synthesis, the
   syndrome unit has +61.4 ps under the final budgets.
-- Of the min-sum core the datapath and the slot memory pass their layouts
-  with the port budgets, but the parent has no layout with the budgets,
-  because its detailed routing took 22.8 GB in its earlier layout and it
-  needs both blocks' final abstracts first. In the floorplan report of `make
-  pnr-ms-floorplan`, after synthesis under the final budgets, the parent has
-  +684.5 ps of setup slack.
+- The min-sum parent's detailed routing takes 24.2 GB, nearly all of the
+  machine's 24.7 GB, so it must run alone (*Microarchitecture*, Unit
+  layouts).
 - The assembler's layout missed setup by 13.3 ps under its SDC, in which the
   soft-read reservation's tag and generation and the soft-read request's
   buffer arrived at 1,250 ps. They leave flops of their senders, and the
