@@ -2916,19 +2916,18 @@ placement moves each one that lands on a block to the nearest free site. On
 those models the worst hold slack before repair rose from -270.4 ps to -146.0
 ps and the total from -88,988 ps to -18,899 ps.
 
-With the final block models the layout starts its hold repair after
-clock-tree synthesis at -187.5 ps (total -13,071 ps over 1,552 endpoints) and
-ends it at +50.0 ps with 6,470 buffers. Global routing ends with no overflow
-after 10 extra iterations, and the hold repair after it meets the margin with
-43 more buffers and finds no setup violation. The worst fast-corner hold
-after extraction is +2.2 ps, at ``load_app[116]`` of the second slot memory
-from the input ``load_llr[58]``, timed with the slot memory's fast model.
-The clock reaches that block through two long wires, of 62 ps and 38 ps at
-the fast corner, and the block inputs lose more hold in routing than the
-flops of the parent, which all have +20.7 ps or more. The worst setup path runs from
-``rst_n`` to ``load_ready`` at +110.4 ps, an input-to-output path with the
-port delays of the SDC at both ends, because ``rst_n`` reaches every flop of
-the parent and closes its ready outputs in reset.
+With the final block models the layout starts its hold repair after clock-tree
+synthesis at -187.5 ps (total -13,071 ps over 1,552 endpoints) and ends it at
++50.0 ps with 6,470 buffers. Global routing ends with no overflow after 10
+extra iterations, and the hold repair after it meets the margin with 43 more
+buffers and finds no setup violation. The worst fast-corner hold after
+extraction is +2.2 ps, at ``load_app[116]`` of the second slot memory from the
+input ``load_llr[58]``, timed with the slot memory's fast model. The clock
+reaches that block through two long wires, of 62 ps and 38 ps at the fast
+corner. Every other endpoint has +20.7 ps or more. The worst setup path runs
+from ``rst_n`` to ``load_ready`` at +110.4 ps, an input-to-output path with
+the port delays of the SDC at both ends, because ``rst_n`` reaches every flop
+of the parent and closes its ready outputs in reset.
 
 Earlier layouts
 ^^^^^^^^^^^^^^^
