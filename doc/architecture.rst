@@ -2354,9 +2354,9 @@ from the port every input would carry the insertion delay of the shared clock
 tree as hold. They are set by the port budgets below.
 
 The min-sum core is laid out at Z = 32, its smallest size, in three parts that
-are hierarchical blocks of the stock flow (61,483 cells in all). The datapath
+are hierarchical blocks of the stock flow (61,663 cells in all). The datapath
 block has 28,182 cells, one slot memory block of 12,580 cells and 6 macros
-serves both slots, and the parent (8,141 cells and 18 RAM macros) places the
+serves both slots, and the parent (8,321 cells and 18 register-file macros) places the
 three block instances as macros from their abstracts and routes the wires
 between them. ``make pnr-ms`` and ``make pnr`` start the parent only when both
 abstracts exist.
@@ -2872,8 +2872,8 @@ the final timing models of the two blocks. Its hold repairs aim at 50 ps
 (*Flow settings*). Its run went on from the synthesis, floorplan and
 placement of its run at b8017b3 on 4 cores, which the margin does not change,
 and its run time is the 6 minutes of those steps and the 105 minutes from
-clock-tree synthesis on. Its detailed routing takes 24.2 GB of the machine's
-24.7 GB, so it must have the machine to itself (*Min-sum parent*).
+clock-tree synthesis on. Its detailed routing takes 24.2 GB, nearly all the
+memory of the machine, so it must have the machine to itself (*Min-sum parent*).
 
 The syndrome unit and the LLR mapper have two layout runs each with the port
 budgets, and neither reached its final report. Both runs of the syndrome unit
@@ -2899,22 +2899,22 @@ Each block's timing model carries the block's own clock tree as clock-tree path
 arcs, from 121 to 147 ps at the fast corner and from 204 to 260 ps at the
 slow corner in the datapath, and from 133 to 183 ps and from 219 to 319 ps in
 the slot memory. The stock flow reads the slow model at both corners, which at
-the fast corner asks 80 to 130 ps too much hold at a block input and makes a
+the fast corner asks 83 to 136 ps too much hold at a block input and makes a
 block output as much too late, so the parent reads each block's model of the
 corner that it times.
 
 The clock tree of the parent, as the stock flow builds it, routes around the
-blocks. On the same placement with block models taken after the blocks' global
-routing, the leaf that clocks the ``decision_s3`` flops of the soft readout was
-reached through two wire buffers, which the repair of long clock nets adds
-after the tree is balanced, with 178 ps of wire delay at the fast corner. That
-leaf received the clock 270 ps after the leaf of the ``decision_s2`` flops that
-feed it, and hold repair after clock-tree synthesis stopped at -218.5 ps on
-that path, with three buffers on it. Built across the blocks
-(``-no_obstruction_aware``), the tree keeps its buffers on the direct path and
-placement moves each one that lands on a block to the nearest free site. On
-those models the worst hold slack before repair rose from -270.4 ps to -146.0
-ps and the total from -88,988 ps to -18,899 ps.
+blocks. On an earlier placement of the parent, with block models taken after
+the blocks' global routing, the leaf that clocks the ``decision_s3`` flops of
+the soft readout was reached through two wire buffers, which the repair of
+long clock nets adds after the tree is balanced, with 178 ps of wire delay at
+the fast corner. That leaf received the clock 270 ps after the leaf of the
+``decision_s2`` flops that feed it, and hold repair after clock-tree synthesis
+stopped at -218.5 ps on that path, with three buffers on it. Built across the
+blocks (``-no_obstruction_aware``), the tree keeps its buffers on the direct
+path and placement moves each one that lands on a block to the nearest free
+site. On those models the worst hold slack before repair rose from -270.4 ps
+to -146.0 ps and the total from -88,988 ps to -18,899 ps.
 
 With the final block models the layout starts its hold repair after clock-tree
 synthesis at -187.5 ps (total -13,071 ps over 1,552 endpoints) and ends it at

@@ -4,7 +4,7 @@ PNR_ALL_UNITS := tvn_llr tvn_regs tvn_stats tvn_asm tvn_trk tvn_ctx tvn_syn tvn_
 UNITS ?= $(PNR_ALL_UNITS)
 
 # The min-sum core has 72,388 cells at Z = 64, past the 40,000 that one layout takes.
-# At Z = 32 its parts have 61,483, the fewest of any size, since below that its RAMs go to flops.
+# At Z = 32 its parts have 61,663, the fewest of any size, since below that its RAMs go to flops.
 PNR_Z_tvn_ms := 32
 pnr_size = $(or $(PNR_Z_$(1)),$(PNR_Z))
 pnr_folder = $(BUILD)/flow_z$(call pnr_size,$(1))_$(1)

@@ -168,7 +168,7 @@ from the flash port to the context manager. A figure is of the RTL of its commit
 unit layouts of earlier commits ran on the release RTL of their unit, and a
 figure whose commit is not recorded is of the release RTL. The figures of
 tests in `make test` were taken from the CI run of 8088be8. Every test of
-`make test` passed again in the CI runs of 7bca3d3, e30a94b and eda22be. Targets at Z = 512 are the
+`make test` passed again in the CI runs of 7bca3d3, e30a94b, eda22be and 8f75921. Targets at Z = 512 are the
 product's, and the conditions are those of the test.
 
 | Figure | Required | Measured | Measured by | Commit |
@@ -199,9 +199,9 @@ product's, and the conditions are those of the test.
 | Line and branch coverage of `rtl/` | 90 % | 97.2 % of lines and 97.8 % of branches over the Z = 64 top-level tests with 13 exclusion rules (92.1 % and 96.7 % without), 100 % of lines and 99.3 % of branches of `rtl/rbd`, every one of the 54 cover points hit | `make coverage` | eda22be |
 | Formal proofs | all pass | 22 of 22, the slot ownership proof of the rebuild unit among them (*Microarchitecture*, Formal proofs) | `make formal` in `bash .ci/run` | eda22be |
 | Mutants | every row killed or proved, at most two waived | 45 of 48 rows killed, the two directed rows of the rebuild unit among them (killed by `tb_rebuild` through the rebuilt word's CRC), m12 and m39 proved equivalent on an earlier commit, m55 waived with its reason (`dv/mutants/known_survivors.tsv`), twelve retired (`dv/mutants/retired.tsv`), 10.5 min with eight jobs | `python3 scripts/mutants.py run` in `bash .ci/run` | eda22be |
-| CI wall time | half an hour on eight cores | 1,850 s on eight cores, 50 s over, beside the layouts of two min-sum blocks, 125 tests, every stage passed (*Microarchitecture*, Continuous integration) | `bash .ci/run` | eda22be |
+| CI wall time | half an hour on eight cores | 1,719 s on eight cores with the machine to itself, 125 tests, every stage passed. At eda22be it took 1,850 s, 50 s over, beside the layouts of two min-sum blocks (*Microarchitecture*, Continuous integration) | `bash .ci/run` | 8f75921, eda22be |
 | CI wall time on two cores | two hours | 4,507 s under `taskset -c 6,7`, 120 tests, every stage passed, beside a layout and the eight-core run | `bash .ci/run` | c05f476 |
-| CI stages on the final RTL | every stage passes | lint 35 s, elab 13 s, formal 108 s, test 1,060 s (125 passed, 0 failed), coverage 4 s, mutants 630 s, 1,850 s in all, on a clean clone with an empty HOME, beside the layouts of two min-sum blocks. A run of e30a94b took 1,844 s beside a few top-level tests | `bash .ci/run` | eda22be, e30a94b |
+| CI stages on the final RTL | every stage passes | lint 34 s, elab 11 s, formal 123 s, test 986 s (125 passed, 0 failed), coverage 5 s, mutants 560 s, 1,719 s in all, on a clean clone with an empty HOME | `bash .ci/run` | 8f75921 |
 
 ## Known issues
 
@@ -247,8 +247,8 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   memory in detailed routing, after +33.8 ps of setup on the global route.
   In the floorplan report of `make pnr UNITS=tvn_syn`, after synthesis, the
   syndrome unit has +61.4 ps under the final budgets.
-- The min-sum parent's detailed routing takes 24.2 GB, nearly all of the
-  machine's 24.7 GB, so it must run alone (*Microarchitecture*, Unit
+- The min-sum parent's detailed routing takes 24.2 GB, nearly all the
+  memory of the 24 GB machine, so it must run alone (*Microarchitecture*, Unit
   layouts).
 - The assembler's layout missed setup by 13.3 ps under its SDC, in which the
   soft-read reservation's tag and generation and the soft-read request's
@@ -259,8 +259,6 @@ Each line is a missed target, a gap in the tests or a weakness, and its reason.
   context manager and the register block (97f4785) ran before the last
   edits of the port budgets, and they are shown under the final SDC by
   `make pnr-retime`, with the same figures but for the assembler.
-- The CI run on eight cores takes 1,850 s, 50 s over its half hour, most of
-  it in the 125 top-level and unit tests of `make test`.
 - `make synth` at Z = 512 has not been run on the RTL with the idle flag's
   register and the read-ID lookup wired from the port, and its row is of
   dc598a9.
