@@ -40,26 +40,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS:%_typ.lib=%_BC.lib)
 # Hold is repaired after clock-tree synthesis and again after global routing, on
 # estimated wires at both corners, and nothing repairs it after detailed routing.
 # Both repairs aim 20 ps past zero for the fast-corner hold that the extracted wires
-# of the final layout take. A trial at 30 ps stopped in the register block at the
-# stock buffer limit and has not been repeated with the limit below.
-export HOLD_SLACK_MARGIN = 20
+# of the final layout take, or at the unit's own margin below. A trial at 30 ps
+# stopped in the register block at the stock buffer limit and has not been repeated
+# with the limit below.
+export HOLD_SLACK_MARGIN = $(or $(HOLD_SLACK_MARGIN_$(UNIT)),20)
 # Detailed routing took up to 21.4 ps of fast-corner hold at the write pins of the
-# rebuild unit's member RAM and accumulator register files, so its repairs aim at 30 ps.
-ifeq ($(UNIT),tvn_rbd)
-export HOLD_SLACK_MARGIN = 30
-endif
+# rebuild unit's member RAM and accumulator register files.
+HOLD_SLACK_MARGIN_tvn_rbd = 30
 # In the min-sum slot memory the worst hold slack fell from +20.0 ps after the last
-# repair to -4.5 ps after extraction, at the write-data pins of a register file, so its
-# repairs aim at 35 ps.
-ifeq ($(UNIT),tvn_ms_slot_memory)
-export HOLD_SLACK_MARGIN = 35
-endif
+# repair to -4.5 ps after extraction, at the write-data pins of a register file.
+HOLD_SLACK_MARGIN_tvn_ms_slot_memory = 35
 # In the min-sum parent the worst hold slack fell from +20.1 ps after the last repair
 # to -16.6 ps after extraction, at inputs of a slot memory block whose clock arrives
-# over long wires, so its repairs aim at 50 ps.
-ifeq ($(UNIT),tvn_ms)
-export HOLD_SLACK_MARGIN = 50
-endif
+# over long wires.
+HOLD_SLACK_MARGIN_tvn_ms = 50
 
 # Repair may add buffers up to this share of the instances, against 20 % in the
 # stock flow. Every input of a unit top has 20 ps of hold delay against 50 ps of
