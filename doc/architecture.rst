@@ -2465,12 +2465,8 @@ The table gives the settings that differ from the stock flow.
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps, 30 ps in the rebuild unit, 35 ps in the min-sum slot memory,
        50 ps in the min-sum parent
-     - Nothing repairs hold after detailed routing. At a margin of 20 ps,
-       routing and extraction took up to 21.4 ps of fast-corner hold at the
-       macro write pins of the rebuild unit. In the slot memory the worst
-       fast-corner slack fell from +20.0 ps to -4.5 ps, at the write-data
-       pins of a register file, and in the parent from +20.1 ps to -16.6 ps,
-       at inputs of a slot memory block.
+     - Nothing repairs hold after detailed routing, which in these three
+       parts took more than 20 ps of fast-corner hold (*Hold after routing*).
    * - ``REPAIR_BUFFER_PERCENT``
      - 50 % (stock 20 %), given to both repairs by ``syn/hold_repair.tcl``
      - Unit inputs and register-file write pins need more hold buffers than
@@ -2856,24 +2852,24 @@ layout.
 The min-sum datapath ran as the first step of ``make pnr-ms``
 (``make build/flow_z32_tvn_ms_datapath/summary.txt``), from the synthesis and
 floorplan that ``make pnr-ms-floorplan`` had written at the same commit, so
-its run time leaves out those 4 minutes. The slot memory's hold repairs aim
-at 35 ps (*Flow settings*). Its run by the same target went on from the
-synthesis, floorplan and placement of its run at 1bd9a85 on 2 cores, which
-the margin does not change, because the repair in the floorplan step is for
-setup alone and hold is first repaired in clock-tree synthesis. Its run time is the 3 minutes of those steps and the 50 minutes
-from clock-tree synthesis on. The worst hold slack was +19.5 ps on
-global-route wires after the repair, legalization and routing, and +3.4 ps at
-the fast corner after extraction, at ``wdata_in[7]`` of the first 128 x 64
-register file.
+its run time leaves out those 4 minutes. The slot memory's hold repairs aim at
+35 ps (*Flow settings*). Its run by the same target went on from the
+synthesis, floorplan and placement of its run at 1bd9a85 on 2 cores, which the
+margin does not change, because the repair in the floorplan step is for setup
+alone and hold is first repaired in clock-tree synthesis. Its run time is the
+3 minutes of those steps and the 50 minutes from clock-tree synthesis on. The
+worst hold slack was +19.5 ps on global-route wires after the repair,
+legalization and routing, and +3.4 ps at the fast corner after extraction, at
+``wdata_in[7]`` of the first 128 x 64 register file.
 
 The parent ran by its own target, with both block summaries taken as made
 (``make -o <block summaries> build/flow_z32_tvn_ms_parent/summary.txt``), from
 the final timing models of the two blocks. Its hold repairs aim at 50 ps
-(*Flow settings*). Its run went on from the synthesis, floorplan and
-placement of its run at b8017b3 on 4 cores, which the margin does not change,
-and its run time is the 6 minutes of those steps and the 105 minutes from
-clock-tree synthesis on. Its detailed routing takes 24.2 GB, nearly all the
-memory of the machine, so it must have the machine to itself (*Min-sum parent*).
+(*Flow settings*). Its run went on from the synthesis, floorplan and placement
+of its run at b8017b3 on 4 cores, which the margin does not change, and its
+run time is the 6 minutes of those steps and the 105 minutes from clock-tree
+synthesis on. Its detailed routing takes 24.2 GB, nearly all the memory of the
+machine, so it must have the machine to itself (*Min-sum parent*).
 
 The syndrome unit and the LLR mapper have two layout runs each with the port
 budgets, and neither reached its final report. Both runs of the syndrome unit
@@ -3099,26 +3095,25 @@ port delays of the unit top.
 Hold after routing
 ~~~~~~~~~~~~~~~~~~
 
-Both hold repairs aim at the margin of *Flow settings* on estimated
-parasitics at both corners, after clock-tree synthesis and after global
-routing. After the second, up to four more passes run when legalization and
-rerouting leave less than half the margin. Nothing repairs hold after
-detailed routing. Routing and extraction took up to 21.4 ps of fast-corner
-hold at the macro write pins of the rebuild unit laid out at 20 ps. In the
-slot memory the worst fast-corner slack fell from +20.0 ps on global-route
-wires to -4.5 ps after extraction at 20 ps, and from +19.5 ps to +3.4 ps at
-35 ps, at the write-data pins of its register files. In the min-sum parent
-it fell from +20.1 ps to -16.6 ps at 20 ps, and from +50.0 ps to +2.2 ps at
-50 ps, at inputs of a slot memory block. In the layouts with
-the port budgets the thinnest fast-corner endpoints are write-data or
-write-address pins of register files in the context manager (+0.4 ps), the
-rebuild unit (+1.8 ps), the slot memory (+3.4 ps), the output unit
-(+3.4 ps) and the tracker (+13.5 ps), and in the min-sum parent an input
-of a slot memory block (+2.2 ps). In the scheduler (+15.7 ps) it is an
-enabled flop that loads its own output through two cells, with launch and
-capture on the same clock path, and in the encoder (+16.5 ps) and the
-min-sum datapath (+13.4 ps) a flop fed from another flop through one to
-three cells. All of these slacks lie on top of the 50 ps clock uncertainty.
+Both hold repairs aim at the margin of *Flow settings* on estimated parasitics
+at both corners, after clock-tree synthesis and after global routing. After
+the second, up to four more passes run when legalization and rerouting leave
+less than half the margin. Nothing repairs hold after detailed routing.
+Routing and extraction took up to 21.4 ps of fast-corner hold at the macro
+write pins of the rebuild unit laid out at 20 ps. In the slot memory the worst
+fast-corner slack fell from +20.0 ps on global-route wires to -4.5 ps after
+extraction at 20 ps, and from +19.5 ps to +3.4 ps at 35 ps, at the write-data
+pins of its register files. In the min-sum parent it fell from +20.1 ps to
+-16.6 ps at 20 ps, and from +50.0 ps to +2.2 ps at 50 ps, at inputs of a slot
+memory block. In the layouts with the port budgets the thinnest fast-corner
+endpoints are write-data or write-address pins of register files in the
+context manager (+0.4 ps), the rebuild unit (+1.8 ps), the slot memory (+3.4
+ps), the output unit (+3.4 ps) and the tracker (+13.5 ps), and in the min-sum
+parent an input of a slot memory block (+2.2 ps). In the scheduler (+15.7 ps)
+it is an enabled flop that loads its own output through two cells, with launch
+and capture on the same clock path, and in the encoder (+16.5 ps) and the
+min-sum datapath (+13.4 ps) a flop fed from another flop through one to three
+cells. All of these slacks lie on top of the 50 ps clock uncertainty.
 
 Open points
 ~~~~~~~~~~~
